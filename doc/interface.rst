@@ -1,0 +1,804 @@
+=========================
+Meissa-ISP interface
+=========================
+
+Meissa-ISP pairs the long and short lines of a staggered HDR sensor, decodes both to linear, merges
+each pixel into 24-bit linear and, in the front variant, filters the result recursively against a
+reference frame in DRAM. This document specifies everything that can be seen at the ports and
+registers. It is the reference for the reference model and for every test.
+
+One clock (``aclk``, 575 MHz) runs the whole block, including the APB4 slave. The pixel pipeline
+carries one pixel per clock.
+
+Variants
+========
+
+.. list-table::
+   :header-rows: 1
+
+   * - variant
+     - top
+     - output stream
+     - AXI4 master
+     - ID register
+   * - front
+     - ``msa_front_top``
+     - 32 bits: 24-bit linear value and side byte
+     - yes
+     - ``0x4D53_4101``
+   * - companion
+     - ``msa_companion_top``
+     - 16 bits: 12-bit PWL code and four flags
+     - no
+     - ``0x4D53_4102``
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``aclk``
+     - in
+     - 1
+     - clock of every port
+   * - ``aresetn``
+     - in
+     - 1
+     - core reset, active low
+   * - ``presetn``
+     - in
+     - 1
+     - register reset, active low
+   * - ``s_axis_tdata``
+     - in
+     - 48
+     - four 12-bit codes, pixel ``4k + i`` in bits ``[12i + 11 : 12i]``
+   * - ``s_axis_tuser``
+     - in
+     - 2
+     - bit 0 start of frame, bit 1 exposure (0 long, 1 short)
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - last beat of a line
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - 1
+     - input handshake
+   * - ``m_axis_tdata``
+     - out
+     - 32 (front), 16 (companion)
+     - one pixel per beat, see `Output stream`_
+   * - ``m_axis_tuser``
+     - out
+     - 1
+     - start of frame, on the first pixel of a frame
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - last pixel of an output row
+   * - ``m_axis_tvalid``, ``m_axis_tready``
+     - out, in
+     - 1
+     - output handshake
+   * - ``apb_req_i``, ``apb_rsp_o``
+     - in, out
+     - struct
+     - APB4 slave, types ``apb_req_t`` and ``apb_rsp_t`` (default ``msa_apb_req_t``, ``msa_apb_rsp_t``)
+   * - ``axi_req_o``, ``axi_rsp_i``
+     - out, in
+     - struct
+     - AXI4 master, front only, types ``axi_req_t`` and ``axi_rsp_t`` (default ``msa_axi_req_t``, ``msa_axi_rsp_t``)
+   * - ``qreqn``
+     - in
+     - 1
+     - Q-channel quiescence request, active low
+   * - ``qacceptn``, ``qdeny``, ``qactive``
+     - out
+     - 1
+     - Q-channel responses
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt
+
+The default bus structs are defined in ``msa_pkg``. The APB address is 13 bits wide and the data 32
+bits. The AXI4 master has 4-bit IDs, 32-bit addresses and 128-bit data, and drives ``lock``,
+``cache``, ``prot`` and ``qos`` as zero.
+
+Input stream
+============
+
+Lines arrive on ``s_axis`` as ``WIDTH / 4`` beats. The exposure of a line is taken from
+``TUSER[1]`` of its first beat. ``TUSER[0]`` on a beat starts a new frame at that beat, which is
+then the first beat of long line 0. ``TREADY`` is high whenever the core is out of reset and not
+stopped by the Q-channel. The block never stalls the sensor. A frame whose ``ENABLE`` bit is 0
+when it is committed is accepted and dropped without any SRAM access.
+
+Line order
+----------
+
+Lines carry no row number. The k-th long line of a frame is long row k and the k-th short line is
+short row k. ``STAGGER`` (S, 1 to 32) is the number of long lines that precede short row 0. The only
+legal order of a frame of ``HEIGHT`` (H) rows is::
+
+    L0, L1, ..., L(S-1),
+    S0, L(S), S1, L(S+1), ..., S(H-S-1), L(H-1),
+    S(H-S), ..., S(H-1)
+
+``HEIGHT`` must exceed ``STAGGER``. Any other order is an order error and marks the frame bad,
+except for the automatic linear mode below. A line that is lost in the short-only tail leaves a
+legal prefix, so it is caught by the line-gap watchdog.
+
+Line-gap watchdog
+-----------------
+
+When ``LINE_GAP_MAX`` is not zero, the time from the first beat of one line of a frame to the first
+beat of the next line of the same frame must not exceed ``LINE_GAP_MAX`` clocks. The watchdog runs
+from the first beat of the frame until the frame's last line has started. If the count reaches
+``LINE_GAP_MAX + 1`` without a new line start, a gap error is raised in that clock and the frame
+is bad.
+
+Linear mode
+-----------
+
+Linear mode takes the long exposure alone. It is forced by ``CTRL.LINEAR``, in which case short
+lines are discarded without error and without any SRAM access. It is entered automatically for one
+frame when long row S arrives before any short line of the frame. This takes precedence over the
+order error and raises the ``LINEAR`` event. In an automatically entered linear frame, any short
+line that arrives marks the frame bad (order error). A linear frame expects exactly H long lines in
+order.
+
+Line length
+-----------
+
+A line ends at its ``TLAST`` beat. A ``TLAST`` before beat ``WIDTH / 4`` is a truncated line: the
+line is dropped and the frame is bad. Beat ``WIDTH / 4`` without ``TLAST`` is a long line: the
+frame is bad and the beats that follow are discarded up to ``TLAST`` or the next start of frame. A
+start of frame always ends a discard and starts a frame.
+
+Frame completion
+----------------
+
+An input frame is complete when its last legal line has arrived (H long and H short lines, or H long
+lines in linear mode). A line that arrives after completion and before the next start of frame is
+an extra row: a ``SOF_ERR`` event, and the frame is bad if it has not already left the pipeline. A
+start of frame that arrives before completion also raises ``SOF_ERR`` and marks the unfinished frame
+bad.
+
+Output stream
+=============
+
+Output row r holds the pixels of row r, from column 0 to ``WIDTH - 1``, one pixel per beat.
+``TUSER`` is set on pixel (0, 0) and ``TLAST`` on the last pixel of every row. The output is held
+while ``TREADY`` is low. Front ``TDATA`` is ``{side[7:0], value[23:0]}``. Companion ``TDATA`` is
+``{side[7:4], code[11:0]}``, where the code is the 12-bit PWL encode of the value.
+
+.. list-table:: Side byte
+   :header-rows: 1
+
+   * - bits
+     - name
+     - meaning
+   * - 3:0
+     - WEIGHT
+     - ``min(15, w >> 4)``, the short-exposure weight in sixteenths
+   * - 4
+     - CLIPPED
+     - the clip weight c is 256
+   * - 5
+     - MOTION
+     - the motion confidence m is not zero
+   * - 6
+     - BYPASS
+     - front: the pixel was not temporally filtered. Companion: always 0
+   * - 7
+     - ERROR
+     - fill pixel of a bad frame, or an uncorrectable SRAM word among the pixel's taps
+
+Bad frames
+----------
+
+When a frame becomes bad, the output row in progress is completed with fill pixels and no further
+rows of that frame are sent. A fill pixel has a zero value (zero code) with ERROR set, and in the
+front variant BYPASS set as well. If the frame becomes bad before its first output row has started,
+nothing of it is sent. Because the pipeline runs up to ``STAGGER + 2`` lines behind the input, the
+row at which a bad frame stops depends on timing. Every complete row sent before the fill is exact.
+
+Data path arithmetic
+====================
+
+All arithmetic is on unsigned integers unless stated. ``>>`` truncates toward minus infinity.
+``sat(x, n)`` limits x to ``2^n - 1``.
+
+CFA channel
+-----------
+
+The channel of pixel (row, col) is ``ch = 2 x (row[0] XOR CFA.PHASE[1]) + (col[0] XOR
+CFA.PHASE[0])``. Channel 0 is red, 1 and 2 are green (clear for RCCB) and 3 is blue. Black level
+and the motion noise model are set per channel. ``CFA.PATTERN`` names the pattern for software and
+statistics and does not change the arithmetic.
+
+Decode
+------
+
+A 12-bit code x is decoded with the ``DEC`` table of ``N = min(max(DEC_NSEG, 1), 16)`` segments.
+The segment i is the largest index below N whose ``START_CODE`` is at or below x, and segment 0
+when there is none. Then::
+
+    diff  = max(x - START_CODE[i], 0)
+    value = sat(START_VALUE[i] + (diff << SHIFT[i]), 16)
+    lin   = max(value - BLACK_LEVEL[ch], 0)
+
+Both exposures use the same table. ``lin`` is the 16-bit linear value used everywhere below.
+
+Window and borders
+------------------
+
+Every pixel is computed from the same-colour 3x3 taps of each exposure, which are the pixels at row
+offsets -2, 0 and +2 and column offsets -2, 0 and +2. Rows and columns outside the frame are
+mirrored without repeating the edge: row -1 reads row 1, row -2 reads row 2, row H reads row H - 2
+and row H + 1 reads row H - 3, and likewise for columns with ``WIDTH``. A mirrored tap keeps the
+channel of the pixel it stands for.
+
+Clip weight
+-----------
+
+M is the largest of the nine long taps. With ``T_lo = CLIP_LO``, ``T_hi = CLIP_HI``, ``G =
+CLIP_GAIN.GAIN`` and ``Sh = CLIP_GAIN.SHIFT``::
+
+    c = 256                                  if M >= T_hi
+    c = 0                                    else if M <= T_lo
+    c = min(256, ((M - T_lo) x G) >> Sh)     otherwise
+
+The pixel is clipped when c is 256.
+
+Normalized short
+----------------
+
+With R the committed ``RATIO`` (unsigned 9.7, 0x0080 to 0x8000) and S the centre short tap::
+
+    Sn = (S x R + 64) >> 7
+
+Sn is 24 bits wide.
+
+Motion confidence
+-----------------
+
+The kernel K is ``[[1, 2, 1], [2, 4, 2], [1, 2, 1]]``. From the long taps L_ij and short taps
+S_ij::
+
+    xL   = (sum K_ij x L_ij + 8) >> 4
+    xS   = (sum K_ij x S_ij + 8) >> 4
+    xSn  = (xS x R + 64) >> 7
+    d    = abs(xSn - xL)
+    v    = ((MOT_A[ch] x xL) >> 8) + MOT_B[ch]
+
+``MOT_A`` is unsigned 16.8 and ``MOT_B`` an unsigned 32-bit integer. The variance of the difference
+of the two means is ``(36/256) x ((1 + R') a x + (1 + R'^2) b)`` for a sensor noise model
+``sigma^2 = a x + b`` in long units and a real ratio R', so software programs ``MOT_A = (1 + R') a``
+and ``MOT_B = (1 + R'^2) b`` and absorbs the factor 36/256 in ``MOT_OFFSET``. Both registers are
+wide enough for R' = 256, and software rewrites them with every ratio change.
+
+``LOG2Q4(x)`` is ``16 p + f``, where p is the position of the leading one of x and f the four bits
+below it (zero-filled when p is below 4). ``LOG2Q4(0)`` is 0. Then::
+
+    z = 2 x LOG2Q4(d) - LOG2Q4(v)                    (signed)
+    t = (z - MOT_OFFSET) x MOT_GAIN                  (signed)
+    m = clamp(t >>> MOT_SHIFT, 0, 63)
+
+m is 0 when d is 0, when ``CTRL.MOTION`` is 0 and in linear mode.
+
+Short weight and lean
+---------------------
+
+::
+
+    w = 256                               if c = 256
+    w = c + (((256 - c) x m) >> 6)        else if xL >= LEAN_LEVEL
+    w = c - ((c x m) >> 6)                otherwise
+
+In linear mode w is 0.
+
+Merge
+-----
+
+L is the centre long tap::
+
+    value = ((256 - w) x L + w x Sn + 128) >> 8
+
+In linear mode the value is L. The value equals L exactly when w is 0 and Sn exactly when w is 256,
+so a clipped long pixel never contributes.
+
+Temporal filter (front)
+-----------------------
+
+``prev`` is the reference code of the pixel decoded with the ``REF`` table (24.4 fixed point,
+28 bits). ``cur4 = value << 4``::
+
+    d    = abs(cur4 - prev) >> 4
+    v    = ((TNR_A x (prev >> 4)) >> 8) + TNR_B
+    z    = 2 x LOG2Q4(d) - LOG2Q4(v)
+    g    = (z - TNR_OFFSET) x TNR_GAIN >>> TNR_SHIFT       (g = minus infinity when d = 0)
+    k    = clamp(g, K_MIN, K_MAX)
+    P    = (256 - k) x prev + k x cur4
+    out4 = (P + 128) >> 8                                  (to the reference encoder)
+    out  = P / 4096 rounded half to even, sat 24 bits      (to the stream)
+
+A pixel that is not filtered (filter disabled, no valid reference, after an AXI error, or a fill
+pixel) has ``out = value`` and ``out4 = cur4``, and carries BYPASS. k = 256 gives ``out = value``
+exactly.
+
+Encoders
+--------
+
+The companion output encodes the 24-bit value with the ``ENC`` table to 12 bits, and the reference
+encodes ``out4`` with the ``REF`` table to 16 bits. Both round to nearest. For an input y, the
+segment i is the largest index below N whose ``START_VALUE`` is at or below y, or segment 0, and::
+
+    diff = max(y - START_VALUE[i], 0)
+    half = (SHIFT[i] = 0) ? 0 : 2^(SHIFT[i] - 1)
+    code = sat(START_CODE[i] + ((diff + half) >> SHIFT[i]), 12 or 16)
+
+The reference decode is ``sat(START_VALUE[i] + ((code - START_CODE[i]) << SHIFT[i]), 28)`` with the
+segment chosen by ``START_CODE`` as in `Decode`_, without black level.
+
+Monotone ramp
+-------------
+
+On a static, noise-free ramp the long-driven weight rises while the normalized short stands still
+within one of its steps. Let E be the size of that step in long LSB at the clip level (E = R' x
+q_s, with q_s the decode step of the short at that level) and ``W_c = T_hi - T_lo`` the clip-ramp
+width, with ``G / 2^Sh = 256 / W_c``. Within one short step Sn = s and L = s + u with u from 0 to
+E, so the exact merged value is ``s + u (256 - w) / 256``. It never falls below s, never reaches
+s + E, and falls inside the step by at most ``E^2 / W_c`` from the continuous ramp and ``E / 256``
+from the truncation of c. The invariant is:
+
+    For any two same-colour pixels p and q of one row of a static, noise-free ramp, with q at or
+    beyond p in the rising direction, ``value(q) >= value(p) - ceil(E^2 / W_c + E / 256)``.
+
+Software keeps ``W_c >= E^2`` wherever the ratio allows it, so the output falls by at most 2 LSB.
+At R' = 256 with q_s = 1, E^2 is 65,536 and cannot be met within 16-bit long values, so the bound
+is the formula above.
+
+Statistics
+----------
+
+Each exposure has a 256-bin histogram of ``LOG2Q4(lin)`` of the centre pixel of every output pixel
+(the short exposure is skipped in linear mode). The frame is divided into an 8 x 8 grid of zones of
+``STATS_ZONE.WIDTH`` by ``STATS_ZONE.HEIGHT`` pixels, and pixels beyond the grid count in the last
+zone of their row or column. Each zone counts clipped long pixels and short centre pixels whose
+linear value is at or above ``CLIP_HI``. Counts are 24 bits and saturate. Fill pixels are not
+counted.
+
+Reference frame
+---------------
+
+The reference holds one 16-bit code per pixel, little-endian, at ``REF_BASE + row x REF_STRIDE +
+2 x col``. ``REF_BASE`` and ``REF_STRIDE`` are multiples of 256 and ``REF_STRIDE`` is at least
+``2 x WIDTH``. Reads and writes are INCR bursts of 16 beats of 16 bytes (shorter for the last burst
+of a row), which never cross a 4 KB boundary. Every frame with ``TNR_EN`` set reads and writes
+exactly 2 bytes per pixel when it filters, and writes 2 bytes per pixel when it does not.
+
+Registers
+=========
+
+Every register is 32 bits. Unlisted bits read as zero and ignore writes. ``PSTRB`` selects the
+bytes written. Registers marked pending belong to the pending set, which software writes at any
+time. Reset values apply on ``presetn``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields (reset value)
+   * - 0x000
+     - ID
+     - RO
+     - variant ID, see `Variants`_
+   * - 0x004
+     - CTRL
+     - pending
+     - [0] ENABLE (0), [1] LINEAR (0), [2] TNR_EN (0), [3] STATS_EN (0), [4] MOTION (0)
+   * - 0x008
+     - SHADOW
+     - RW live
+     - [0] HOLD (0)
+   * - 0x00C
+     - STATUS
+     - RO live, core
+     - [0] INPUT_ACTIVE, [1] HEAD_ACTIVE, [2] BLANKING, [3] STOPPED, [4] REF_VALID, [5] LINEAR
+   * - 0x010
+     - EVENT
+     - W1C
+     - event bits, see `Events and interrupt`_ (0)
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - one enable per event bit (0)
+   * - 0x018
+     - IRQ_STATUS
+     - RO
+     - EVENT AND IRQ_ENABLE
+   * - 0x01C
+     - ECC_INJECT
+     - W1S, self-clearing
+     - [0] STG_SINGLE, [1] STG_DOUBLE, [2] LBUF_SINGLE, [3] LBUF_DOUBLE (0)
+   * - 0x020
+     - WIDTH
+     - pending
+     - [11:0] pixels per line, a multiple of 8 from 8 to 3840 (3840)
+   * - 0x024
+     - HEIGHT
+     - pending
+     - [11:0] rows, 3 to 4095 (2160)
+   * - 0x028
+     - STAGGER
+     - pending
+     - [5:0] 1 to 32 (32)
+   * - 0x02C
+     - LINE_GAP_MAX
+     - pending
+     - [19:0] clocks, 0 disables (0)
+   * - 0x030
+     - CFA
+     - pending
+     - [0] PATTERN, 0 RGGB 1 RCCB (0), [2:1] PHASE (0)
+   * - 0x034
+     - RATIO
+     - pending
+     - [15:0] unsigned 9.7 (0x0800)
+   * - 0x038
+     - BLACK_LEVEL01
+     - pending
+     - [15:0] channel 0 (0), [31:16] channel 1 (0)
+   * - 0x03C
+     - BLACK_LEVEL23
+     - pending
+     - [15:0] channel 2 (0), [31:16] channel 3 (0)
+   * - 0x040
+     - CLIP_LO
+     - pending
+     - [15:0] T_lo (0xE000)
+   * - 0x044
+     - CLIP_HI
+     - pending
+     - [15:0] T_hi (0xF000)
+   * - 0x048
+     - CLIP_GAIN
+     - pending
+     - [15:0] GAIN (1), [20:16] SHIFT (4)
+   * - 0x050 + 4ch
+     - MOT_A0..3
+     - pending
+     - [23:0] unsigned 16.8 (0)
+   * - 0x060 + 4ch
+     - MOT_B0..3
+     - pending
+     - [31:0] (0)
+   * - 0x070
+     - MOT_PARAM
+     - pending
+     - [11:0] OFFSET signed (0), [23:16] GAIN (0), [27:24] SHIFT (0)
+   * - 0x074
+     - LEAN_LEVEL
+     - pending
+     - [15:0] (0x8000)
+   * - 0x080
+     - TNR_A
+     - pending
+     - [23:0] unsigned 16.8 (0)
+   * - 0x084
+     - TNR_B
+     - pending
+     - [31:0] (0)
+   * - 0x088
+     - TNR_PARAM
+     - pending
+     - [11:0] OFFSET signed (0), [23:16] GAIN (0), [27:24] SHIFT (0)
+   * - 0x08C
+     - TNR_K
+     - pending
+     - [8:0] K_MIN (64), [24:16] K_MAX (256)
+   * - 0x090
+     - REF_BASE
+     - pending
+     - [31:8] (0), [7:0] read as zero
+   * - 0x094
+     - REF_STRIDE
+     - pending
+     - [23:8] (0x1E), [7:0] read as zero
+   * - 0x098
+     - DMA_LIMIT
+     - pending
+     - [3:0] LA_MAX (8), [11:8] WR_MAX (8)
+   * - 0x0A0
+     - STATS_ZONE
+     - pending
+     - [11:0] WIDTH (480), [27:16] HEIGHT (270)
+   * - 0x0B0
+     - PWL_NSEG
+     - pending
+     - [4:0] DEC (1), [12:8] ENC (1), [20:16] REF (1)
+   * - 0x100 + 8i
+     - DEC_SEG_i_A
+     - pending
+     - [11:0] START_CODE (0), [19:16] SHIFT (4)
+   * - 0x104 + 8i
+     - DEC_SEG_i_B
+     - pending
+     - [15:0] START_VALUE (0)
+   * - 0x180 + 8i
+     - ENC_SEG_i_A
+     - pending
+     - [11:0] START_CODE (0), [20:16] SHIFT (12)
+   * - 0x184 + 8i
+     - ENC_SEG_i_B
+     - pending
+     - [23:0] START_VALUE (0)
+   * - 0x200 + 8i
+     - REF_SEG_i_A
+     - pending
+     - [15:0] START_CODE (0), [20:16] SHIFT (12)
+   * - 0x204 + 8i
+     - REF_SEG_i_B
+     - pending
+     - [27:0] START_VALUE (0)
+   * - 0x300 + 4n
+     - counter n
+     - RO, write clears
+     - [15:0] saturating count (0), see `Counters`_
+   * - 0x1000 to 0x1FFF
+     - statistics window
+     - RO, core
+     - see `Statistics window`_
+
+Any other address ends with ``PSLVERR`` and zero read data. Writes to RO registers are ignored
+without an error.
+
+Configuration sets
+------------------
+
+The pending set is committed at the first beat of every input frame (the beat with ``TUSER[0]``),
+unless ``SHADOW.HOLD`` is set: the pending set is copied to the frame set, which the input side
+uses for that frame. When the pipeline starts that frame, after the previous frame has ended, the
+frame set is copied to the pipeline set, which every stage after the stagger buffer uses. Each
+frame therefore runs on the configuration committed at its own start of frame. With HOLD set, the
+frame set keeps its value and the frame reuses it.
+
+The commit clamps values: ``RATIO`` below 0x0080 becomes 0x0080 and above 0x8000 becomes 0x8000,
+``WIDTH`` is limited to 8 to 3840 with bits [2:0] cleared, ``HEIGHT`` to 3 to 4095, ``STAGGER`` to
+1 to 32 and then to ``HEIGHT - 1``. Each clamp raises ``CFG_ERR``. The pending registers read back
+what software wrote.
+
+An APB write that completes in the clock of a commit is not part of that commit. It lands in the
+pending set after the copy, and the next commit takes it.
+
+Events and interrupt
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - event
+     - bit
+     - event
+   * - 0
+     - FRAME_START: a frame was committed
+     - 8
+     - OVERFLOW: no free stagger slot at a line start
+   * - 1
+     - FRAME_DONE: a frame left the output
+     - 9
+     - ECC_SEC: a single-bit error was corrected
+   * - 2
+     - FRAME_BAD: a frame became bad
+     - 10
+     - ECC_DED: an uncorrectable word was read
+   * - 3
+     - TRUNC_LINE
+     - 11
+     - AXI_ERR: a read or write error response
+   * - 4
+     - LONG_LINE
+     - 12
+     - CFG_ERR: a value was clamped at commit
+   * - 5
+     - SOF_ERR: early start of frame or extra row
+     - 13
+     - Q_DENY: a quiescence request was denied
+   * - 6
+     - ORDER_ERR
+     - 14
+     - LINEAR: automatic linear mode was entered
+   * - 7
+     - GAP_ERR
+     -
+     -
+
+``EVENT`` bits are set by events and cleared by writing 1. When a write of 1 and a new event meet
+in one clock, the bit stays set. ``irq`` is a registered OR of ``IRQ_STATUS``, so it follows a
+change one clock later.
+
+Counters
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - n
+     - counts
+     - n
+     - counts
+   * - 0
+     - frames done
+     - 8
+     - stagger buffer words corrected
+   * - 1
+     - bad frames
+     - 9
+     - stagger buffer words uncorrectable
+   * - 2
+     - truncated lines
+     - 10
+     - line buffer words corrected
+   * - 3
+     - long lines
+     - 11
+     - line buffer words uncorrectable
+   * - 4
+     - early starts of frame and extra rows
+     - 12
+     - AXI read error responses
+   * - 5
+     - order errors
+     - 13
+     - AXI write error responses
+   * - 6
+     - line-gap errors
+     - 14
+     - configuration clamps
+   * - 7
+     - overflows
+     -
+     -
+
+Counters stop at 0xFFFF. A read returns the value before any increment in the same clock. A write
+of any value clears the counter, and an increment in the same clock leaves it at the size of that
+increment.
+
+Error injection
+---------------
+
+Writing 1 to an ``ECC_INJECT`` bit arms it. The next word written to that memory has data bit 0
+inverted (single) or data bits 0 and 1 inverted (double) after its check bits are computed, and the
+bit then clears. For the line buffers, the next word written to any line of either exposure takes
+the error, the long exposure first when both are written in one clock.
+
+Statistics window
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - content
+   * - 0x1000 + 4b
+     - long histogram bin b
+   * - 0x1400 + 4b
+     - short histogram bin b
+   * - 0x1800 + 4z
+     - zone z clipped long count, z = 8 x zone row + zone column
+   * - 0x1900 + 4z
+     - zone z short count at or above ``CLIP_HI``
+   * - 0x1A00
+     - [0] VALID: the bank's frame was good
+
+The two banks swap at frame end. The finished bank can be read from the next start of frame until
+the following frame end, and a read may add wait states. A read in blanking, or while the core is
+in reset, ends with ``PSLVERR`` and zero data, including a read already waiting. Writes end with
+``PSLVERR``.
+
+Errors and recovery
+===================
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - action
+   * - truncated line
+     - line dropped, frame bad
+   * - long line
+     - beats discarded up to ``TLAST`` or the next start of frame, frame bad
+   * - early start of frame, extra row
+     - frame bad; the start of frame starts the next frame
+   * - order error, line-gap error
+     - frame bad
+   * - no free slot at a line start
+     - line dropped, overflow, frame bad
+   * - a start of frame while the previous frame has not yet started in the pipeline
+     - the previous frame is bad and is dropped whole, overflow
+   * - ECC single-bit error
+     - corrected and counted
+   * - ECC double-bit error
+     - counted, ERROR on the pixels whose taps include the word (see below), event
+   * - AXI read or write error response
+     - BYPASS from the next pixel issued to the end of the frame, no new reads, event. A write
+       error also invalidates the reference
+   * - ratio, width, height or stagger out of range
+     - clamped at commit, ``CFG_ERR``
+
+A bad frame accepts no more lines until the next start of frame and frees its slots. Its statistics
+bank is marked invalid and the reference is invalid for the next frame. A bad frame no longer
+filters, so its fill pixels never wait for reference data.
+
+An uncorrectable word read from the stagger buffer is written into the line buffer with its check
+bits poisoned, so it stays uncorrectable while it is in the window. ERROR is set on every output
+pixel with a tap taken from a decoded code of an uncorrectable word, and the tap takes the
+uncorrected data. Poisoned words are not counted again by the line buffer counters.
+
+Reset
+=====
+
+Each reset pin is synchronized to ``aclk`` on both edges. Its assertion reaches the registers three
+clock edges after the pin falls, and its release two clock edges after the pin rises. Between the
+second and third edge of an assertion, the early copy of the reset stops every transfer from one
+reset domain into the other (commits and event captures), so an asynchronous reset of one domain
+never corrupts the other. A reset must therefore be held low for at least four clocks, with the
+clock running.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset
+     - what it resets
+     - behaviour while asserted and after release
+   * - ``aresetn`` alone
+     - stream ports, every buffer, frame and pipeline sets, AXI master, Q-channel, statistics
+     - ``TREADY`` and ``TVALID`` low, AXI ``VALID`` and ``READY`` low. APB accesses to STATUS and
+       the statistics window end with ``PSLVERR`` and zero data, including one already waiting.
+       Other registers work. An output row in progress is cut short. After release the core waits
+       for a start of frame, which commits the pending set. The reference is invalid.
+   * - ``presetn`` alone
+     - pending set, SHADOW, EVENT, IRQ_ENABLE, ECC_INJECT, counters
+     - ``PREADY`` low, so no APB transfer completes. The running frame continues on its frame and
+       pipeline sets, and the next commit takes the reset values (so ``ENABLE`` is 0).
+
+An access in the first clock after a reset is released completes normally.
+
+Q-channel
+=========
+
+The block is quiescent between frames when the output frame has ended (last beat accepted and, in
+the front variant, every write response returned), the reference tracker is empty, no input frame
+has started and no APB transfer is in progress. A falling ``qreqn`` that meets quiescence is
+accepted (``qacceptn`` falls) and the block enters the stopped state. A falling ``qreqn`` at any
+other time is denied (``qdeny`` rises and a ``Q_DENY`` event is raised) and ``qdeny`` falls after
+``qreqn`` rises. While stopped, ``TREADY`` and ``PREADY`` are low and no SRAM is accessed. A rising
+``qreqn`` ends the stopped state and ``qacceptn`` rises one clock later. ``qactive`` is high while
+``s_axis_tvalid`` or ``PSEL`` is high or a frame is in flight, so an APB access or a sensor beat asks
+the clock controller to wake the block, and an APB access in the stopped state completes after the
+exit.
+
+The sensor cannot be stalled, so the controller must end quiescence before the next start of frame.
+A frame whose first beat arrives while stopped loses beats, is reported bad, and the next frame is
+taken normally.
+
+Power
+=====
+
+Every data register loads only when its stage holds valid data. Each unit has its own clock gate,
+enabled only when the active mode uses the unit and the unit holds data: linear mode stops the
+short half of the line buffers and the motion detector, a frame that does not use the temporal
+filter stops it and the reference DMA, and ``STATS_EN`` 0 stops the statistics. Blanking runs from
+frame end to the next start of frame. In blanking every SRAM sleeps and is not accessed, and only
+the APB path, the Q-channel and the input watch are clocked.
