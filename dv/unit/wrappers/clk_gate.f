@@ -1,0 +1,2 @@
+rtl/msa_clk_gate.sv
+dv/unit/wrappers/tb_clk_gate.sv

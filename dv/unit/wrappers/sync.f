@@ -1,0 +1,2 @@
+rtl/msa_sync.sv
+dv/unit/wrappers/tb_sync.sv
