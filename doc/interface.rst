@@ -256,7 +256,8 @@ CLIP_GAIN.GAIN`` and ``Sh = CLIP_GAIN.SHIFT``::
     c = 0                                    else if M <= T_lo
     c = min(256, ((M - T_lo) x G) >> Sh)     otherwise
 
-The pixel is clipped when c is 256.
+The pixel is clipped when c is 256. The clip weight is computed in linear mode too, so CLIPPED
+can be set there while WEIGHT and MOTION are 0.
 
 Normalized short
 ----------------
@@ -279,7 +280,8 @@ S_ij::
     d    = abs(xSn - xL)
     v    = ((MOT_A[ch] x xL) >> 8) + MOT_B[ch]
 
-``MOT_A`` is unsigned 16.8 and ``MOT_B`` an unsigned 32-bit integer. The variance of the difference
+``MOT_A`` is unsigned 16.8 and ``MOT_B`` an unsigned 32-bit integer, and v is kept to its full 33
+bits. The variance of the difference
 of the two means is ``(36/256) x ((1 + R') a x + (1 + R'^2) b)`` for a sensor noise model
 ``sigma^2 = a x + b`` in long units and a real ratio R', so software programs ``MOT_A = (1 + R') a``
 and ``MOT_B = (1 + R'^2) b`` and absorbs the factor 36/256 in ``MOT_OFFSET``. Both registers are
@@ -325,19 +327,21 @@ Temporal filter (front)
     v    = ((TNR_A x (prev >> 4)) >> 8) + TNR_B
     z    = 2 x LOG2Q4(d) - LOG2Q4(v)
     g    = (z - TNR_OFFSET) x TNR_GAIN >>> TNR_SHIFT       (g = minus infinity when d = 0)
-    k    = clamp(g, K_MIN, K_MAX)
+    k    = min(max(g, K_MIN), K_MAX, 256)
     P    = (256 - k) x prev + k x cur4
     out4 = (P + 128) >> 8                                  (to the reference encoder)
     out  = P / 4096 rounded half to even, sat 24 bits      (to the stream)
 
-A pixel that is not filtered (filter disabled, no valid reference, after an AXI error, or a fill
+v is kept to its full 41 bits. When ``K_MIN`` exceeds ``K_MAX``, ``K_MAX`` wins. A pixel that is
+not filtered (filter disabled, no valid reference, after an AXI error, or a fill
 pixel) has ``out = value`` and ``out4 = cur4``, and carries BYPASS. k = 256 gives ``out = value``
 exactly.
 
 Encoders
 --------
 
-The companion output encodes the 24-bit value with the ``ENC`` table to 12 bits, and the reference
+Each encoder uses ``N = min(max(NSEG, 1), 16)`` segments of its own table. The companion output
+encodes the 24-bit value with the ``ENC`` table to 12 bits, and the reference
 encodes ``out4`` with the ``REF`` table to 16 bits. Both round to nearest. For an input y, the
 segment i is the largest index below N whose ``START_VALUE`` is at or below y, or segment 0, and::
 
@@ -345,8 +349,8 @@ segment i is the largest index below N whose ``START_VALUE`` is at or below y, o
     half = (SHIFT[i] = 0) ? 0 : 2^(SHIFT[i] - 1)
     code = sat(START_CODE[i] + ((diff + half) >> SHIFT[i]), 12 or 16)
 
-The reference decode is ``sat(START_VALUE[i] + ((code - START_CODE[i]) << SHIFT[i]), 28)`` with the
-segment chosen by ``START_CODE`` as in `Decode`_, without black level.
+The reference decode is ``sat(START_VALUE[i] + (max(code - START_CODE[i], 0) << SHIFT[i]), 28)``
+with the segment chosen by ``START_CODE`` as in `Decode`_, without black level.
 
 Monotone ramp
 -------------
@@ -372,7 +376,7 @@ Statistics
 Each exposure has a 256-bin histogram of ``LOG2Q4(lin)`` of the centre pixel of every output pixel
 (the short exposure is skipped in linear mode). The frame is divided into an 8 x 8 grid of zones of
 ``STATS_ZONE.WIDTH`` by ``STATS_ZONE.HEIGHT`` pixels, and pixels beyond the grid count in the last
-zone of their row or column. Each zone counts clipped long pixels and short centre pixels whose
+zone of their row or column (with a zone size of 0, every pixel is in the last zone). Each zone counts clipped long pixels and short centre pixels whose
 linear value is at or above ``CLIP_HI``. Counts are 24 bits and saturate. Fill pixels are not
 counted.
 
@@ -574,8 +578,9 @@ frame therefore runs on the configuration committed at its own start of frame. W
 frame set keeps its value and the frame reuses it.
 
 The commit clamps values: ``RATIO`` below 0x0080 becomes 0x0080 and above 0x8000 becomes 0x8000,
-``WIDTH`` is limited to 8 to 3840 with bits [2:0] cleared, ``HEIGHT`` to 3 to 4095, ``STAGGER`` to
-1 to 32 and then to ``HEIGHT - 1``. Each clamp raises ``CFG_ERR``. The pending registers read back
+``WIDTH`` is limited to 8 to 3840 with bits [2:0] cleared (clearing them is a clamp too), ``HEIGHT`` to 3 to 4095, ``STAGGER`` to
+1 to 32 and then to the clamped ``HEIGHT - 1``. ``REF_BASE`` and ``REF_STRIDE`` enter the
+configuration set as byte values, with their low eight bits zero. Each clamp raises ``CFG_ERR``. The pending registers read back
 what software wrote.
 
 An APB write that completes in the clock of a commit is not part of that commit. It lands in the
@@ -681,7 +686,9 @@ Error injection
 Writing 1 to an ``ECC_INJECT`` bit arms it. The next word written to that memory has data bit 0
 inverted (single) or data bits 0 and 1 inverted (double) after its check bits are computed, and the
 bit then clears. For the line buffers, the next word written to any line of either exposure takes
-the error, the long exposure first when both are written in one clock.
+the error. When both the single and the double bit are armed and a long and a short word are
+written in one clock, the long word takes the double error and the short word the single one.
+Otherwise the long word is served first and the other bit waits for the next write.
 
 Statistics window
 -----------------
@@ -744,7 +751,9 @@ filters, so its fill pixels never wait for reference data.
 An uncorrectable word read from the stagger buffer is written into the line buffer with its check
 bits poisoned, so it stays uncorrectable while it is in the window. ERROR is set on every output
 pixel with a tap taken from a decoded code of an uncorrectable word, and the tap takes the
-uncorrected data. Poisoned words are not counted again by the line buffer counters.
+uncorrected data. Poisoned words are not counted again by the line buffer counters. The ECC counters count words
+read with an error, so an error stored in a line buffer word is counted each time that word is read
+(twice for a line buffer word, which two head rows read).
 
 Reset
 =====

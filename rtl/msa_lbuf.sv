@@ -1,0 +1,346 @@
+module msa_lbuf
+  import msa_pkg::*;
+  import msa_lbuf_pkg::*;
+#(
+    parameter int unsigned WORDS = MSA_WORDS_PER_LINE
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // lint_off: the unit reads only its own fields of the pipeline set
+    /* verilator lint_off UNUSEDSIGNAL */
+    input msa_cfg_t   cfg_pipe,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       issue_valid,
+    // lint_off: framing is taken from the row and column, so the issue flags are left unread
+    /* verilator lint_off UNUSEDSIGNAL */
+    input msa_issue_t issue,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       sleep,
+
+    output logic        win_valid,
+    output msa_window_t win,
+
+    // lint_off: the stagger buffer fields are for msa_stagger
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  msa_inject_t inject,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        inject_ack_single,
+    output logic        inject_ack_double,
+    output msa_events_t events,
+    output logic        busy_long,
+    output logic        busy_short
+);
+
+  localparam int unsigned LATENCY = 8;
+  localparam int unsigned ADDR_W = $clog2(WORDS);
+  localparam int unsigned LINE_W = $clog2(MSA_LBUF_LINES);
+  localparam int unsigned WORD_COL_W = $clog2(MSA_CODES_PER_WORD);
+  localparam int unsigned ACCESS = 1;
+  localparam int unsigned READ = 2;
+  localparam int unsigned SELECT = 3;
+  localparam int unsigned DECODE = 4;
+  localparam int unsigned TAPS = 7;
+  localparam msa_row_idx_t WINDOW_ROW_MIN = 12'd2;
+  localparam msa_row_idx_t TOP_ROW_MIN = 12'd4;
+  localparam msa_col_idx_t WINDOW_COL_MIN = 12'd2;
+  localparam int unsigned LONG = 0;
+  localparam int unsigned SHORT = 1;
+
+  typedef struct packed {
+    logic                  window;
+    logic                  out;
+    logic                  read_mid;
+    logic                  read_top;
+    logic                  write;
+    logic [LINE_W-1:0]     line;
+    logic [ADDR_W-1:0]     addr;
+    logic [WORD_COL_W-1:0] word_col;
+    msa_lbuf_row_src_e     top_src;
+    msa_lbuf_row_src_e     bottom_src;
+    msa_lbuf_col_src_e     left_src;
+    msa_lbuf_col_src_e     right_src;
+    msa_meta_t             meta;
+  } position_t;
+
+  // position of the issue and of its output pixel
+  msa_row_idx_t row;
+  msa_col_idx_t col;
+  msa_row_idx_t height;
+  msa_col_idx_t width;
+  logic         code_present;
+  position_t    position;
+
+  assign row    = issue.row;
+  assign col    = issue.col;
+  assign height = cfg_pipe.height;
+  assign width  = cfg_pipe.width;
+
+  assign code_present = row < height && col < width;
+
+  always_comb begin
+    position          = '0;
+    position.window   = row >= WINDOW_ROW_MIN;
+    position.out      = row >= WINDOW_ROW_MIN && col >= WINDOW_COL_MIN;
+    position.read_mid = col[WORD_COL_W-1:0] == '0 && col < width && row >= WINDOW_ROW_MIN;
+    position.read_top = col[WORD_COL_W-1:0] == '0 && col < width && row >= TOP_ROW_MIN;
+    position.write    = col[WORD_COL_W-1:0] == '1 && code_present;
+    position.line     = row[LINE_W-1:0];
+    position.addr     = col[WORD_COL_W+:ADDR_W];
+    position.word_col = col[WORD_COL_W-1:0];
+
+    // mirrored rows: -2 reads 2, -1 reads 1, H reads H - 2, H + 1 reads H - 3
+    if (row == WINDOW_ROW_MIN) position.top_src = MSA_LBUF_ROW_ENTER;
+    else if (row == WINDOW_ROW_MIN + 12'd1) position.top_src = MSA_LBUF_ROW_MID;
+    else position.top_src = MSA_LBUF_ROW_TOP;
+
+    if (row < height) position.bottom_src = MSA_LBUF_ROW_ENTER;
+    else if (row == height) position.bottom_src = MSA_LBUF_ROW_MID;
+    else position.bottom_src = MSA_LBUF_ROW_TOP;
+
+    // mirrored columns, likewise
+    if (col == WINDOW_COL_MIN) position.left_src = MSA_LBUF_COL_NEWEST;
+    else if (col == WINDOW_COL_MIN + 12'd1) position.left_src = MSA_LBUF_COL_CENTRE;
+    else position.left_src = MSA_LBUF_COL_OLDEST;
+
+    if (col < width) position.right_src = MSA_LBUF_COL_NEWEST;
+    else if (col == width) position.right_src = MSA_LBUF_COL_CENTRE;
+    else position.right_src = MSA_LBUF_COL_OLDEST;
+
+    position.meta.row     = row - WINDOW_ROW_MIN;
+    position.meta.col     = col - WINDOW_COL_MIN;
+    position.meta.sof     = row == WINDOW_ROW_MIN && col == WINDOW_COL_MIN;
+    position.meta.eol     = col == width + 12'd1;
+    position.meta.eof     = row == height + 12'd1 && col == width + 12'd1;
+    position.meta.fill    = issue.fill;
+    position.meta.linear  = issue.linear;
+    position.meta.channel = msa_channel(cfg_pipe.cfa_phase, position.meta.row, position.meta.col);
+  end
+
+  // pipeline, from the select stage on only for rows that reach the window
+  logic [LATENCY:1] valid_q;
+  position_t position_q[LATENCY:1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q[ACCESS] <= issue_valid;
+      valid_q[READ]   <= valid_q[ACCESS];
+      valid_q[SELECT] <= valid_q[READ] && position_q[READ].window;
+      for (int unsigned stage = SELECT + 1; stage <= LATENCY; stage++) begin
+        valid_q[stage] <= valid_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) position_q[ACCESS] <= position;
+    if (valid_q[ACCESS]) position_q[READ] <= position_q[ACCESS];
+    if (valid_q[READ] && position_q[READ].window) position_q[SELECT] <= position_q[READ];
+    for (int unsigned stage = SELECT + 1; stage <= LATENCY; stage++) begin
+      if (valid_q[stage-1]) position_q[stage] <= position_q[stage-1];
+    end
+  end
+
+  // exposure enables, the short half idle in linear mode
+  logic [1:0][LATENCY:1] active;
+  logic [1:0] issue_active;
+
+  always_comb begin
+    for (int unsigned stage = 1; stage <= LATENCY; stage++) begin
+      active[LONG][stage]  = valid_q[stage];
+      active[SHORT][stage] = valid_q[stage] && !position_q[stage].meta.linear;
+    end
+  end
+
+  assign issue_active[LONG] = issue_valid;
+  assign issue_active[SHORT] = issue_valid && !issue.linear;
+
+  assign busy_long = |active[LONG];
+  assign busy_short = |active[SHORT];
+
+  // error injection, the long write first
+  logic [1:0] write_access;
+  logic [1:0] inject_single_to;
+  logic [1:0] inject_double_to;
+
+  assign write_access[LONG] = active[LONG][ACCESS] && position_q[ACCESS].write;
+  assign write_access[SHORT] = active[SHORT][ACCESS] && position_q[ACCESS].write;
+  assign inject_double_to[LONG] = inject.lbuf_double && write_access[LONG];
+  assign inject_double_to[SHORT] = inject.lbuf_double && write_access[SHORT] && !write_access[LONG];
+  assign inject_single_to[LONG] = inject.lbuf_single && write_access[LONG] && !inject.lbuf_double;
+  assign inject_single_to[SHORT] = inject.lbuf_single && write_access[SHORT] &&
+      !inject_single_to[LONG] && !inject_double_to[SHORT];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_ack_single <= 1'b0;
+      inject_ack_double <= 1'b0;
+    end else begin
+      inject_ack_single <= |inject_single_to;
+      inject_ack_double <= |inject_double_to;
+    end
+  end
+
+  // short half clock
+  logic clk_short;
+
+  msa_clk_gate u_short_gate (
+      .clk    (clk),
+      .en     (issue_active[SHORT] || busy_short),
+      .test_en(1'b0),
+      .gclk   (clk_short)
+  );
+
+  // exposure planes
+  logic [1:0] plane_clk;
+  msa_code_t [1:0] issue_code;
+  logic [1:0] issue_err;
+  logic [1:0] sec_mid;
+  logic [1:0] sec_top;
+  logic [1:0] ded_mid;
+  logic [1:0] ded_top;
+  msa_tap3_t [1:0] taps;
+  logic [1:0] taps_err;
+
+  assign plane_clk[LONG]   = clk;
+  assign plane_clk[SHORT]  = clk_short;
+  assign issue_code[LONG]  = issue.code_long;
+  assign issue_code[SHORT] = issue.code_short;
+  assign issue_err[LONG]   = issue.err_long;
+  assign issue_err[SHORT]  = issue.err_short;
+
+  for (genvar exposure = 0; exposure < 2; exposure++) begin : g_plane
+    msa_lbuf_plane #(
+        .WORDS(WORDS)
+    ) u_plane (
+        .clk           (plane_clk[exposure]),
+        .rst_n         (rst_n),
+        .sleep         (sleep),
+        .issue_load    (issue_active[exposure] && code_present),
+        .issue_word_col(position.word_col),
+        .issue_code    (issue_code[exposure]),
+        .issue_err     (issue_err[exposure]),
+        .read_mid      (active[exposure][ACCESS] && position_q[ACCESS].read_mid),
+        .read_top      (active[exposure][ACCESS] && position_q[ACCESS].read_top),
+        .write         (write_access[exposure]),
+        .line          (position_q[ACCESS].line),
+        .addr          (position_q[ACCESS].addr),
+        .inject_single (inject_single_to[exposure]),
+        .inject_double (inject_double_to[exposure]),
+        .sec_mid       (sec_mid[exposure]),
+        .sec_top       (sec_top[exposure]),
+        .ded_mid       (ded_mid[exposure]),
+        .ded_top       (ded_top[exposure]),
+        .load_codes    (active[exposure][SELECT]),
+        .word_col      (position_q[SELECT].word_col),
+        .top_src       (position_q[SELECT].top_src),
+        .bottom_src    (position_q[SELECT].bottom_src),
+        .decode_valid  (active[exposure][DECODE]),
+        .channel       (position_q[DECODE].meta.channel),
+        .pwl_table     (cfg_pipe.dec),
+        .nseg          (cfg_pipe.dec_nseg),
+        .black_level   (cfg_pipe.black_level),
+        .stage5_valid  (active[exposure][DECODE+1]),
+        .stage6_valid  (active[exposure][DECODE+2]),
+        .load_taps     (active[exposure][TAPS]),
+        .left_src      (position_q[TAPS].left_src),
+        .right_src     (position_q[TAPS].right_src),
+        .taps          (taps[exposure]),
+        .taps_err      (taps_err[exposure])
+    );
+  end
+
+  // Read flags are qualified with the stage valid here, so that a short clock stopped after
+  // a read cannot leave a count standing.
+  logic [1:0][1:0] read_corrected;
+  logic [1:0][1:0] read_uncorrectable;
+
+  always_comb begin
+    for (int unsigned exposure = 0; exposure < 2; exposure++) begin
+      read_corrected[exposure]     = {sec_top[exposure], sec_mid[exposure]} &
+          {2{active[exposure][READ]}};
+      read_uncorrectable[exposure] = {ded_top[exposure], ded_mid[exposure]} &
+          {2{active[exposure][READ]}};
+    end
+  end
+
+  // the flags are registered before they are counted, to keep the count off the SRAM read path
+  logic [1:0][1:0] read_corrected_q;
+  logic [1:0][1:0] read_uncorrectable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_corrected_q     <= '0;
+      read_uncorrectable_q <= '0;
+      events               <= '0;
+    end else begin
+      read_corrected_q     <= read_corrected;
+      read_uncorrectable_q <= read_uncorrectable;
+      events.lbuf_sec      <= 4'($countones(read_corrected_q));
+      events.lbuf_ded      <= 4'($countones(read_uncorrectable_q));
+    end
+  end
+
+  // output
+  assign win_valid = valid_q[LATENCY] && position_q[LATENCY].out;
+
+  always_comb begin
+    win.meta       = position_q[LATENCY].meta;
+    win.meta.err   = taps_err[LONG] || (taps_err[SHORT] && !position_q[LATENCY].meta.linear);
+    win.taps_long  = taps[LONG];
+    win.taps_short = position_q[LATENCY].meta.linear ? '0 : taps[SHORT];
+  end
+
+`ifndef SYNTHESIS
+  // columns arrive in raster order from (0, 0) to (HEIGHT + 1, WIDTH + 1)
+  logic         expect_known;
+  msa_row_idx_t expect_row;
+  msa_col_idx_t expect_col;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_known <= 1'b0;
+    end else if (issue_valid) begin
+      expect_known <= !(row == height + 12'd1 && col == width + 12'd1);
+      if (col == width + 12'd1) begin
+        expect_row <= row + 12'd1;
+        expect_col <= '0;
+      end else begin
+        expect_row <= row;
+        expect_col <= col + 12'd1;
+      end
+    end
+  end
+
+  a_issue_known :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> !$isunknown(
+      {issue.row, issue.col, issue.fill, issue.linear}
+  ));
+
+  a_issue_raster_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_valid && expect_known && !(row == '0 && col == '0) |->
+    row == expect_row && col == expect_col);
+
+  a_issue_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_valid |-> row <= height + 12'd1 && col <= width + 12'd1);
+
+  a_no_issue_asleep :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> !sleep);
+
+  a_win_known :
+  assert property (@(posedge clk) disable iff (!rst_n) win_valid |-> !$isunknown(win));
+
+  a_inject_acks_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    inject_ack_single || inject_ack_double |=> !inject_ack_single && !inject_ack_double);
+
+  a_short_idle_in_linear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_valid && issue.linear |-> !issue_active[SHORT]);
+`endif
+
+endmodule
