@@ -564,7 +564,8 @@ time. Reset values apply on ``presetn``.
      - RO, core
      - see `Statistics window`_
 
-Any other address ends with ``PSLVERR`` and zero read data. Writes to RO registers are ignored
+Any other address, and any address that is not a multiple of 4, ends with ``PSLVERR`` and zero
+read data. Writes to RO registers are ignored
 without an error.
 
 Configuration sets
@@ -629,7 +630,8 @@ Events and interrupt
      -
      -
 
-``EVENT`` bits are set by events and cleared by writing 1. When a write of 1 and a new event meet
+``EVENT`` bits are set by events and cleared by writing 1. FRAME_START is raised on every commit,
+also under ``SHADOW.HOLD``. CFG_ERR is raised one clock after the commit that clamped. When a write of 1 and a new event meet
 in one clock, the bit stays set. ``irq`` is a registered OR of ``IRQ_STATUS``, so it follows a
 change one clock later.
 
@@ -670,14 +672,14 @@ Counters
    * - 6
      - line-gap errors
      - 14
-     - configuration clamps
+     - clamped values (up to four a commit)
    * - 7
      - overflows
      -
      -
 
 Counters stop at 0xFFFF. A read returns the value before any increment in the same clock. A write
-of any value clears the counter, and an increment in the same clock leaves it at the size of that
+of any value, with any ``PSTRB``, clears the counter, and an increment in the same clock leaves it at the size of that
 increment.
 
 Error injection
@@ -782,17 +784,22 @@ clock running.
      - ``PREADY`` low, so no APB transfer completes. The running frame continues on its frame and
        pipeline sets, and the next commit takes the reset values (so ``ENABLE`` is 0).
 
-An access in the first clock after a reset is released completes normally.
+``PREADY`` falls, and STATUS and window accesses start to end with ``PSLVERR``, at the early copy
+of the reset, one clock before the reset reaches the registers. A commit is blocked for as long as
+``presetn`` is asserted, so a start of frame in that time keeps the previous frame set. An access
+in the first clock after a reset is released completes normally.
 
 Q-channel
 =========
 
 The block is quiescent between frames when the output frame has ended (last beat accepted and, in
 the front variant, every write response returned), the reference tracker is empty, no input frame
-has started and no APB transfer is in progress. A falling ``qreqn`` that meets quiescence is
+has started and no APB transfer is in progress. A falling ``qreqn`` that meets quiescence, with ``s_axis_tvalid`` low in the same clock, is
 accepted (``qacceptn`` falls) and the block enters the stopped state. A falling ``qreqn`` at any
 other time is denied (``qdeny`` rises and a ``Q_DENY`` event is raised) and ``qdeny`` falls after
-``qreqn`` rises. While stopped, ``TREADY`` and ``PREADY`` are low and no SRAM is accessed. A rising
+``qreqn`` rises. While stopped, ``TREADY`` and ``PREADY`` are low and no SRAM is accessed, so ``STATUS.STOPPED``
+is seen only by a read that was held through the stopped state and completes at its exit (it then
+reads 0). A rising
 ``qreqn`` ends the stopped state and ``qacceptn`` rises one clock later. ``qactive`` is high while
 ``s_axis_tvalid`` or ``PSEL`` is high or a frame is in flight, so an APB access or a sensor beat asks
 the clock controller to wake the block, and an APB access in the stopped state completes after the

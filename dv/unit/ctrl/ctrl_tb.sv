@@ -1,0 +1,1483 @@
+`timescale 1ns / 1ps
+
+module tb;
+  import msa_pkg::*;
+  import ctrl_spec_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned QCH_DECISION_MAX = 6;
+  localparam int unsigned QCH_EXIT_MAX = 6;
+  localparam int unsigned RANDOM_CYCLES = 30_000;
+  localparam logic [31:0] ID_VALUE = MSA_ID_FRONT;
+
+  // clock and resets
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic presetn = 1'b0;
+  logic aresetn = 1'b0;
+  logic apb_rst_n;
+  logic apb_rst_early_n;
+  logic core_rst_n;
+  logic core_rst_early_n;
+
+  msa_reset_sync u_apb_reset (
+      .clk        (clk),
+      .rst_pin_n  (presetn),
+      .rst_n      (apb_rst_n),
+      .rst_early_n(apb_rst_early_n)
+  );
+
+  msa_reset_sync u_core_reset (
+      .clk        (clk),
+      .rst_pin_n  (aresetn),
+      .rst_n      (core_rst_n),
+      .rst_early_n(core_rst_early_n)
+  );
+
+  // device under test
+  msa_apb_req_t           apb_req;
+  msa_apb_rsp_t           apb_rsp;
+  msa_cfg_t               cfg_pending;
+  msa_cfg_t               cfg_frame;
+  msa_cfg_t               cfg_pipe;
+  logic                   commit;
+  logic                   pipe_load;
+  msa_events_t            events;
+  msa_core_status_t       status;
+  msa_inject_t            inject;
+  logic             [3:0] inject_ack;
+  msa_unit_en_t           run_en;
+  logic                   stopped;
+  logic                   qreqn;
+  logic                   qacceptn;
+  logic                   qdeny;
+  logic                   qactive;
+  logic                   s_axis_tvalid;
+  logic                   quiescent;
+  msa_stats_req_t         stats_req;
+  msa_stats_rsp_t         stats_rsp;
+  logic                   irq;
+
+  msa_ctrl #(
+      .apb_req_t(msa_apb_req_t),
+      .apb_rsp_t(msa_apb_rsp_t),
+      .ID_VALUE (ID_VALUE)
+  ) dut (
+      .clk             (clk),
+      .apb_rst_n       (apb_rst_n),
+      .apb_rst_early_n (apb_rst_early_n),
+      .core_rst_n      (core_rst_n),
+      .core_rst_early_n(core_rst_early_n),
+      .apb_req_i       (apb_req),
+      .apb_rsp_o       (apb_rsp),
+      .cfg_pending     (cfg_pending),
+      .cfg_frame       (cfg_frame),
+      .cfg_pipe        (cfg_pipe),
+      .commit          (commit),
+      .pipe_load       (pipe_load),
+      .events          (events),
+      .status          (status),
+      .inject          (inject),
+      .inject_ack      (inject_ack),
+      .run_en          (run_en),
+      .stopped         (stopped),
+      .qreqn           (qreqn),
+      .qacceptn        (qacceptn),
+      .qdeny           (qdeny),
+      .qactive         (qactive),
+      .s_axis_tvalid   (s_axis_tvalid),
+      .quiescent       (quiescent),
+      .stats_req       (stats_req),
+      .stats_rsp       (stats_rsp),
+      .irq             (irq)
+  );
+
+  // bookkeeping
+  int errors = 0;
+  int checks = 0;
+  int cycle = 0;
+  string scenario_names[$];
+  bit scenario_hit[string];
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("[%0d] %s", cycle, message);
+  endfunction
+
+  function automatic void expect_equal(input logic [63:0] actual, input logic [63:0] expected,
+                                       input string what);
+    checks++;
+    if (actual !== expected)
+      fail($sformatf("%s: got 0x%0h, expected 0x%0h", what, actual, expected));
+  endfunction
+
+  function automatic void hit(input string name);
+    if (!scenario_hit.exists(name)) fail($sformatf("unknown scenario %s", name));
+    else scenario_hit[name] = 1'b1;
+  endfunction
+
+  function automatic void declare(input string name);
+    scenario_names.push_back(name);
+    scenario_hit[name] = 1'b0;
+  endfunction
+
+  always @(posedge clk) cycle++;
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: the test did not finish within %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  // statistics unit stand-in
+  int unsigned stats_wait = 0;
+  int unsigned stats_latency_max = 3;
+  bit stats_stall = 1'b0;
+  int stats_requests = 0;
+
+  function automatic logic [31:0] stats_value(input logic [12:0] addr);
+    return {addr, 19'h5A5A5} ^ 32'hC3C3_0000;
+  endfunction
+
+  always_comb begin
+    stats_rsp       = '0;
+    stats_rsp.ready = stats_req.valid && stats_wait == 0 && !stats_stall;
+    if (stats_rsp.ready) begin
+      stats_rsp.error = stats_req.addr >= 13'h1FF0;
+      stats_rsp.data  = stats_value(stats_req.addr);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stats_req.valid && !stats_rsp.ready) begin
+      if (stats_wait > 0) stats_wait <= stats_wait - 1;
+    end else if (!stats_req.valid) begin
+      stats_wait <= $urandom_range(stats_latency_max, 0);
+    end
+    if (stats_req.valid && stats_rsp.ready) stats_requests <= stats_requests + 1;
+  end
+
+  // apb driver, inputs change at the falling edge and are sampled at the rising edge
+  logic              hook_armed = 1'b0;
+  msa_events_t       hook_events = '0;
+  logic              hook_commit = 1'b0;
+  logic              hook_pipe_load = 1'b0;
+  logic        [3:0] hook_ack = '0;
+  int                last_wait_cycles;
+
+  task automatic apb_transfer(input bit write, input logic [12:0] addr, input logic [31:0] wdata,
+                              input logic [3:0] strobe, output logic [31:0] rdata,
+                              output logic error);
+    bit hooked;
+    @(negedge clk);
+    apb_req.psel    = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.paddr   = addr;
+    apb_req.pwrite  = write;
+    apb_req.pwdata  = write ? wdata : $urandom;
+    apb_req.pstrb   = write ? strobe : 4'h0;
+    apb_req.pprot   = 3'($urandom);
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    hooked = hook_armed;
+    if (hooked) begin
+      events     = hook_events;
+      commit     = hook_commit;
+      pipe_load  = hook_pipe_load;
+      inject_ack = hook_ack;
+    end
+    last_wait_cycles = 0;
+    forever begin
+      @(posedge clk);
+      if (apb_rsp.pready) break;
+      last_wait_cycles++;
+    end
+    rdata = apb_rsp.prdata;
+    error = apb_rsp.pslverr;
+    @(negedge clk);
+    apb_req.psel    = 1'b0;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite  = 1'b0;
+    if (hooked) begin
+      events     = '0;
+      commit     = 1'b0;
+      pipe_load  = 1'b0;
+      inject_ack = '0;
+      hook_armed = 1'b0;
+    end
+  endtask
+
+  task automatic apb_write(input logic [12:0] addr, input logic [31:0] data,
+                           input logic [3:0] strobe = 4'hF);
+    logic [31:0] unused_data;
+    logic        error;
+    apb_transfer(1'b1, addr, data, strobe, unused_data, error);
+    if (error && reg_info(addr).kind != KIND_UNMAPPED && reg_info(addr).kind != KIND_WINDOW)
+      fail($sformatf("write to 0x%0h ended with PSLVERR", addr));
+  endtask
+
+  task automatic apb_read(input logic [12:0] addr, output logic [31:0] data, output logic error);
+    apb_transfer(1'b0, addr, '0, '0, data, error);
+  endtask
+
+  task automatic read_expect(input logic [12:0] addr, input logic [31:0] expected,
+                             input string what);
+    logic [31:0] data;
+    logic        error;
+    apb_read(addr, data, error);
+    expect_equal(error, 0, {what, " PSLVERR"});
+    expect_equal(data, expected, what);
+  endtask
+
+  task automatic read_expect_error(input logic [12:0] addr, input string what);
+    logic [31:0] data;
+    logic        error;
+    apb_read(addr, data, error);
+    expect_equal(error, 1, {what, " PSLVERR"});
+    expect_equal(data, 0, {what, " data"});
+  endtask
+
+  task automatic write_expect_error(input logic [12:0] addr, input string what);
+    logic [31:0] data;
+    logic        error;
+    apb_transfer(1'b1, addr, $urandom, 4'hF, data, error);
+    expect_equal(error, 1, {what, " PSLVERR"});
+  endtask
+
+  // core side pulses
+  task automatic pulse_commit();
+    @(negedge clk);
+    commit = 1'b1;
+    @(negedge clk);
+    commit = 1'b0;
+  endtask
+
+  task automatic pulse_pipe_load();
+    @(negedge clk);
+    pipe_load = 1'b1;
+    @(negedge clk);
+    pipe_load = 1'b0;
+  endtask
+
+  task automatic pulse_events(input msa_events_t value);
+    @(negedge clk);
+    events = value;
+    @(negedge clk);
+    events = '0;
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // register model, written from the register table of the interface specification
+  bit       [31:0] m_image                 [   WORDS];
+  bit       [14:0] m_event;
+  bit       [14:0] m_irq_enable;
+  bit       [ 3:0] m_inject;
+  bit       [15:0] m_counter               [COUNTERS];
+  bit              m_irq;
+  msa_cfg_t        m_pending;
+  msa_cfg_t        m_frame;
+  msa_cfg_t        m_pipe;
+  msa_cfg_t        m_reset_cfg;
+  bit              qdeny_prev = 1'b0;
+  bit              capture_prev = 1'b0;
+  int              completed_transfers = 0;
+  bit              model_armed = 1'b0;
+  int              m_clamps_pending = 0;
+
+  always @(posedge clk) begin
+    if (apb_rst_n === 1'b0 && core_rst_n === 1'b0) model_armed <= 1'b1;
+  end
+
+  function automatic void model_apb_reset();
+    reg_info_t info;
+    for (int word = 0; word < WORDS; word++) begin
+      info = reg_info(13'(word * 4));
+      m_image[word] = (info.kind inside {KIND_PENDING, KIND_SHADOW}) ? info.reset : 32'h0;
+    end
+    m_event      = '0;
+    m_irq_enable = '0;
+    m_inject     = '0;
+    m_irq        = 1'b0;
+    for (int n = 0; n < COUNTERS; n++) m_counter[n] = '0;
+    m_pending = config_from_images(m_image);
+  endfunction
+
+  function automatic bit [31:0] status_word();
+    return {
+      26'h0,
+      status.linear,
+      status.ref_valid,
+      stopped,
+      status.blanking,
+      status.head_active,
+      status.input_active
+    };
+  endfunction
+
+  function automatic bit [31:0] model_read(input logic [12:0] addr);
+    reg_info_t info;
+    info = reg_info(addr);
+    case (info.kind)
+      KIND_ID: return ID_VALUE;
+      KIND_PENDING, KIND_SHADOW: return m_image[addr>>2];
+      KIND_STATUS: return status_word();
+      KIND_EVENT: return {17'h0, m_event};
+      KIND_IRQ_ENABLE: return {17'h0, m_irq_enable};
+      KIND_IRQ_STATUS: return {17'h0, m_event & m_irq_enable};
+      KIND_INJECT: return {28'h0, m_inject};
+      KIND_COUNTER: return {16'h0, m_counter[(addr-13'h300)>>2]};
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  function automatic bit [3:0] ack_bits(input logic [3:0] ack);
+    msa_inject_t ack_struct;
+    ack_struct = msa_inject_t'(ack);
+    return {
+      ack_struct.lbuf_double, ack_struct.lbuf_single, ack_struct.stg_double, ack_struct.stg_single
+    };
+  endfunction
+
+  function automatic bit [15:0] saturate(input int unsigned value);
+    return value > 32'hFFFF ? 16'hFFFF : 16'(value);
+  endfunction
+
+  initial begin
+    model_apb_reset();
+    m_reset_cfg = m_pending;
+    m_frame     = m_reset_cfg;
+    m_pipe      = m_reset_cfg;
+  end
+
+  always @(posedge clk) begin : model
+    reg_info_t           info;
+    bit                  access;
+    bit                  core_in_reset;
+    bit                  core_entering;
+    bit                  apb_entering;
+    bit                  abort;
+    bit                  window_read;
+    bit                  completes;
+    bit                  ready_known;
+    bit                  ready_expected;
+    bit           [31:0] mask;
+    bit           [14:0] event_set;
+    bit           [14:0] event_clear;
+    bit           [ 3:0] inject_set;
+    bit           [ 3:0] inject_done;
+    int unsigned         increment       [COUNTERS];
+    bit                  counter_clear   [COUNTERS];
+    bit                  capture;
+    bit                  frame_load;
+    int                  clamps;
+    int                  clamps_now;
+    msa_cfg_t            clamped;
+    msa_cfg_t            frame_next;
+    msa_cfg_t            pipe_next;
+    bit                  irq_next;
+    msa_inject_t         inject_expected;
+    msa_unit_en_t        run_expected;
+    bit                  linear;
+
+    // checking starts one edge after both resets have been seen asserted
+    if (model_armed) begin
+      // a denial raises Q_DENY in the edge that raised qdeny
+      if (qdeny && !qdeny_prev && capture_prev) m_event[MSA_EV_Q_DENY] = 1'b1;
+      qdeny_prev   = qdeny;
+      capture_prev = core_rst_early_n;
+
+      if (!apb_rst_n) model_apb_reset();
+      if (!core_rst_n) begin
+        m_frame = m_reset_cfg;
+        m_pipe = m_reset_cfg;
+        m_clamps_pending = 0;
+      end
+
+      core_in_reset = !core_rst_n;
+      core_entering = core_rst_n && !core_rst_early_n;
+      apb_entering  = apb_rst_n && !apb_rst_early_n;
+
+      // outputs
+      checks++;
+      if (cfg_pending !== m_pending) fail("cfg_pending differs from the register model");
+      if (cfg_frame !== m_frame) fail("cfg_frame differs from the register model");
+      if (cfg_pipe !== m_pipe) fail("cfg_pipe differs from the register model");
+      if (irq !== m_irq) fail($sformatf("irq %b, expected %b", irq, m_irq));
+      inject_expected.stg_single  = m_inject[0];
+      inject_expected.stg_double  = m_inject[1];
+      inject_expected.lbuf_single = m_inject[2];
+      inject_expected.lbuf_double = m_inject[3];
+      if (inject !== inject_expected) fail("inject differs from ECC_INJECT");
+      if (qactive !== (s_axis_tvalid || apb_req.psel || !quiescent)) fail("qactive");
+
+      linear = cfg_pipe.linear_force || status.linear;
+      run_expected = '0;
+      run_expected.rx = core_rst_n && !stopped;
+      run_expected.stagger = !stopped && (cfg_frame.enable || cfg_pipe.enable);
+      run_expected.lbuf_long = !stopped && cfg_pipe.enable;
+      run_expected.lbuf_short = !stopped && cfg_pipe.enable && !linear;
+      run_expected.merge = !stopped && cfg_pipe.enable;
+      run_expected.motion = !stopped && cfg_pipe.enable && !linear;
+      run_expected.tnr = !stopped && cfg_pipe.enable && cfg_pipe.tnr_en;
+      run_expected.refdma      = !stopped && ((cfg_pipe.enable && cfg_pipe.tnr_en) ||
+                                              (cfg_frame.enable && cfg_frame.tnr_en));
+      run_expected.stats = !stopped && ((cfg_pipe.enable && cfg_pipe.stats_en) || stats_req.valid);
+      run_expected.out = !stopped && cfg_pipe.enable;
+      if (core_entering) run_expected.rx = run_en.rx;
+      if (run_en !== run_expected) fail($sformatf("run_en %b, expected %b", run_en, run_expected));
+
+      // apb response
+      access      = apb_req.psel && apb_req.penable;
+      info        = reg_info(apb_req.paddr);
+      window_read = access && info.kind == KIND_WINDOW && !apb_req.pwrite;
+      abort       = core_in_reset || status.blanking;
+      ready_known = 1'b1;
+      if (!apb_rst_n || stopped) ready_expected = 1'b0;
+      else if (apb_entering) ready_known = 1'b0;
+      else if (window_read && core_entering && !status.blanking) ready_known = 1'b0;
+      else if (window_read && !abort) ready_expected = stats_rsp.ready;
+      else ready_expected = 1'b1;
+      if (access && ready_known && apb_rsp.pready !== ready_expected)
+        fail($sformatf(
+             "PREADY %b at 0x%0h, expected %b", apb_rsp.pready, apb_req.paddr, ready_expected));
+      if (!apb_rst_n && apb_rsp.pready) fail("PREADY high in register reset");
+      if (stopped && apb_rsp.pready) fail("PREADY high while stopped");
+
+      if (stats_req.valid !== (window_read && !abort && !core_entering && apb_rst_early_n &&
+                               !stopped)) begin
+        if (!(window_read && core_entering && !stats_req.valid))
+          fail($sformatf("stats_req.valid %b", stats_req.valid));
+      end
+      if (stats_req.valid && stats_req.addr !== apb_req.paddr) fail("stats_req.addr");
+
+      irq_next    = |(m_event & m_irq_enable);
+      frame_load  = commit && apb_rst_early_n && !m_image['h008/4][0];
+      completes   = access && apb_rsp.pready;
+      event_clear = '0;
+      inject_set  = '0;
+      for (int n = 0; n < COUNTERS; n++) counter_clear[n] = 1'b0;
+      if (completes) begin
+        completed_transfers++;
+        checks++;
+        mask = strobe_mask(apb_req.pstrb);
+        case (info.kind)
+          KIND_UNMAPPED: begin
+            if (!apb_rsp.pslverr) fail($sformatf("no PSLVERR at unmapped 0x%0h", apb_req.paddr));
+          end
+          KIND_WINDOW: begin
+            if (apb_req.pwrite || abort) begin
+              if (!apb_rsp.pslverr) fail($sformatf("no PSLVERR at window 0x%0h", apb_req.paddr));
+            end else if (core_entering && apb_rsp.pslverr) begin
+              // the core is entering reset, so an error is allowed
+            end else begin
+              if (apb_rsp.pslverr !== stats_rsp.error) fail("window PSLVERR differs from the unit");
+              if (!apb_rsp.pslverr && apb_rsp.prdata !== stats_rsp.data) fail("window read data");
+            end
+          end
+          KIND_STATUS: begin
+            if (core_in_reset) begin
+              if (!apb_rsp.pslverr) fail("no PSLVERR at STATUS in core reset");
+            end else if (!(core_entering && apb_rsp.pslverr)) begin
+              if (apb_rsp.pslverr) fail("PSLVERR at STATUS");
+              if (!apb_req.pwrite && apb_rsp.prdata !== status_word())
+                fail($sformatf("STATUS 0x%0h, expected 0x%0h", apb_rsp.prdata, status_word()));
+            end
+          end
+          default: begin
+            if (apb_rsp.pslverr) fail($sformatf("PSLVERR at 0x%0h", apb_req.paddr));
+            if (!apb_req.pwrite && apb_rsp.prdata !== model_read(apb_req.paddr))
+              fail($sformatf(
+                   "read 0x%0h: got 0x%0h, expected 0x%0h",
+                   apb_req.paddr,
+                   apb_rsp.prdata,
+                   model_read(
+                       apb_req.paddr
+                   )
+                   ));
+          end
+        endcase
+        if (!apb_req.pwrite && apb_rsp.pslverr && apb_rsp.prdata !== 0)
+          fail("read data not zero with PSLVERR");
+
+        if (apb_req.pwrite) begin
+          case (info.kind)
+            KIND_PENDING, KIND_SHADOW: begin
+              m_image[apb_req.paddr>>2] = ((m_image[apb_req.paddr>>2] & ~mask) |
+                                           (apb_req.pwdata & mask)) & info.mask;
+            end
+            KIND_EVENT: event_clear = 15'(apb_req.pwdata & mask);
+            KIND_IRQ_ENABLE:
+            m_irq_enable = 15'(((m_irq_enable & ~mask) | (apb_req.pwdata & mask)) & info.mask);
+            KIND_INJECT: inject_set = 4'(apb_req.pwdata & mask);
+            KIND_COUNTER: counter_clear[(apb_req.paddr-13'h300)>>2] = 1'b1;
+            default: ;
+          endcase
+        end
+      end
+
+      // events, counters and injection
+      capture   = core_rst_early_n;
+      event_set = '0;
+      for (int n = 0; n < COUNTERS; n++) increment[n] = 0;
+      // CFG_ERR and the clamp count follow the commit by one clock
+      clamped = clamp_config(m_pending, clamps);
+      if (!frame_load) clamps = 0;
+      clamps_now = m_clamps_pending;
+      m_clamps_pending = core_rst_n ? clamps : 0;
+      if (capture) begin
+        event_set[MSA_EV_FRAME_START] = commit || events.frame_start;
+        event_set[MSA_EV_FRAME_DONE]  = events.frame_done;
+        event_set[MSA_EV_FRAME_BAD]   = events.frame_bad;
+        event_set[MSA_EV_TRUNC_LINE]  = events.trunc_line;
+        event_set[MSA_EV_LONG_LINE]   = events.long_line;
+        event_set[MSA_EV_SOF_ERR]     = events.sof_err;
+        event_set[MSA_EV_ORDER_ERR]   = events.order_err;
+        event_set[MSA_EV_GAP_ERR]     = events.gap_err;
+        event_set[MSA_EV_OVERFLOW]    = events.overflow;
+        event_set[MSA_EV_ECC_SEC]     = (events.stg_sec != 0) || (events.lbuf_sec != 0);
+        event_set[MSA_EV_ECC_DED]     = (events.stg_ded != 0) || (events.lbuf_ded != 0);
+        event_set[MSA_EV_AXI_ERR]     = events.axi_rd_err || events.axi_wr_err;
+        event_set[MSA_EV_CFG_ERR]     = clamps_now > 0;
+        event_set[MSA_EV_LINEAR]      = events.linear_auto;
+        increment[MSA_CNT_FRAME]      = events.frame_done;
+        increment[MSA_CNT_BAD_FRAME]  = events.frame_bad;
+        increment[MSA_CNT_TRUNC]      = events.trunc_line;
+        increment[MSA_CNT_LONG]       = events.long_line;
+        increment[MSA_CNT_SOF_ERR]    = events.sof_err;
+        increment[MSA_CNT_ORDER]      = events.order_err;
+        increment[MSA_CNT_GAP]        = events.gap_err;
+        increment[MSA_CNT_OVERFLOW]   = events.overflow;
+        increment[MSA_CNT_STG_SEC]    = events.stg_sec;
+        increment[MSA_CNT_STG_DED]    = events.stg_ded;
+        increment[MSA_CNT_LBUF_SEC]   = events.lbuf_sec;
+        increment[MSA_CNT_LBUF_DED]   = events.lbuf_ded;
+        increment[MSA_CNT_AXI_RD]     = events.axi_rd_err;
+        increment[MSA_CNT_AXI_WR]     = events.axi_wr_err;
+        increment[MSA_CNT_CFG]        = clamps_now;
+      end
+      inject_done = capture ? ack_bits(inject_ack) : 4'h0;
+
+      m_event = (m_event & ~event_clear) | event_set;
+      for (int n = 0; n < COUNTERS; n++)
+      m_counter[n] = saturate((counter_clear[n] ? 0 : m_counter[n]) + increment[n]);
+      m_inject = (m_inject & ~inject_done) | inject_set;
+      m_irq    = irq_next;
+
+      // configuration sets
+      frame_next = m_frame;
+      pipe_next  = m_pipe;
+      if (frame_load) frame_next = clamped;
+      if (pipe_load) pipe_next = m_frame;
+      if (core_rst_n) begin
+        m_frame = frame_next;
+        m_pipe  = pipe_next;
+      end
+      m_pending = config_from_images(m_image);
+
+      // register flops held in reset at this edge
+      if (!apb_rst_n) model_apb_reset();
+    end
+  end
+
+  // q-channel protocol checker
+  int q_age = 0;
+  bit q_decided = 1'b0;
+  bit q_all_quiet = 1'b1;
+  bit q_all_busy = 1'b1;
+  int q_exit_age = 0;
+  bit stopped_prev = 1'b0;
+  bit accept_rise_due = 1'b0;
+  int q_accepts = 0;
+  int q_denials = 0;
+
+  always @(posedge clk) begin : qch_check
+    bit quiet;
+    if (core_rst_n !== 1'b1) begin
+      q_age           = 0;
+      q_decided       = 1'b0;
+      q_all_quiet     = 1'b1;
+      q_all_busy      = 1'b1;
+      q_exit_age      = 0;
+      stopped_prev    = 1'b0;
+      accept_rise_due = 1'b0;
+    end else begin
+      if (qdeny && !qacceptn) fail("qdeny and qacceptn both active");
+      if (stopped && qacceptn) fail("stopped with qacceptn high");
+      if (accept_rise_due) begin
+        if (!qacceptn) fail("qacceptn did not rise one clock after the stopped state ended");
+        accept_rise_due = 1'b0;
+      end
+      if (stopped_prev && !stopped) begin
+        if (qacceptn) fail("qacceptn rose with the end of the stopped state");
+        accept_rise_due = 1'b1;
+      end
+      stopped_prev = stopped;
+
+      if (!qreqn) begin
+        q_exit_age = 0;
+        if (!q_decided) begin
+          if (!qacceptn || qdeny) begin
+            q_decided = 1'b1;
+            if (!qacceptn) begin
+              q_accepts++;
+              if (q_all_busy) fail("quiescence request accepted while busy throughout");
+            end else begin
+              q_denials++;
+              if (q_all_quiet) fail("quiescence request denied while quiescent throughout");
+            end
+          end else begin
+            quiet = quiescent && !apb_req.psel && !s_axis_tvalid;
+            q_all_quiet &= quiet;
+            q_all_busy &= !quiet;
+            q_age++;
+            if (q_age > QCH_DECISION_MAX) fail("quiescence request not answered");
+          end
+        end
+      end else begin
+        q_age       = 0;
+        q_decided   = 1'b0;
+        q_all_quiet = 1'b1;
+        q_all_busy  = 1'b1;
+        if (stopped || qdeny) begin
+          q_exit_age++;
+          if (q_exit_age > QCH_EXIT_MAX) fail("quiescence not left after qreqn rose");
+        end else begin
+          q_exit_age = 0;
+        end
+      end
+    end
+  end
+
+  task automatic q_request(output bit accepted);
+    @(negedge clk);
+    qreqn = 1'b0;
+    for (int wait_cycles = 0; wait_cycles < 20; wait_cycles++) begin
+      @(posedge clk);
+      if (!qacceptn || qdeny) break;
+    end
+    accepted = !qacceptn;
+    if (qacceptn && !qdeny) fail("no answer to a quiescence request");
+  endtask
+
+  task automatic q_release();
+    @(negedge clk);
+    qreqn = 1'b1;
+    for (int wait_cycles = 0; wait_cycles < 20; wait_cycles++) begin
+      @(posedge clk);
+      if (qacceptn && !qdeny && !stopped) break;
+    end
+    if (!qacceptn || qdeny || stopped) fail("Q-channel did not return to run");
+  endtask
+
+  // resets
+  task automatic reset_pulse(input bit apb, input bit core, input int cycles);
+    @(negedge clk);
+    if (apb) presetn = 1'b0;
+    if (core) aresetn = 1'b0;
+    repeat (cycles) @(negedge clk);
+    if (apb) presetn = 1'b1;
+    if (core) aresetn = 1'b1;
+  endtask
+
+  task automatic wait_released();
+    while (!(apb_rst_n && core_rst_n)) @(negedge clk);
+  endtask
+
+  // register header, compiled in C
+  import "DPI-C" function int ctrl_header_registers();
+  import "DPI-C" function int unsigned ctrl_header_offset(input int index);
+  import "DPI-C" function int unsigned ctrl_header_mask(input int index);
+  import "DPI-C" function int unsigned ctrl_header_reset(input int index);
+  import "DPI-C" function int ctrl_header_named();
+  import "DPI-C" function int unsigned ctrl_header_named_value(input int index);
+
+  task automatic test_header();
+    reg_info_t   info;
+    int unsigned expected[$];
+    for (int index = 0; index < ctrl_header_registers(); index++) begin
+      info = reg_info(13'(ctrl_header_offset(index)));
+      expect_equal(ctrl_header_mask(index), info.mask, $sformatf(
+                   "header mask at 0x%0h", ctrl_header_offset(index)));
+      expect_equal(ctrl_header_reset(index), info.reset, $sformatf(
+                   "header reset value at 0x%0h", ctrl_header_offset(index)));
+    end
+    expected = {
+      MSA_REG_ID,
+      MSA_REG_STATUS,
+      MSA_REG_IRQ_STATUS,
+      MSA_REG_CNT0,
+      MSA_REG_STATS_BASE,
+      MSA_ID_FRONT,
+      MSA_ID_COMPANION,
+      MSA_NUM_EVENTS
+    };
+    for (int bit_index = 0; bit_index < MSA_NUM_EVENTS; bit_index++) expected.push_back(bit_index);
+    expected.push_back(MSA_NUM_COUNTERS);
+    for (int index = 0; index < MSA_NUM_COUNTERS; index++) expected.push_back(index);
+    expected = {expected, 32'h1A00, 32'h0080, 32'h8000, 8, 3840, 3, 4095, 1, 32, 32'h3F};
+    expect_equal(ctrl_header_named(), expected.size(), "header constant count");
+    for (int index = 0; index < expected.size() && index < ctrl_header_named(); index++) begin
+      expect_equal(ctrl_header_named_value(index), expected[index], $sformatf(
+                   "header constant %0d", index));
+    end
+    // the package enumerations follow the event and counter tables in order
+    expect_equal(MSA_EV_Q_DENY, 13, "package Q_DENY bit");
+    expect_equal(MSA_CNT_CFG, 14, "package clamp counter index");
+    expect_equal(MSA_REG_PWL_NSEG, 13'h0B0, "package PWL_NSEG offset");
+    hit("header");
+  endtask
+
+  // tests
+  logic [12:0] mapped_addrs [$];
+  logic [12:0] pending_addrs[$];
+
+  task automatic test_reset_values();
+    logic [31:0] data;
+    logic        error;
+    for (int word = 0; word < WORDS; word++) begin
+      apb_read(13'(word * 4), data, error);
+    end
+    read_expect(MSA_REG_ID, MSA_ID_FRONT, "ID");
+    read_expect(MSA_REG_WIDTH, 32'd3840, "WIDTH reset");
+    read_expect(MSA_REG_RATIO, 32'h0800, "RATIO reset");
+    read_expect(MSA_REG_REF_STRIDE, 32'h1E00, "REF_STRIDE reset");
+    expect_equal(cfg_frame.enable, 0, "frame set ENABLE after reset");
+    expect_equal(cfg_frame.width, 3840, "frame set WIDTH after reset");
+    expect_equal(cfg_frame.dec[0].shift, 4, "frame set DEC segment 0 SHIFT after reset");
+    hit("reset_values");
+  endtask
+
+  task automatic test_access();
+    logic [31:0] data;
+    logic        error;
+    foreach (mapped_addrs[index]) begin
+      apb_write(mapped_addrs[index], $urandom);
+      apb_read(mapped_addrs[index], data, error);
+      apb_write(mapped_addrs[index], $urandom, 4'($urandom));
+      apb_read(mapped_addrs[index], data, error);
+    end
+    apb_write(MSA_REG_EVENT, '1);
+    apb_write(MSA_REG_ECC_INJECT, '0);
+    for (int index = 0; index < COUNTERS; index++) apb_write(13'h300 + 13'(4 * index), 0);
+    // byte lanes one at a time
+    for (int lane = 0; lane < 4; lane++) begin
+      apb_write(MSA_REG_BLACK_LEVEL01, 32'h0, 4'hF);
+      apb_write(MSA_REG_BLACK_LEVEL01, 32'hA5C3_9E71, 4'(1 << lane));
+      read_expect(MSA_REG_BLACK_LEVEL01, 32'hA5C3_9E71 & strobe_mask(4'(1 << lane)),
+                  "BLACK_LEVEL01 byte lane");
+    end
+    apb_write(MSA_REG_MOT_B0 + 13'd8, 32'h1234_5678, 4'h0);
+    read_expect(MSA_REG_MOT_B0 + 13'd8, m_image[(MSA_REG_MOT_B0+13'd8)>>2], "no strobe");
+    apb_write(MSA_REG_REF_BASE, 32'hFFFF_FFFF);
+    read_expect(MSA_REG_REF_BASE, 32'hFFFF_FF00, "REF_BASE low byte reads zero");
+    apb_write(MSA_REG_ID, 32'h0);
+    read_expect(MSA_REG_ID, MSA_ID_FRONT, "ID after write");
+    hit("access");
+    hit("byte_strobes");
+  endtask
+
+  task automatic test_errors();
+    logic [12:0] unmapped[] = '{
+        13'h04C,
+        13'h078,
+        13'h07C,
+        13'h09C,
+        13'h0A4,
+        13'h0AC,
+        13'h0B4,
+        13'h0FC,
+        13'h280,
+        13'h2FC,
+        13'h33C,
+        13'h340,
+        13'hFFC,
+        13'h001,
+        13'h102,
+        13'h303,
+        13'h1001
+    };
+    foreach (unmapped[index]) begin
+      read_expect_error(unmapped[index], $sformatf("unmapped read 0x%0h", unmapped[index]));
+      write_expect_error(unmapped[index], $sformatf("unmapped write 0x%0h", unmapped[index]));
+    end
+    hit("unmapped");
+    write_expect_error(13'h1000, "window write");
+    write_expect_error(13'h1A00, "window write");
+    hit("window_write");
+    stats_latency_max = 5;
+    for (int index = 0; index < 20; index++) begin
+      logic [31:0] data;
+      logic error;
+      logic [12:0] addr;
+      addr = 13'h1000 + 13'(4 * $urandom_range(1019, 0));
+      apb_read(addr, data, error);
+      if (addr < 13'h1FF0) begin
+        expect_equal(error, 0, "window read error");
+        expect_equal(data, stats_value(addr), "window read data");
+      end
+    end
+    read_expect_error(13'h1FFC, "window read with unit error");
+    hit("window_read");
+    status.blanking = 1'b1;
+    read_expect_error(13'h1004, "window read in blanking");
+    status.blanking = 1'b0;
+    hit("window_blanking");
+    // a waiting read ends with PSLVERR once blanking starts
+    stats_stall = 1'b1;
+    fork
+      read_expect_error(13'h1008, "waiting window read at blanking");
+      begin
+        idle(6);
+        status.blanking = 1'b1;
+      end
+    join
+    status.blanking = 1'b0;
+    stats_stall = 1'b0;
+    hit("window_blanking_waiting");
+    stats_latency_max = 3;
+  endtask
+
+  task automatic program_frame(input logic [31:0] ctrl, input logic [31:0] ratio);
+    apb_write(MSA_REG_CTRL, ctrl);
+    apb_write(MSA_REG_RATIO, ratio);
+    apb_write(MSA_REG_WIDTH, 32'd1920);
+    apb_write(MSA_REG_HEIGHT, 32'd1080);
+    apb_write(MSA_REG_STAGGER, 32'd16);
+    apb_write(MSA_REG_DEC_SEG0 + 13'h8, 32'h0002_0400);
+    apb_write(MSA_REG_REF_SEG0 + 13'h7C, 32'h0ABC_DEF0);
+  endtask
+
+  task automatic test_commit();
+    program_frame(32'h0F, 32'h0100);
+    expect_equal(cfg_frame.ratio, 16'h0800, "frame set before commit");
+    pulse_commit();
+    idle(1);
+    expect_equal(cfg_frame.ratio, 16'h0100, "frame set RATIO after commit");
+    expect_equal(cfg_frame.width, 1920, "frame set WIDTH after commit");
+    expect_equal(cfg_frame.refc[15].start_value, 28'h0ABC_DEF0, "frame set REF segment 15");
+    expect_equal(cfg_pipe.ratio, 16'h0800, "pipeline set before pipe_load");
+    pulse_pipe_load();
+    idle(1);
+    expect_equal(cfg_pipe.ratio, 16'h0100, "pipeline set after pipe_load");
+    hit("commit");
+    // hold
+    apb_write(MSA_REG_SHADOW, 32'h1);
+    apb_write(MSA_REG_RATIO, 32'h0200);
+    pulse_commit();
+    idle(1);
+    expect_equal(cfg_frame.ratio, 16'h0100, "frame set kept under SHADOW.HOLD");
+    apb_write(MSA_REG_SHADOW, 32'h0);
+    pulse_commit();
+    idle(1);
+    expect_equal(cfg_frame.ratio, 16'h0200, "frame set after HOLD cleared");
+    hit("commit_hold");
+    // commit and pipe_load in one clock
+    apb_write(MSA_REG_RATIO, 32'h0300);
+    @(negedge clk);
+    commit = 1'b1;
+    pipe_load = 1'b1;
+    @(negedge clk);
+    commit = 1'b0;
+    pipe_load = 1'b0;
+    expect_equal(cfg_pipe.ratio, 16'h0200, "pipeline set takes the old frame set");
+    expect_equal(cfg_frame.ratio, 16'h0300, "frame set takes the new pending set");
+    // a write in the commit clock lands after the copy
+    apb_write(MSA_REG_RATIO, 32'h0400);
+    hook_commit = 1'b1;
+    hook_armed  = 1'b1;
+    apb_write(MSA_REG_RATIO, 32'h0500);
+    hook_commit = 1'b0;
+    expect_equal(cfg_frame.ratio, 16'h0400, "write in the commit clock is not committed");
+    expect_equal(cfg_pending.ratio, 16'h0500, "write in the commit clock lands in the pending set");
+    pulse_commit();
+    idle(1);
+    expect_equal(cfg_frame.ratio, 16'h0500, "next commit takes the write");
+    hit("commit_race");
+  endtask
+
+  task automatic commit_expect(input logic [12:0] addr, input logic [31:0] value,
+                               input int field_value, input int clamps_expected, input string what);
+    logic [31:0] counter_before;
+    logic [31:0] data;
+    logic        error;
+    apb_read(13'h300 + 13'(4 * MSA_CNT_CFG), counter_before, error);
+    apb_write(MSA_REG_EVENT, 32'h1 << MSA_EV_CFG_ERR);
+    apb_write(addr, value);
+    pulse_commit();
+    idle(1);
+    case (addr)
+      MSA_REG_RATIO: expect_equal(cfg_frame.ratio, field_value, what);
+      MSA_REG_WIDTH: expect_equal(cfg_frame.width, field_value, what);
+      MSA_REG_HEIGHT: expect_equal(cfg_frame.height, field_value, what);
+      default: expect_equal(cfg_frame.stagger, field_value, what);
+    endcase
+    read_expect(addr, value & reg_info(addr).mask, {what, " reads back the written value"});
+    apb_read(MSA_REG_EVENT, data, error);
+    expect_equal(data[MSA_EV_CFG_ERR], clamps_expected > 0, {what, " CFG_ERR"});
+    read_expect(13'h300 + 13'(4 * MSA_CNT_CFG), counter_before + 32'(clamps_expected), {
+                what, " clamp counter"});
+  endtask
+
+  task automatic legal_geometry();
+    apb_write(MSA_REG_RATIO, 32'h0800);
+    apb_write(MSA_REG_WIDTH, 32'd3840);
+    apb_write(MSA_REG_HEIGHT, 32'd2160);
+    apb_write(MSA_REG_STAGGER, 32'd32);
+  endtask
+
+  task automatic test_clamps();
+    legal_geometry();
+    commit_expect(MSA_REG_RATIO, 32'h007F, 'h0080, 1, "RATIO 0x007F");
+    commit_expect(MSA_REG_RATIO, 32'h0080, 'h0080, 0, "RATIO 0x0080");
+    commit_expect(MSA_REG_RATIO, 32'h8000, 'h8000, 0, "RATIO 0x8000");
+    commit_expect(MSA_REG_RATIO, 32'h8001, 'h8000, 1, "RATIO 0x8001");
+    commit_expect(MSA_REG_RATIO, 32'h0000, 'h0080, 1, "RATIO 0");
+    commit_expect(MSA_REG_RATIO, 32'hFFFF, 'h8000, 1, "RATIO 0xFFFF");
+    commit_expect(MSA_REG_RATIO, 32'h0800, 'h0800, 0, "RATIO 0x0800");
+    commit_expect(MSA_REG_WIDTH, 0, 8, 1, "WIDTH 0");
+    commit_expect(MSA_REG_WIDTH, 7, 8, 1, "WIDTH 7");
+    commit_expect(MSA_REG_WIDTH, 8, 8, 0, "WIDTH 8");
+    commit_expect(MSA_REG_WIDTH, 13, 8, 1, "WIDTH 13");
+    commit_expect(MSA_REG_WIDTH, 3839, 3832, 1, "WIDTH 3839");
+    commit_expect(MSA_REG_WIDTH, 4095, 3840, 1, "WIDTH 4095");
+    commit_expect(MSA_REG_WIDTH, 3841, 3840, 1, "WIDTH 3841");
+    commit_expect(MSA_REG_WIDTH, 3840, 3840, 0, "WIDTH 3840");
+    commit_expect(MSA_REG_HEIGHT, 4095, 4095, 0, "HEIGHT 4095");
+    commit_expect(MSA_REG_HEIGHT, 3, 3, 1, "HEIGHT 3 with STAGGER 32");
+    expect_equal(cfg_frame.stagger, 2, "STAGGER limited to HEIGHT - 1");
+    commit_expect(MSA_REG_HEIGHT, 0, 3, 2, "HEIGHT 0 with STAGGER 32");
+    commit_expect(MSA_REG_HEIGHT, 2, 3, 2, "HEIGHT 2 with STAGGER 32");
+    commit_expect(MSA_REG_HEIGHT, 33, 33, 0, "HEIGHT 33 with STAGGER 32");
+    commit_expect(MSA_REG_HEIGHT, 32, 32, 1, "HEIGHT 32 with STAGGER 32");
+    expect_equal(cfg_frame.stagger, 31, "STAGGER limited to HEIGHT - 1");
+    commit_expect(MSA_REG_HEIGHT, 2160, 2160, 0, "HEIGHT 2160");
+    commit_expect(MSA_REG_STAGGER, 0, 1, 1, "STAGGER 0");
+    commit_expect(MSA_REG_STAGGER, 1, 1, 0, "STAGGER 1");
+    commit_expect(MSA_REG_STAGGER, 33, 32, 1, "STAGGER 33");
+    commit_expect(MSA_REG_STAGGER, 63, 32, 1, "STAGGER 63");
+    commit_expect(MSA_REG_STAGGER, 32, 32, 0, "STAGGER 32");
+    // two clamps in one commit count twice
+    apb_write(MSA_REG_RATIO, 32'h0001);
+    commit_expect(MSA_REG_WIDTH, 1, 8, 2, "WIDTH 1 with RATIO 1");
+    legal_geometry();
+    pulse_commit();
+    hit("clamps");
+  endtask
+
+  task automatic test_events();
+    msa_events_t        value;
+    logic        [31:0] data;
+    logic               error;
+    apb_write(MSA_REG_EVENT, '1);
+    apb_write(MSA_REG_IRQ_ENABLE, 32'h0000_7FFF);
+    idle(2);
+    expect_equal(irq, 0, "irq with no event");
+    value = '0;
+    value.frame_bad = 1'b1;
+    @(negedge clk);
+    events = value;
+    @(negedge clk);
+    events = '0;
+    expect_equal(irq, 0, "irq in the clock after the event edge");
+    @(negedge clk);
+    expect_equal(irq, 1, "irq one clock after the event bit");
+    hit("irq_timing");
+    // a clear and a new event in one clock leave the bit set
+    hook_events = value;
+    hook_armed  = 1'b1;
+    apb_write(MSA_REG_EVENT, 32'h1 << MSA_EV_FRAME_BAD);
+    apb_read(MSA_REG_EVENT, data, error);
+    expect_equal(data[MSA_EV_FRAME_BAD], 1, "EVENT set wins over clear");
+    apb_write(MSA_REG_EVENT, 32'h1 << MSA_EV_FRAME_BAD);
+    apb_read(MSA_REG_EVENT, data, error);
+    expect_equal(data[MSA_EV_FRAME_BAD], 0, "EVENT cleared");
+    idle(2);
+    expect_equal(irq, 0, "irq after clear");
+    hit("w1c_race");
+    // every event source
+    for (int bit_index = 0; bit_index < $bits(msa_events_t); bit_index++) begin
+      pulse_events(msa_events_t'(1) << bit_index);
+    end
+    apb_read(MSA_REG_EVENT, data, error);
+    apb_read(MSA_REG_IRQ_STATUS, data, error);
+    apb_write(MSA_REG_IRQ_ENABLE, 32'h0000_0004);
+    apb_write(MSA_REG_EVENT, '1);
+    apb_write(MSA_REG_IRQ_ENABLE, 0);
+  endtask
+
+  task automatic test_counters();
+    msa_events_t        value;
+    logic        [31:0] data;
+    logic               error;
+    logic        [12:0] addr;
+    for (int index = 0; index < COUNTERS; index++) apb_write(13'h300 + 13'(4 * index), 0);
+    value = '0;
+    value.order_err = 1'b1;
+    pulse_events(value);
+    pulse_events(value);
+    addr = 13'h300 + 13'(4 * MSA_CNT_ORDER);
+    read_expect(addr, 2, "order counter");
+    // a read in the clock of an increment returns the old value
+    hook_events = value;
+    hook_armed  = 1'b1;
+    apb_read(addr, data, error);
+    expect_equal(data, 2, "counter read with increment");
+    read_expect(addr, 3, "counter after increment");
+    hit("counter_read_race");
+    // a clear in the clock of an increment leaves the increment
+    value = '0;
+    value.lbuf_sec = 4'd5;
+    hook_events = value;
+    hook_armed = 1'b1;
+    apb_write(13'h300 + 13'(4 * MSA_CNT_LBUF_SEC), 32'hFFFF_FFFF);
+    read_expect(13'h300 + 13'(4 * MSA_CNT_LBUF_SEC), 5, "counter clear with increment");
+    hit("counter_clear_race");
+    // ecc counts add
+    value = '0;
+    value.stg_sec = 2'd3;
+    value.stg_ded = 2'd2;
+    value.lbuf_ded = 4'd9;
+    pulse_events(value);
+    read_expect(13'h300 + 13'(4 * MSA_CNT_STG_SEC), 3, "stagger corrected count");
+    read_expect(13'h300 + 13'(4 * MSA_CNT_STG_DED), 2, "stagger uncorrectable count");
+    read_expect(13'h300 + 13'(4 * MSA_CNT_LBUF_DED), 9, "line buffer uncorrectable count");
+    // saturation
+    value = '0;
+    value.lbuf_sec = 4'd15;
+    value.frame_done = 1'b1;
+    @(negedge clk);
+    events = value;
+    repeat (4400) @(negedge clk);
+    events = '0;
+    read_expect(13'h300 + 13'(4 * MSA_CNT_LBUF_SEC), 32'hFFFF, "saturated counter");
+    read_expect(13'h300 + 13'(4 * MSA_CNT_FRAME), 32'd4400, "frame counter below saturation");
+    pulse_events(value);
+    read_expect(13'h300 + 13'(4 * MSA_CNT_LBUF_SEC), 32'hFFFF, "saturated counter stays");
+    apb_write(13'h300 + 13'(4 * MSA_CNT_LBUF_SEC), 0);
+    read_expect(13'h300 + 13'(4 * MSA_CNT_LBUF_SEC), 0, "counter cleared");
+    hit("counter_saturation");
+  endtask
+
+  task automatic test_inject();
+    logic [31:0] data;
+    logic        error;
+    apb_write(MSA_REG_ECC_INJECT, 32'h5);
+    idle(1);
+    expect_equal(inject.stg_single, 1, "STG_SINGLE armed");
+    expect_equal(inject.lbuf_single, 1, "LBUF_SINGLE armed");
+    expect_equal(inject.stg_double, 0, "STG_DOUBLE not armed");
+    apb_write(MSA_REG_ECC_INJECT, 32'h0);
+    read_expect(MSA_REG_ECC_INJECT, 32'h5, "writing 0 keeps armed bits");
+    @(negedge clk);
+    inject_ack = 4'b1000;
+    @(negedge clk);
+    inject_ack = 4'b0000;
+    read_expect(MSA_REG_ECC_INJECT, 32'h4, "STG_SINGLE cleared by its acknowledge");
+    // an arm in the clock of an acknowledge stays armed
+    hook_ack   = 4'b0010;
+    hook_armed = 1'b1;
+    apb_write(MSA_REG_ECC_INJECT, 32'h4);
+    read_expect(MSA_REG_ECC_INJECT, 32'h4, "arm wins over acknowledge");
+    @(negedge clk);
+    inject_ack = 4'b0010;
+    @(negedge clk);
+    inject_ack = 4'b0000;
+    read_expect(MSA_REG_ECC_INJECT, 32'h0, "LBUF_SINGLE cleared");
+    apb_write(MSA_REG_ECC_INJECT, 32'hA);
+    @(negedge clk);
+    inject_ack = 4'b0101;
+    @(negedge clk);
+    inject_ack = 4'b0000;
+    read_expect(MSA_REG_ECC_INJECT, 32'h0, "double bits cleared");
+    hit("inject");
+  endtask
+
+  task automatic test_qchannel();
+    bit accepted;
+    logic [31:0] data;
+    logic error;
+    msa_events_t value;
+    apb_write(MSA_REG_EVENT, '1);
+    // accept between frames
+    quiescent = 1'b1;
+    idle(2);
+    q_request(accepted);
+    expect_equal(accepted, 1, "request between frames accepted");
+    idle(3);
+    expect_equal(stopped, 1, "stopped");
+    hit("q_accept");
+    // an access while stopped waits for the exit
+    fork
+      begin
+        read_expect(MSA_REG_STATUS, 32'h0, "STATUS read across the stopped state");
+      end
+      begin
+        repeat (10) @(posedge clk);
+        if (!qactive) fail("qactive low with PSEL high");
+        q_release();
+      end
+    join
+    if (last_wait_cycles < 8) fail("access completed while stopped");
+    hit("q_access_stopped");
+    // a write while stopped
+    q_request(accepted);
+    expect_equal(accepted, 1, "second request accepted");
+    fork
+      apb_write(MSA_REG_LEAN_LEVEL, 32'h1234);
+      begin
+        repeat (6) @(posedge clk);
+        q_release();
+      end
+    join
+    read_expect(MSA_REG_LEAN_LEVEL, 32'h1234, "write completed after exit");
+    // deny mid-frame
+    quiescent = 1'b0;
+    idle(2);
+    q_request(accepted);
+    expect_equal(accepted, 0, "request mid-frame denied");
+    idle(3);
+    expect_equal(qdeny, 1, "qdeny held while qreqn low");
+    q_release();
+    apb_read(MSA_REG_EVENT, data, error);
+    expect_equal(data[MSA_EV_Q_DENY], 1, "Q_DENY event");
+    apb_write(MSA_REG_EVENT, 32'h1 << MSA_EV_Q_DENY);
+    hit("q_deny_frame");
+    // deny during an apb transfer
+    quiescent   = 1'b1;
+    stats_stall = 1'b1;
+    fork
+      begin
+        apb_read(13'h1010, data, error);
+        expect_equal(error, 0, "window read during a denied request");
+      end
+      begin
+        idle(2);
+        q_request(accepted);
+        expect_equal(accepted, 0, "request during an APB transfer denied");
+        stats_stall = 1'b0;
+        q_release();
+      end
+    join
+    hit("q_deny_apb");
+    // deny with a sensor beat
+    @(negedge clk);
+    s_axis_tvalid = 1'b1;
+    q_request(accepted);
+    expect_equal(accepted, 0, "request with TVALID denied");
+    @(negedge clk);
+    s_axis_tvalid = 1'b0;
+    q_release();
+    apb_read(MSA_REG_EVENT, data, error);
+    expect_equal(data[MSA_EV_Q_DENY], 1, "Q_DENY event");
+    hit("q_deny_stream");
+    // events seen while stopped are still captured
+    q_request(accepted);
+    value = '0;
+    value.frame_bad = 1'b1;
+    pulse_events(value);
+    q_release();
+    apb_write(MSA_REG_EVENT, '1);
+  endtask
+
+  task automatic test_resets();
+    logic     [31:0] data;
+    logic            error;
+    msa_cfg_t        frame_before;
+    bit              stop_traffic;
+    // register reset alone in mid-traffic
+    program_frame(32'h1F, 32'h0300);
+    pulse_commit();
+    pulse_pipe_load();
+    apb_write(MSA_REG_IRQ_ENABLE, 32'h7FFF);
+    frame_before = cfg_frame;
+    stop_traffic = 1'b0;
+    fork
+      begin
+        for (int index = 0; index < 12; index++) begin
+          apb_write(MSA_REG_MOT_A0 + 13'(4 * (index % 4)), $urandom);
+        end
+      end
+      begin
+        idle(7);
+        reset_pulse(1'b1, 1'b0, 6);
+      end
+      begin
+        while (!stop_traffic) begin
+          pulse_events(msa_events_t'($urandom));
+        end
+      end
+      begin
+        idle(30);
+        stop_traffic = 1'b1;
+      end
+    join
+    wait_released();
+    expect_equal(cfg_frame == frame_before, 1, "frame set kept through the register reset");
+    expect_equal(cfg_pending.enable, 0, "pending ENABLE after the register reset");
+    pulse_commit();
+    idle(1);
+    expect_equal(cfg_frame.enable, 0, "commit after the register reset takes ENABLE 0");
+    hit("apb_reset_alone");
+
+    // core reset alone in mid-traffic
+    program_frame(32'h1F, 32'h0600);
+    pulse_commit();
+    stop_traffic = 1'b0;
+    fork
+      begin
+        for (int index = 0; index < 16; index++) begin
+          apb_read(index % 2 ? MSA_REG_STATUS : MSA_REG_RATIO, data, error);
+        end
+      end
+      begin
+        idle(5);
+        reset_pulse(1'b0, 1'b1, 8);
+      end
+      begin
+        while (!stop_traffic) begin
+          pulse_events(msa_events_t'($urandom));
+        end
+      end
+      begin
+        idle(30);
+        stop_traffic = 1'b1;
+      end
+    join
+    wait_released();
+    read_expect(MSA_REG_RATIO, 32'h0600, "pending set kept through the core reset");
+    expect_equal(cfg_frame.ratio, 16'h0800, "frame set reset by the core reset");
+    hit("core_reset_alone");
+
+    // STATUS and window in core reset
+    @(negedge clk);
+    aresetn = 1'b0;
+    idle(4);
+    read_expect_error(MSA_REG_STATUS, "STATUS in core reset");
+    write_expect_error(MSA_REG_STATUS, "STATUS write in core reset");
+    read_expect_error(13'h1100, "window read in core reset");
+    read_expect(MSA_REG_IRQ_ENABLE, 32'h0, "other registers work in core reset");
+    apb_write(MSA_REG_IRQ_ENABLE, 32'h0000_1234);
+    read_expect(MSA_REG_IRQ_ENABLE, 32'h0000_1234, "IRQ_ENABLE written in core reset");
+    // an access whose access phase is the first clock after the core reset ends
+    @(negedge clk);
+    aresetn = 1'b1;
+    @(negedge clk);
+    apb_req.psel    = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.paddr   = MSA_REG_STATUS;
+    apb_req.pwrite  = 1'b0;
+    apb_req.pstrb   = '0;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    @(posedge clk);
+    expect_equal(core_rst_n, 1, "core reset released for the access");
+    expect_equal(apb_rsp.pready, 1, "STATUS access in the first clock after the core reset");
+    expect_equal(apb_rsp.pslverr, 0, "STATUS PSLVERR in the first clock after the core reset");
+    @(negedge clk);
+    apb_req.psel    = 1'b0;
+    apb_req.penable = 1'b0;
+    hit("core_reset_first_access");
+
+    // a window read waiting when the core reset asserts
+    stats_stall = 1'b1;
+    fork
+      begin
+        read_expect_error(13'h1204, "waiting window read at core reset");
+      end
+      begin
+        idle(5);
+        reset_pulse(1'b0, 1'b1, 6);
+      end
+    join
+    stats_stall = 1'b0;
+    wait_released();
+    hit("window_wait_core_reset");
+
+    // a transfer held through the register reset completes in the first clock after it
+    @(negedge clk);
+    presetn = 1'b0;
+    idle(4);
+    fork
+      begin
+        apb_write(MSA_REG_LEAN_LEVEL, 32'h4321);
+      end
+      begin
+        idle(6);
+        presetn = 1'b1;
+      end
+    join
+    read_expect(MSA_REG_LEAN_LEVEL, 32'h4321, "write held through the register reset");
+    // an access in the first clock after the register reset ends
+    @(negedge clk);
+    presetn = 1'b0;
+    idle(5);
+    presetn = 1'b1;
+    while (!apb_rst_n) @(posedge clk);
+    read_expect(MSA_REG_RATIO, 32'h0800, "access in the first clock after the register reset");
+    hit("apb_reset_first_access");
+
+    // event captures stop while the core enters reset
+    apb_write(MSA_REG_EVENT, '1);
+    apb_write(MSA_REG_IRQ_ENABLE, 32'h7FFF);
+    for (int index = 0; index < COUNTERS; index++) apb_write(13'h300 + 13'(4 * index), 0);
+    apb_write(MSA_REG_ECC_INJECT, 32'hF);
+    @(negedge clk);
+    aresetn = 1'b0;
+    idle(2);
+    expect_equal({core_rst_early_n, core_rst_n}, 2'b01, "core reset entering");
+    events = '1;
+    inject_ack = '1;
+    idle(6);
+    events = '0;
+    inject_ack = '0;
+    aresetn = 1'b1;
+    wait_released();
+    read_expect(MSA_REG_EVENT, 32'h0, "no event captured while the core enters reset");
+    read_expect(MSA_REG_ECC_INJECT, 32'hF, "no acknowledge taken while the core enters reset");
+    apb_write(MSA_REG_IRQ_ENABLE, 32'h0);
+    for (int index = 0; index < COUNTERS; index++) begin
+      read_expect(13'h300 + 13'(4 * index), 0, "no count while the core enters reset");
+    end
+    hit("capture_blocked");
+  endtask
+
+  task automatic test_random();
+    bit          stop_traffic;
+    logic [31:0] data;
+    logic        error;
+    stop_traffic = 1'b0;
+    fork
+      begin
+        repeat (RANDOM_CYCLES) @(negedge clk);
+        stop_traffic = 1'b1;
+      end
+      begin
+        while (!stop_traffic) begin
+          int choice;
+          logic [12:0] addr;
+          choice = $urandom_range(99, 0);
+          if (choice < 45) addr = pending_addrs[$urandom_range(pending_addrs.size()-1, 0)];
+          else if (choice < 75) addr = mapped_addrs[$urandom_range(mapped_addrs.size()-1, 0)];
+          else if (choice < 85) addr = 13'h1000 + 13'($urandom_range(4095, 0));
+          else addr = 13'($urandom_range(4095, 0));
+          if ($urandom_range(1, 0)) apb_transfer(1'b1, addr, $urandom, 4'($urandom), data, error);
+          else apb_read(addr, data, error);
+          if ($urandom_range(3, 0) == 0) idle($urandom_range(4, 0));
+        end
+      end
+      begin
+        while (!stop_traffic) begin
+          @(negedge clk);
+          events = ($urandom_range(7, 0) == 0) ? msa_events_t'({$urandom, $urandom}) : '0;
+          commit = $urandom_range(40, 0) == 0;
+          pipe_load = $urandom_range(40, 0) == 0;
+          inject_ack = $urandom_range(6, 0) == 0 ? 4'($urandom) : 4'h0;
+          if ($urandom_range(30, 0) == 0) status = msa_core_status_t'($urandom);
+          if ($urandom_range(20, 0) == 0) stats_stall = $urandom_range(3, 0) == 0;
+          if ($urandom_range(5000, 0) == 0) reset_pulse(1'b1, 1'b0, $urandom_range(8, 4));
+          if ($urandom_range(5000, 0) == 0) reset_pulse(1'b0, 1'b1, $urandom_range(8, 4));
+        end
+        events = '0;
+        commit = 1'b0;
+        pipe_load = 1'b0;
+        inject_ack = '0;
+        stats_stall = 1'b0;
+        status = '0;
+      end
+    join
+    wait_released();
+    hit("random");
+  endtask
+
+  initial begin
+    reg_info_t info;
+    bit missing;
+    declare("header");
+    declare("reset_values");
+    declare("access");
+    declare("byte_strobes");
+    declare("unmapped");
+    declare("window_write");
+    declare("window_read");
+    declare("window_blanking");
+    declare("window_blanking_waiting");
+    declare("commit");
+    declare("commit_hold");
+    declare("commit_race");
+    declare("clamps");
+    declare("irq_timing");
+    declare("w1c_race");
+    declare("counter_read_race");
+    declare("counter_clear_race");
+    declare("counter_saturation");
+    declare("inject");
+    declare("q_accept");
+    declare("q_access_stopped");
+    declare("q_deny_frame");
+    declare("q_deny_apb");
+    declare("q_deny_stream");
+    declare("apb_reset_alone");
+    declare("core_reset_alone");
+    declare("core_reset_first_access");
+    declare("window_wait_core_reset");
+    declare("apb_reset_first_access");
+    declare("capture_blocked");
+    declare("random");
+
+    for (int word = 0; word < WORDS; word++) begin
+      info = reg_info(13'(word * 4));
+      if (info.kind != KIND_UNMAPPED && info.kind != KIND_WINDOW)
+        mapped_addrs.push_back(13'(word * 4));
+      if (info.kind == KIND_PENDING) pending_addrs.push_back(13'(word * 4));
+    end
+
+    apb_req       = '0;
+    commit        = 1'b0;
+    pipe_load     = 1'b0;
+    events        = '0;
+    status        = '0;
+    inject_ack    = '0;
+    qreqn         = 1'b1;
+    s_axis_tvalid = 1'b0;
+    quiescent     = 1'b1;
+
+    idle(6);
+    presetn = 1'b1;
+    aresetn = 1'b1;
+    wait_released();
+    idle(2);
+
+    test_header();
+    test_reset_values();
+    test_access();
+    reset_pulse(1'b1, 1'b0, 5);
+    wait_released();
+    test_errors();
+    test_commit();
+    test_clamps();
+    test_events();
+    test_counters();
+    test_inject();
+    test_qchannel();
+    test_resets();
+    test_random();
+    idle(4);
+
+    missing = 1'b0;
+    foreach (scenario_names[index]) begin
+      if (!scenario_hit[scenario_names[index]]) begin
+        missing = 1'b1;
+        $error("scenario %s did not run", scenario_names[index]);
+      end
+    end
+    $display("checks %0d, completed transfers %0d, window reads %0d, Q accepts %0d, denials %0d",
+             checks, completed_transfers, stats_requests, q_accepts, q_denials);
+    if (errors == 0 && !missing && q_accepts > 0 && q_denials > 0) $display("TEST PASSED");
+    else $error("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

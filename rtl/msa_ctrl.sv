@@ -1,0 +1,700 @@
+module msa_ctrl
+  import msa_pkg::*;
+#(
+    parameter type         apb_req_t = msa_apb_req_t,
+    parameter type         apb_rsp_t = msa_apb_rsp_t,
+    parameter logic [31:0] ID_VALUE  = MSA_ID_FRONT
+) (
+    input  logic                   clk,
+    // lint_off: the assertions read the resets in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                   apb_rst_n,
+    input  logic                   apb_rst_early_n,
+    input  logic                   core_rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                   core_rst_early_n,
+    // lint_off: PPROT is not decoded, every register is open to every master
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  apb_req_t               apb_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output apb_rsp_t               apb_rsp_o,
+    output msa_cfg_t               cfg_pending,
+    output msa_cfg_t               cfg_frame,
+    output msa_cfg_t               cfg_pipe,
+    input  logic                   commit,
+    input  logic                   pipe_load,
+    input  msa_events_t            events,
+    input  msa_core_status_t       status,
+    output msa_inject_t            inject,
+    input  logic             [3:0] inject_ack,
+    output msa_unit_en_t           run_en,
+    output logic                   stopped,
+    input  logic                   qreqn,
+    output logic                   qacceptn,
+    output logic                   qdeny,
+    output logic                   qactive,
+    input  logic                   s_axis_tvalid,
+    input  logic                   quiescent,
+    output msa_stats_req_t         stats_req,
+    input  msa_stats_rsp_t         stats_rsp,
+    output logic                   irq
+);
+
+  localparam int unsigned DATA_W = MSA_APB_DATA_W;
+  localparam int unsigned ADDR_W = MSA_APB_ADDR_W;
+  localparam int unsigned STRB_W = DATA_W / 8;
+  localparam int unsigned CLAMP_W = 3;
+  localparam int unsigned INJECT_W = 4;
+
+  // address regions: 16 segments of two words, 16 counter words, four channel words
+  localparam int unsigned TABLE_LSB = 7;
+  localparam int unsigned COUNTER_LSB = 6;
+  localparam int unsigned COUNTER_SLOTS = 16;
+  localparam int unsigned CHANNEL_LSB = 4;
+
+  // register fields
+  localparam int unsigned CTRL_ENABLE = 0;
+  localparam int unsigned CTRL_LINEAR = 1;
+  localparam int unsigned CTRL_TNR_EN = 2;
+  localparam int unsigned CTRL_STATS_EN = 3;
+  localparam int unsigned CTRL_MOTION = 4;
+  localparam int unsigned SHADOW_HOLD = 0;
+  localparam int unsigned STATUS_INPUT_ACTIVE = 0;
+  localparam int unsigned STATUS_HEAD_ACTIVE = 1;
+  localparam int unsigned STATUS_BLANKING = 2;
+  localparam int unsigned STATUS_STOPPED = 3;
+  localparam int unsigned STATUS_REF_VALID = 4;
+  localparam int unsigned STATUS_LINEAR = 5;
+  localparam int unsigned INJECT_STG_SINGLE = 0;
+  localparam int unsigned INJECT_STG_DOUBLE = 1;
+  localparam int unsigned INJECT_LBUF_SINGLE = 2;
+  localparam int unsigned INJECT_LBUF_DOUBLE = 3;
+  localparam int unsigned CFA_PATTERN = 0;
+  localparam int unsigned CFA_PHASE_LSB = 1;
+  localparam int unsigned HIGH_HALF_LSB = 16;
+  localparam int unsigned GAIN_SHIFT_LSB = 16;
+  localparam int unsigned PARAM_GAIN_LSB = 16;
+  localparam int unsigned PARAM_SHIFT_LSB = 24;
+  localparam int unsigned WR_MAX_LSB = 8;
+  localparam int unsigned ENC_NSEG_LSB = 8;
+  localparam int unsigned REF_NSEG_LSB = 16;
+  localparam int unsigned SEG_SHIFT_LSB = 16;
+  localparam int unsigned ALIGN_W = 8;
+
+  // frame limits applied at commit
+  localparam logic [15:0] RATIO_MIN = 16'h0080;
+  localparam logic [15:0] RATIO_MAX = 16'h8000;
+  localparam logic [MSA_COL_W-1:0] WIDTH_MIN = MSA_COL_W'(MSA_MIN_WIDTH);
+  localparam logic [MSA_COL_W-1:0] WIDTH_MAX = MSA_COL_W'(MSA_MAX_WIDTH);
+  localparam logic [MSA_ROW_W-1:0] HEIGHT_MIN = MSA_ROW_W'(MSA_MIN_HEIGHT);
+  localparam logic [5:0] STAGGER_MIN = 6'd1;
+  localparam logic [5:0] STAGGER_MAX = 6'(MSA_MAX_STAGGER);
+  localparam int unsigned WIDTH_ALIGN_W = 3;
+
+  function automatic msa_cfg_t reset_config();
+    msa_cfg_t value;
+    value             = '0;
+    value.width       = WIDTH_MAX;
+    value.height      = MSA_ROW_W'(2160);
+    value.stagger     = STAGGER_MAX;
+    value.ratio       = 16'h0800;
+    value.clip_lo     = 16'hE000;
+    value.clip_hi     = 16'hF000;
+    value.clip_gain   = 16'd1;
+    value.clip_shift  = 5'd4;
+    value.lean_level  = 16'h8000;
+    value.k_min       = MSA_WEIGHT_W'(64);
+    value.k_max       = MSA_WEIGHT_W'(256);
+    value.ref_stride  = 24'h00_1E00;
+    value.la_max      = 4'd8;
+    value.wr_max      = 4'd8;
+    value.zone_width  = MSA_COL_W'(480);
+    value.zone_height = MSA_ROW_W'(270);
+    value.dec_nseg    = MSA_SEG_W'(1);
+    value.enc_nseg    = MSA_SEG_W'(1);
+    value.ref_nseg    = MSA_SEG_W'(1);
+    for (int index = 0; index < MSA_PWL_SEGS; index++) begin
+      value.dec[index].shift  = 4'd4;
+      value.enc[index].shift  = 5'd12;
+      value.refc[index].shift = 5'd12;
+    end
+    return value;
+  endfunction
+
+  localparam msa_cfg_t CFG_RESET = reset_config();
+
+  typedef logic [DATA_W-1:0] word_t;
+
+  logic                                              psel;
+  logic                                              access;
+  logic                                              pwrite;
+  logic        [          ADDR_W-1:0]                addr;
+  logic                                              setup;
+  word_t                                             pwdata;
+  logic        [          STRB_W-1:0]                pstrb;
+  word_t                                             byte_mask;
+  logic                                              aligned;
+  logic                                              in_window;
+  logic                                              dec_region;
+  logic                                              enc_region;
+  logic                                              ref_region;
+  logic                                              counter_region;
+  logic                                              mot_a_region;
+  logic                                              mot_b_region;
+  logic        [                 3:0]                seg;
+  logic        [                 3:0]                counter_index;
+  logic        [                 1:0]                channel;
+  logic                                              seg_high;
+  logic                                              reg_hit;
+  word_t                                             reg_data;
+  word_t                                             write_value;
+  logic        [  MSA_NUM_EVENTS-1:0]                write_ones;
+  logic                                              core_down;
+  logic                                              window_read;
+  logic                                              window_abort;
+  logic                                              ready;
+  logic                                              error;
+  logic                                              write_fire;
+  logic                                              read_access;
+  word_t                                             read_data;
+
+  msa_cfg_t                                          pending_q;
+  msa_cfg_t                                          frame_q;
+  msa_cfg_t                                          pipe_q;
+  msa_cfg_t                                          clamped;
+  logic        [         CLAMP_W-1:0]                clamp_count;
+  logic        [         CLAMP_W-1:0]                commit_clamps_q;
+  logic                                              frame_load;
+  logic                                              shadow_hold_q;
+  logic        [        INJECT_W-1:0]                inject_q;
+  logic        [        INJECT_W-1:0]                inject_set;
+  logic        [        INJECT_W-1:0]                inject_done;
+  msa_inject_t                                       ack;
+
+  logic        [  MSA_NUM_EVENTS-1:0]                event_status;
+  logic        [  MSA_NUM_EVENTS-1:0]                event_clear;
+  logic        [  MSA_NUM_EVENTS-1:0]                irq_enable;
+  logic                                              irq_enable_load;
+  logic        [MSA_NUM_COUNTERS-1:0]                counter_clear;
+  logic        [MSA_NUM_COUNTERS-1:0][MSA_CNT_W-1:0] counters;
+  logic                                              q_deny_event;
+  logic        [   COUNTER_SLOTS-1:0][MSA_CNT_W-1:0] counter_words;
+  logic        [                 5:0]                status_bits;
+  logic                                              linear_pipe;
+  logic                                              tnr_pipe;
+  logic                                              tnr_frame;
+
+  // apb request
+  assign psel   = apb_req_i.psel;
+  assign setup  = apb_req_i.psel & ~apb_req_i.penable;
+  assign access = apb_req_i.psel & apb_req_i.penable;
+  assign pwrite = apb_req_i.pwrite;
+  assign pwdata = apb_req_i.pwdata;
+  assign pstrb  = apb_req_i.pstrb;
+
+  // The address is taken in the setup phase, so the access phase decodes it from a register.
+  // Every setup phase loads it before an access reads it, so it needs no reset.
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      addr <= apb_req_i.paddr;
+    end
+  end
+
+  for (genvar lane = 0; lane < STRB_W; lane++) begin : g_byte_mask
+    assign byte_mask[lane*8+:8] = {8{pstrb[lane]}};
+  end
+
+  // address decode
+  assign aligned = addr[1:0] == 2'b00;
+  assign in_window = addr >= MSA_REG_STATS_BASE;
+  assign dec_region = addr[ADDR_W-1:TABLE_LSB] == MSA_REG_DEC_SEG0[ADDR_W-1:TABLE_LSB];
+  assign enc_region = addr[ADDR_W-1:TABLE_LSB] == MSA_REG_ENC_SEG0[ADDR_W-1:TABLE_LSB];
+  assign ref_region = addr[ADDR_W-1:TABLE_LSB] == MSA_REG_REF_SEG0[ADDR_W-1:TABLE_LSB];
+  assign mot_a_region = addr[ADDR_W-1:CHANNEL_LSB] == MSA_REG_MOT_A0[ADDR_W-1:CHANNEL_LSB];
+  assign mot_b_region = addr[ADDR_W-1:CHANNEL_LSB] == MSA_REG_MOT_B0[ADDR_W-1:CHANNEL_LSB];
+  assign counter_index = addr[COUNTER_LSB-1:2];
+  assign counter_region = addr[ADDR_W-1:COUNTER_LSB] == MSA_REG_CNT0[ADDR_W-1:COUNTER_LSB]
+      && 32'(counter_index) < MSA_NUM_COUNTERS;
+  assign seg = addr[TABLE_LSB-1:3];
+  assign seg_high = addr[2];
+  assign channel = addr[CHANNEL_LSB-1:2];
+
+  // the unused last counter slot reads as zero
+  assign counter_words = {MSA_CNT_W'(0), counters};
+
+  // register read image
+  always_comb begin
+    reg_hit  = aligned;
+    reg_data = '0;
+    if (dec_region) begin
+      if (seg_high) begin
+        reg_data[MSA_LIN_W-1:0] = pending_q.dec[seg].start_value;
+      end else begin
+        reg_data[MSA_CODE_W-1:0]                                 = pending_q.dec[seg].start_code;
+        reg_data[SEG_SHIFT_LSB+:$bits(pending_q.dec[seg].shift)] = pending_q.dec[seg].shift;
+      end
+    end else if (enc_region) begin
+      if (seg_high) begin
+        reg_data[MSA_OUT_W-1:0] = pending_q.enc[seg].start_value;
+      end else begin
+        reg_data[MSA_CODE_W-1:0]                                 = pending_q.enc[seg].start_code;
+        reg_data[SEG_SHIFT_LSB+:$bits(pending_q.enc[seg].shift)] = pending_q.enc[seg].shift;
+      end
+    end else if (ref_region) begin
+      if (seg_high) begin
+        reg_data[MSA_REF_LIN_W-1:0] = pending_q.refc[seg].start_value;
+      end else begin
+        reg_data[MSA_REF_CODE_W-1:0]                              = pending_q.refc[seg].start_code;
+        reg_data[SEG_SHIFT_LSB+:$bits(pending_q.refc[seg].shift)] = pending_q.refc[seg].shift;
+      end
+    end else if (mot_a_region) begin
+      reg_data[23:0] = pending_q.mot_a[channel];
+    end else if (mot_b_region) begin
+      reg_data = pending_q.mot_b[channel];
+    end else if (counter_region) begin
+      reg_data[MSA_CNT_W-1:0] = counter_words[counter_index];
+    end else begin
+      case (addr)
+        MSA_REG_ID: reg_data = ID_VALUE;
+        MSA_REG_CTRL: begin
+          reg_data[CTRL_ENABLE]   = pending_q.enable;
+          reg_data[CTRL_LINEAR]   = pending_q.linear_force;
+          reg_data[CTRL_TNR_EN]   = pending_q.tnr_en;
+          reg_data[CTRL_STATS_EN] = pending_q.stats_en;
+          reg_data[CTRL_MOTION]   = pending_q.motion_en;
+        end
+        MSA_REG_SHADOW: reg_data[SHADOW_HOLD] = shadow_hold_q;
+        MSA_REG_STATUS: reg_data[5:0] = status_bits;
+        MSA_REG_EVENT: reg_data[MSA_NUM_EVENTS-1:0] = event_status;
+        MSA_REG_IRQ_ENABLE: reg_data[MSA_NUM_EVENTS-1:0] = irq_enable;
+        MSA_REG_IRQ_STATUS: reg_data[MSA_NUM_EVENTS-1:0] = event_status & irq_enable;
+        MSA_REG_ECC_INJECT: reg_data[INJECT_W-1:0] = inject_q;
+        MSA_REG_WIDTH: reg_data[MSA_COL_W-1:0] = pending_q.width;
+        MSA_REG_HEIGHT: reg_data[MSA_ROW_W-1:0] = pending_q.height;
+        MSA_REG_STAGGER: reg_data[5:0] = pending_q.stagger;
+        MSA_REG_LINE_GAP_MAX: reg_data[19:0] = pending_q.line_gap_max;
+        MSA_REG_CFA: begin
+          reg_data[CFA_PATTERN]      = pending_q.cfa_pattern;
+          reg_data[CFA_PHASE_LSB+:2] = pending_q.cfa_phase;
+        end
+        MSA_REG_RATIO: reg_data[15:0] = pending_q.ratio;
+        MSA_REG_BLACK_LEVEL01: reg_data = {pending_q.black_level[1], pending_q.black_level[0]};
+        MSA_REG_BLACK_LEVEL23: reg_data = {pending_q.black_level[3], pending_q.black_level[2]};
+        MSA_REG_CLIP_LO: reg_data[MSA_LIN_W-1:0] = pending_q.clip_lo;
+        MSA_REG_CLIP_HI: reg_data[MSA_LIN_W-1:0] = pending_q.clip_hi;
+        MSA_REG_CLIP_GAIN: begin
+          reg_data[15:0]              = pending_q.clip_gain;
+          reg_data[GAIN_SHIFT_LSB+:5] = pending_q.clip_shift;
+        end
+        MSA_REG_MOT_PARAM: begin
+          reg_data[11:0]               = pending_q.mot_gain.offset;
+          reg_data[PARAM_GAIN_LSB+:8]  = pending_q.mot_gain.gain;
+          reg_data[PARAM_SHIFT_LSB+:4] = pending_q.mot_gain.shift;
+        end
+        MSA_REG_LEAN_LEVEL: reg_data[MSA_LIN_W-1:0] = pending_q.lean_level;
+        MSA_REG_TNR_A: reg_data[23:0] = pending_q.tnr_a;
+        MSA_REG_TNR_B: reg_data = pending_q.tnr_b;
+        MSA_REG_TNR_PARAM: begin
+          reg_data[11:0]               = pending_q.tnr_gain.offset;
+          reg_data[PARAM_GAIN_LSB+:8]  = pending_q.tnr_gain.gain;
+          reg_data[PARAM_SHIFT_LSB+:4] = pending_q.tnr_gain.shift;
+        end
+        MSA_REG_TNR_K: begin
+          reg_data[MSA_WEIGHT_W-1:0]            = pending_q.k_min;
+          reg_data[HIGH_HALF_LSB+:MSA_WEIGHT_W] = pending_q.k_max;
+        end
+        MSA_REG_REF_BASE: reg_data[DATA_W-1:ALIGN_W] = pending_q.ref_base[MSA_AXI_ADDR_W-1:ALIGN_W];
+        MSA_REG_REF_STRIDE: reg_data[23:ALIGN_W] = pending_q.ref_stride[23:ALIGN_W];
+        MSA_REG_DMA_LIMIT: begin
+          reg_data[3:0]           = pending_q.la_max;
+          reg_data[WR_MAX_LSB+:4] = pending_q.wr_max;
+        end
+        MSA_REG_STATS_ZONE: begin
+          reg_data[MSA_COL_W-1:0]            = pending_q.zone_width;
+          reg_data[HIGH_HALF_LSB+:MSA_ROW_W] = pending_q.zone_height;
+        end
+        MSA_REG_PWL_NSEG: begin
+          reg_data[MSA_SEG_W-1:0]           = pending_q.dec_nseg;
+          reg_data[ENC_NSEG_LSB+:MSA_SEG_W] = pending_q.enc_nseg;
+          reg_data[REF_NSEG_LSB+:MSA_SEG_W] = pending_q.ref_nseg;
+        end
+        default: reg_hit = 1'b0;
+      endcase
+    end
+  end
+
+  // transfer control
+  // The early copies of the resets are low whenever the resets are, and one clock sooner, so no
+  // transfer completes in the clock that a reset reaches the registers.
+  assign core_down = ~core_rst_early_n;
+  assign window_read = access & in_window & ~pwrite & aligned;
+  assign window_abort = core_down | status.blanking;
+  assign read_access = access & ~pwrite;
+
+  // A waiting window read ends with an error as soon as the core enters reset or blanking, so the
+  // statistics unit can never hold the bus.
+  assign ready = apb_rst_early_n & ~stopped & (~window_read | window_abort | stats_rsp.ready);
+
+  always_comb begin
+    if (in_window) begin
+      error = pwrite | ~aligned | window_abort | stats_rsp.error;
+    end else begin
+      error = ~reg_hit | (addr == MSA_REG_STATUS & core_down);
+    end
+  end
+
+  always_comb begin
+    read_data = '0;
+    if (read_access && !error) begin
+      read_data = in_window ? stats_rsp.data : reg_data;
+    end
+  end
+
+  always_comb begin
+    apb_rsp_o         = '0;
+    apb_rsp_o.pready  = ready;
+    apb_rsp_o.pslverr = access & error;
+    apb_rsp_o.prdata  = read_data;
+  end
+
+  assign stats_req.valid = window_read & ~window_abort & apb_rst_early_n & ~stopped;
+  assign stats_req.addr = addr;
+
+  // register writes
+  assign write_fire = access & pwrite & apb_rst_early_n & ~stopped & ~in_window & aligned;
+  assign write_value = (reg_data & ~byte_mask) | (pwdata & byte_mask);
+  assign write_ones = pwdata[MSA_NUM_EVENTS-1:0] & byte_mask[MSA_NUM_EVENTS-1:0];
+
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      pending_q <= CFG_RESET;
+    end else if (write_fire) begin
+      if (dec_region) begin
+        if (seg_high) begin
+          pending_q.dec[seg].start_value <= write_value[MSA_LIN_W-1:0];
+        end else begin
+          pending_q.dec[seg].start_code <= write_value[MSA_CODE_W-1:0];
+          pending_q.dec[seg].shift      <= write_value[SEG_SHIFT_LSB+:4];
+        end
+      end else if (enc_region) begin
+        if (seg_high) begin
+          pending_q.enc[seg].start_value <= write_value[MSA_OUT_W-1:0];
+        end else begin
+          pending_q.enc[seg].start_code <= write_value[MSA_CODE_W-1:0];
+          pending_q.enc[seg].shift      <= write_value[SEG_SHIFT_LSB+:5];
+        end
+      end else if (ref_region) begin
+        if (seg_high) begin
+          pending_q.refc[seg].start_value <= write_value[MSA_REF_LIN_W-1:0];
+        end else begin
+          pending_q.refc[seg].start_code <= write_value[MSA_REF_CODE_W-1:0];
+          pending_q.refc[seg].shift      <= write_value[SEG_SHIFT_LSB+:5];
+        end
+      end else if (mot_a_region) begin
+        pending_q.mot_a[channel] <= write_value[23:0];
+      end else if (mot_b_region) begin
+        pending_q.mot_b[channel] <= write_value;
+      end else begin
+        case (addr)
+          MSA_REG_CTRL: begin
+            pending_q.enable       <= write_value[CTRL_ENABLE];
+            pending_q.linear_force <= write_value[CTRL_LINEAR];
+            pending_q.tnr_en       <= write_value[CTRL_TNR_EN];
+            pending_q.stats_en     <= write_value[CTRL_STATS_EN];
+            pending_q.motion_en    <= write_value[CTRL_MOTION];
+          end
+          MSA_REG_WIDTH: pending_q.width <= write_value[MSA_COL_W-1:0];
+          MSA_REG_HEIGHT: pending_q.height <= write_value[MSA_ROW_W-1:0];
+          MSA_REG_STAGGER: pending_q.stagger <= write_value[5:0];
+          MSA_REG_LINE_GAP_MAX: pending_q.line_gap_max <= write_value[19:0];
+          MSA_REG_CFA: begin
+            pending_q.cfa_pattern <= msa_cfa_pattern_e'(write_value[CFA_PATTERN]);
+            pending_q.cfa_phase   <= write_value[CFA_PHASE_LSB+:2];
+          end
+          MSA_REG_RATIO: pending_q.ratio <= write_value[15:0];
+          MSA_REG_BLACK_LEVEL01: begin
+            pending_q.black_level[0] <= write_value[MSA_LIN_W-1:0];
+            pending_q.black_level[1] <= write_value[HIGH_HALF_LSB+:MSA_LIN_W];
+          end
+          MSA_REG_BLACK_LEVEL23: begin
+            pending_q.black_level[2] <= write_value[MSA_LIN_W-1:0];
+            pending_q.black_level[3] <= write_value[HIGH_HALF_LSB+:MSA_LIN_W];
+          end
+          MSA_REG_CLIP_LO: pending_q.clip_lo <= write_value[MSA_LIN_W-1:0];
+          MSA_REG_CLIP_HI: pending_q.clip_hi <= write_value[MSA_LIN_W-1:0];
+          MSA_REG_CLIP_GAIN: begin
+            pending_q.clip_gain  <= write_value[15:0];
+            pending_q.clip_shift <= write_value[GAIN_SHIFT_LSB+:5];
+          end
+          MSA_REG_MOT_PARAM: begin
+            pending_q.mot_gain.offset <= write_value[11:0];
+            pending_q.mot_gain.gain   <= write_value[PARAM_GAIN_LSB+:8];
+            pending_q.mot_gain.shift  <= write_value[PARAM_SHIFT_LSB+:4];
+          end
+          MSA_REG_LEAN_LEVEL: pending_q.lean_level <= write_value[MSA_LIN_W-1:0];
+          MSA_REG_TNR_A: pending_q.tnr_a <= write_value[23:0];
+          MSA_REG_TNR_B: pending_q.tnr_b <= write_value;
+          MSA_REG_TNR_PARAM: begin
+            pending_q.tnr_gain.offset <= write_value[11:0];
+            pending_q.tnr_gain.gain   <= write_value[PARAM_GAIN_LSB+:8];
+            pending_q.tnr_gain.shift  <= write_value[PARAM_SHIFT_LSB+:4];
+          end
+          MSA_REG_TNR_K: begin
+            pending_q.k_min <= write_value[MSA_WEIGHT_W-1:0];
+            pending_q.k_max <= write_value[HIGH_HALF_LSB+:MSA_WEIGHT_W];
+          end
+          MSA_REG_REF_BASE: pending_q.ref_base <= {write_value[DATA_W-1:ALIGN_W], ALIGN_W'(0)};
+          MSA_REG_REF_STRIDE: pending_q.ref_stride <= {write_value[23:ALIGN_W], ALIGN_W'(0)};
+          MSA_REG_DMA_LIMIT: begin
+            pending_q.la_max <= write_value[3:0];
+            pending_q.wr_max <= write_value[WR_MAX_LSB+:4];
+          end
+          MSA_REG_STATS_ZONE: begin
+            pending_q.zone_width  <= write_value[MSA_COL_W-1:0];
+            pending_q.zone_height <= write_value[HIGH_HALF_LSB+:MSA_ROW_W];
+          end
+          MSA_REG_PWL_NSEG: begin
+            pending_q.dec_nseg <= write_value[MSA_SEG_W-1:0];
+            pending_q.enc_nseg <= write_value[ENC_NSEG_LSB+:MSA_SEG_W];
+            pending_q.ref_nseg <= write_value[REF_NSEG_LSB+:MSA_SEG_W];
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // live registers
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      shadow_hold_q <= 1'b0;
+    end else if (write_fire && addr == MSA_REG_SHADOW) begin
+      shadow_hold_q <= write_value[SHADOW_HOLD];
+    end
+  end
+
+  assign event_clear = (write_fire && addr == MSA_REG_EVENT) ? write_ones : '0;
+  assign irq_enable_load = write_fire && addr == MSA_REG_IRQ_ENABLE;
+
+  for (genvar index = 0; index < MSA_NUM_COUNTERS; index++) begin : g_counter_clear
+    assign counter_clear[index] = write_fire & counter_region & (32'(counter_index) == index);
+  end
+
+  // ecc injection, an arm in the clock of an acknowledge stays armed
+  assign ack = core_rst_early_n ? msa_inject_t'(inject_ack) : '0;
+
+  always_comb begin
+    inject_done                     = '0;
+    inject_done[INJECT_STG_SINGLE]  = ack.stg_single;
+    inject_done[INJECT_STG_DOUBLE]  = ack.stg_double;
+    inject_done[INJECT_LBUF_SINGLE] = ack.lbuf_single;
+    inject_done[INJECT_LBUF_DOUBLE] = ack.lbuf_double;
+  end
+
+  assign inject_set = (write_fire && addr == MSA_REG_ECC_INJECT) ? write_ones[INJECT_W-1:0] : '0;
+
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      inject_q <= '0;
+    end else if (|{inject_set, inject_done}) begin
+      inject_q <= (inject_q & ~inject_done) | inject_set;
+    end
+  end
+
+  always_comb begin
+    inject             = '0;
+    inject.stg_single  = inject_q[INJECT_STG_SINGLE];
+    inject.stg_double  = inject_q[INJECT_STG_DOUBLE];
+    inject.lbuf_single = inject_q[INJECT_LBUF_SINGLE];
+    inject.lbuf_double = inject_q[INJECT_LBUF_DOUBLE];
+  end
+
+  // events, counters and interrupt
+  msa_ctrl_event u_event (
+      .clk             (clk),
+      .rst_n           (apb_rst_n),
+      .capture_en      (core_rst_early_n),
+      .events          (events),
+      .frame_start     (commit),
+      .clamp_count     (commit_clamps_q),
+      .q_deny          (q_deny_event),
+      .event_clear     (event_clear),
+      .irq_enable_load (irq_enable_load),
+      .irq_enable_value(write_value[MSA_NUM_EVENTS-1:0]),
+      .counter_clear   (counter_clear),
+      .event_status    (event_status),
+      .irq_enable      (irq_enable),
+      .counters        (counters),
+      .irq             (irq)
+  );
+
+  // commit clamps
+  always_comb begin
+    logic [MSA_ROW_W-1:0] stagger_limit;
+    logic [5:0] stagger_range;
+
+    clamped = pending_q;
+
+    if (pending_q.ratio < RATIO_MIN) clamped.ratio = RATIO_MIN;
+    else if (pending_q.ratio > RATIO_MAX) clamped.ratio = RATIO_MAX;
+
+    if (pending_q.width < WIDTH_MIN) clamped.width = WIDTH_MIN;
+    else if (pending_q.width > WIDTH_MAX) clamped.width = WIDTH_MAX;
+    else clamped.width = {pending_q.width[MSA_COL_W-1:WIDTH_ALIGN_W], WIDTH_ALIGN_W'(0)};
+
+    if (pending_q.height < HEIGHT_MIN) clamped.height = HEIGHT_MIN;
+
+    if (pending_q.stagger < STAGGER_MIN) stagger_range = STAGGER_MIN;
+    else if (pending_q.stagger > STAGGER_MAX) stagger_range = STAGGER_MAX;
+    else stagger_range = pending_q.stagger;
+
+    stagger_limit = clamped.height - MSA_ROW_W'(1);
+    if (MSA_ROW_W'(stagger_range) > stagger_limit) clamped.stagger = stagger_limit[5:0];
+    else clamped.stagger = stagger_range;
+
+    clamp_count = CLAMP_W'(clamped.ratio != pending_q.ratio) +
+        CLAMP_W'(clamped.width != pending_q.width) +
+        CLAMP_W'(clamped.height != pending_q.height) +
+        CLAMP_W'(clamped.stagger != pending_q.stagger);
+  end
+
+  // configuration sets
+  // The commit is blocked from the clock before the register reset asserts until its release,
+  // because the pending set may be caught half reset in the first of those clocks.
+  assign frame_load = commit & apb_rst_early_n & ~shadow_hold_q;
+
+  // CFG_ERR and its count follow the commit by one clock, which keeps the compare out of the
+  // counter adder's cycle.
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      commit_clamps_q <= '0;
+    end else if (frame_load || commit_clamps_q != '0) begin
+      commit_clamps_q <= frame_load ? clamp_count : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      frame_q <= CFG_RESET;
+    end else if (frame_load) begin
+      frame_q <= clamped;
+    end
+  end
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      pipe_q <= CFG_RESET;
+    end else if (pipe_load) begin
+      pipe_q <= frame_q;
+    end
+  end
+
+  assign cfg_pending = pending_q;
+  assign cfg_frame   = frame_q;
+  assign cfg_pipe    = pipe_q;
+
+  // q-channel
+  msa_ctrl_qch u_qch (
+      .clk         (clk),
+      .rst_n       (core_rst_n),
+      .qreqn       (qreqn),
+      .quiescent   (quiescent),
+      .apb_busy    (psel),
+      .stream_valid(s_axis_tvalid),
+      .stopped     (stopped),
+      .qacceptn    (qacceptn),
+      .qdeny       (qdeny),
+      .qactive     (qactive),
+      .deny_event  (q_deny_event)
+  );
+
+  // status
+  always_comb begin
+    status_bits                      = '0;
+    status_bits[STATUS_INPUT_ACTIVE] = status.input_active;
+    status_bits[STATUS_HEAD_ACTIVE]  = status.head_active;
+    status_bits[STATUS_BLANKING]     = status.blanking;
+    status_bits[STATUS_STOPPED]      = stopped;
+    status_bits[STATUS_REF_VALID]    = status.ref_valid;
+    status_bits[STATUS_LINEAR]       = status.linear;
+  end
+
+  // unit run enables
+  // The stagger unit takes lines of the frame set while its head drains the pipeline set, so it
+  // runs when either is enabled. The reference DMA prefetches for the frame set, and the
+  // statistics unit also runs for a window read.
+  assign linear_pipe = pipe_q.linear_force | status.linear;
+  assign tnr_pipe = pipe_q.enable & pipe_q.tnr_en;
+  assign tnr_frame = frame_q.enable & frame_q.tnr_en;
+
+  always_comb begin
+    run_en = '0;
+    run_en.rx = core_rst_early_n & ~stopped;
+    run_en.stagger = ~stopped & (frame_q.enable | pipe_q.enable);
+    run_en.lbuf_long = ~stopped & pipe_q.enable;
+    run_en.lbuf_short = ~stopped & pipe_q.enable & ~linear_pipe;
+    run_en.merge = ~stopped & pipe_q.enable;
+    run_en.motion = ~stopped & pipe_q.enable & ~linear_pipe;
+    run_en.tnr = ~stopped & tnr_pipe;
+    run_en.refdma = ~stopped & (tnr_pipe | tnr_frame);
+    run_en.stats = ~stopped & ((pipe_q.enable & pipe_q.stats_en) | stats_req.valid);
+    run_en.out = ~stopped & pipe_q.enable;
+  end
+
+  // assertions
+  // Antecedents also carry the sampled reset, because disable iff sees the reset after the edge
+  // that releases it.
+  // verilog_format: off
+  a_apb_setup_to_access :
+  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
+      apb_rst_n && psel && !apb_req_i.penable |=> psel && apb_req_i.penable);
+
+  a_apb_address_held :
+  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
+      setup |=> $stable(apb_req_i.paddr) && $stable(pwrite));
+
+  a_apb_stable_in_access :
+  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
+      apb_rst_n && access && !ready
+      |=> access && $stable({apb_req_i.paddr, pwrite, pwdata, pstrb}));
+
+  a_pready_low_in_reset :
+  assert property (@(posedge clk) !apb_rst_n |-> !apb_rsp_o.pready);
+
+  a_pready_low_stopped :
+  assert property (@(posedge clk) stopped |-> !apb_rsp_o.pready);
+
+  a_apb_early_covers_reset :
+  assert property (@(posedge clk) !apb_rst_n |-> !apb_rst_early_n);
+
+  a_core_early_covers_reset :
+  assert property (@(posedge clk) !core_rst_n |-> !core_rst_early_n);
+
+  a_no_commit_in_reset :
+  assert property (@(posedge clk) !apb_rst_early_n |-> !frame_load);
+
+  a_stats_req_in_access :
+  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
+      stats_req.valid |-> window_read && !status.blanking && !core_down);
+
+  a_stats_req_held :
+  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
+      apb_rst_n && stats_req.valid && !stats_rsp.ready
+      |=> stats_req.valid || window_abort || stopped);
+
+  a_commit_clamped :
+  assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
+      core_rst_n && frame_load
+      |=> frame_q.ratio inside {[RATIO_MIN : RATIO_MAX]}
+          && frame_q.width inside {[WIDTH_MIN : WIDTH_MAX]}
+          && frame_q.width[WIDTH_ALIGN_W-1:0] == '0
+          && frame_q.height >= HEIGHT_MIN
+          && frame_q.stagger >= STAGGER_MIN
+          && MSA_ROW_W'(frame_q.stagger) < frame_q.height);
+
+  a_inject_held :
+  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
+      apb_rst_n && inject_done == '0 |=> (inject_q & $past(inject_q)) == $past(inject_q));
+  // verilog_format: on
+
+endmodule
