@@ -294,7 +294,7 @@ below it (zero-filled when p is below 4). ``LOG2Q4(0)`` is 0. Then::
     t = (z - MOT_OFFSET) x MOT_GAIN                  (signed)
     m = clamp(t >>> MOT_SHIFT, 0, 63)
 
-m is 0 when d is 0, when ``CTRL.MOTION`` is 0 and in linear mode.
+m is 0 when d is 0, when ``CTRL.MOTION`` is 0, in linear mode and for fill pixels.
 
 Short weight and lean
 ---------------------
