@@ -1,0 +1,3 @@
+rtl/msa_pkg.sv
+rtl/msa_sat.sv
+dv/unit/sat/tb_sat.sv
