@@ -1,0 +1,103 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+
+TOPS := msa_front_top msa_companion_top
+msa_front_top.f := rtl/msa_front.f
+msa_companion_top.f := rtl/msa_companion.f
+
+# simulation models of the SRAM macros, read by lint but never by synthesis
+MACRO_FILES := $(sort $(wildcard dv/macros/*.sv))
+MACRO_MODULES = $(shell sed -n 's/^ *module \+\([A-Za-z0-9_]\+\).*/\1/p' $(MACRO_FILES))
+
+# library cells that the RTL instantiates, declared for checks that read no cell library
+CELL_FILES := syn/asap7_cells.sv
+CELL_MODULES := ICGx1_ASAP7_75t_R
+
+JOBS ?= $(shell nproc)
+TESTS ?=
+KEEP_GOING ?=
+BUILD := build
+
+include tools/tools.mk
+
+VERILATOR_LINT = verilator --lint-only -Wall --quiet-stats rtl/lint/verilator.vlt \
+  $(addprefix -v ,$(MACRO_FILES)) --top-module $(1) -f $(2)
+SLANG_LINT = slang --quiet --top $(1) -f $(2) -f rtl/lint/slang.f $(addprefix -v ,$(MACRO_FILES))
+
+# $(call check,GROUP,NAME,COMMAND): run one check, log it and record its verdict
+define check
+if ( $(3) ) > $(BUILD)/$(1)/$(2).log 2>&1; then \
+  echo "PASS $(2)" | tee -a $(BUILD)/$(1)/results.txt; \
+else \
+  echo "FAIL $(2) (log $(BUILD)/$(1)/$(2).log)"; echo "FAIL $(2)" >> $(BUILD)/$(1)/results.txt; \
+  tail -n 15 $(BUILD)/$(1)/$(2).log | sed 's/^/    /'; \
+fi;
+endef
+
+need_list = test -f $(1) || { echo "file list $(1) is missing"; exit 1; }
+
+# closing lines over the result files: known failures, then the totals
+define tally
+for file in $(1); do \
+  if test -f $$file; then cat $$file; else echo "FAIL $$file (not written)"; fi; \
+done | awk -v keep_going="$(KEEP_GOING)" ' \
+  $$1 == "PASS" { passed++ } \
+  $$1 == "FAIL" { failed++ } \
+  $$1 == "KNOWN-FAIL" { known = known (known ? ", " : "") $$2 } \
+  END { if (known) print "known failures: " known; \
+        printf "%d passed, %d failed\n", passed, failed; exit (failed > 0 && keep_going == "") }'
+endef
+
+.PHONY: ci lint test elab synth mutants versions clean
+
+ci:
+	@rm -f $(BUILD)/{lint,test,elab}/results.txt
+	@$(MAKE) --no-print-directory lint KEEP_GOING=1
+	@$(MAKE) --no-print-directory test KEEP_GOING=1
+	@$(MAKE) --no-print-directory elab KEEP_GOING=1
+	@echo "== total"
+	@$(call tally,$(BUILD)/lint/results.txt $(BUILD)/test/results.txt $(BUILD)/elab/results.txt) \
+	  | tee $(BUILD)/summary.txt
+
+lint:
+	@rm -rf $(BUILD)/lint && mkdir -p $(BUILD)/lint
+	@echo "== lint"
+	@$(foreach t,$(TOPS), \
+	  $(call check,lint,verilator-$(t),$(call need_list,$($(t).f)) && $(call VERILATOR_LINT,$(t),$($(t).f))) \
+	  $(call check,lint,slang-$(t),$(call need_list,$($(t).f)) && $(call SLANG_LINT,$(t),$($(t).f))))
+	@$(call tally,$(BUILD)/lint/results.txt)
+
+test:
+	@mkdir -p $(BUILD)/test && rm -f $(BUILD)/test/results.txt
+	@echo "== test"
+	@$(call test_command,$(BUILD)/test,$(TESTS)) $(if $(KEEP_GOING),|| true)
+
+elab:
+	@rm -rf $(BUILD)/elab && mkdir -p $(BUILD)/elab
+	@echo "== elab"
+	@$(foreach t,$(TOPS), \
+	  $(call check,elab,$(t),$(call need_list,$($(t).f)) && \
+	    $(call elab_command,$(t),$($(t).f),$(MACRO_MODULES) $(CELL_MODULES),$(MACRO_FILES) $(CELL_FILES))))
+	@$(call tally,$(BUILD)/elab/results.txt)
+
+# outside CI: the ASAP7 slow corner against syn/msa.sdc, failing on negative slack
+synth:
+	@rm -rf $(BUILD)/synth && mkdir -p $(BUILD)/synth
+	@echo "== synth"
+	@$(foreach t,$(TOPS), mkdir -p $(BUILD)/synth/$(t); \
+	  $(call check,synth,$(t),$(call need_list,$($(t).f)) && \
+	    $(call synth_command,$(t),$($(t).f),$(BUILD)/synth/$(t)) && $(call slack_met,$(BUILD)/synth/$(t).log)) \
+	  $(call synth_summary,$(BUILD)/synth/$(t).log);)
+	@$(call tally,$(BUILD)/synth/results.txt)
+
+# outside CI: the one-line faults of dv/mutants/mutants.tsv against their unit tests
+mutants:
+	@bash dv/mutants/run.sh
+
+versions:
+	@$(tool_versions)
+	@verilator --version; slang --version | head -n 1; verible-verilog-format --version | head -n 1
+
+clean:
+	rm -rf $(BUILD)
