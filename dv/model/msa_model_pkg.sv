@@ -1,0 +1,728 @@
+package msa_model_pkg;
+  import msa_pkg::*;
+
+  // intermediate values of one output pixel
+  typedef struct packed {
+    logic [15:0]        clip_max;
+    logic [8:0]         clip_weight;
+    logic [23:0]        short_norm;
+    logic [15:0]        mean_long;
+    logic [15:0]        mean_short;
+    logic [23:0]        mean_short_norm;
+    logic [23:0]        motion_diff;
+    logic [47:0]        noise_var;
+    logic signed [15:0] log_ratio;
+    logic [5:0]         confidence;
+    logic [8:0]         weight;
+    logic [23:0]        value;
+    logic [7:0]         side;
+  } msa_model_pixel_t;
+
+  // temporal filter result of one pixel
+  typedef struct packed {
+    logic [23:0] value;
+    logic        bypass;
+    logic [15:0] ref_code;
+    logic [8:0]  gain;
+    logic [27:0] value4;
+  } msa_model_tnr_t;
+
+  localparam int MSA_MODEL_HIST_BINS = 256;
+  localparam int MSA_MODEL_ZONE_GRID = 8;
+  localparam int MSA_MODEL_ZONES = MSA_MODEL_ZONE_GRID * MSA_MODEL_ZONE_GRID;
+  localparam longint MSA_MODEL_COUNT_MAX = 64'hFF_FFFF;
+
+  // register reset values
+  function automatic msa_cfg_t msa_model_default_cfg();
+    msa_cfg_t cfg;
+    cfg = '0;
+    cfg.width = 12'd3840;
+    cfg.height = 12'd2160;
+    cfg.stagger = 6'd32;
+    cfg.cfa_pattern = MSA_CFA_RGGB;
+    cfg.ratio = 16'h0800;
+    cfg.clip_lo = 16'hE000;
+    cfg.clip_hi = 16'hF000;
+    cfg.clip_gain = 16'd1;
+    cfg.clip_shift = 5'd4;
+    cfg.lean_level = 16'h8000;
+    cfg.k_min = 9'd64;
+    cfg.k_max = 9'd256;
+    cfg.ref_stride = 24'h00_1E00;
+    cfg.la_max = 4'd8;
+    cfg.wr_max = 4'd8;
+    cfg.zone_width = 12'd480;
+    cfg.zone_height = 12'd270;
+    cfg.dec_nseg = 5'd1;
+    cfg.enc_nseg = 5'd1;
+    cfg.ref_nseg = 5'd1;
+    for (int i = 0; i < MSA_PWL_SEGS; i++) begin
+      cfg.dec[i].shift = 4'd4;
+      cfg.enc[i].shift = 5'd12;
+      cfg.refc[i].shift = 5'd12;
+    end
+    return cfg;
+  endfunction
+
+  // a full-word register write into a pending set; offsets outside the pending set are ignored
+  function automatic msa_cfg_t msa_model_reg_write(input msa_cfg_t cfg, input logic [MSA_APB_ADDR_W-1:0] offset,
+                                                   input logic [31:0] data);
+    msa_cfg_t next;
+    int       segment;
+    next = cfg;
+    segment = int'(offset[6:3]);
+    case (offset) inside
+      MSA_REG_CTRL: begin
+        next.enable = data[0];
+        next.linear_force = data[1];
+        next.tnr_en = data[2];
+        next.stats_en = data[3];
+        next.motion_en = data[4];
+      end
+      MSA_REG_WIDTH: next.width = data[11:0];
+      MSA_REG_HEIGHT: next.height = data[11:0];
+      MSA_REG_STAGGER: next.stagger = data[5:0];
+      MSA_REG_LINE_GAP_MAX: next.line_gap_max = data[19:0];
+      MSA_REG_CFA: begin
+        next.cfa_pattern = msa_cfa_pattern_e'(data[0]);
+        next.cfa_phase = data[2:1];
+      end
+      MSA_REG_RATIO: next.ratio = data[15:0];
+      MSA_REG_BLACK_LEVEL01: begin
+        next.black_level[0] = data[15:0];
+        next.black_level[1] = data[31:16];
+      end
+      MSA_REG_BLACK_LEVEL23: begin
+        next.black_level[2] = data[15:0];
+        next.black_level[3] = data[31:16];
+      end
+      MSA_REG_CLIP_LO: next.clip_lo = data[15:0];
+      MSA_REG_CLIP_HI: next.clip_hi = data[15:0];
+      MSA_REG_CLIP_GAIN: begin
+        next.clip_gain = data[15:0];
+        next.clip_shift = data[20:16];
+      end
+      [13'h050 : 13'h05C]: if (offset[1:0] == 2'b00) next.mot_a[offset[3:2]] = data[23:0];
+      [13'h060 : 13'h06C]: if (offset[1:0] == 2'b00) next.mot_b[offset[3:2]] = data;
+      MSA_REG_MOT_PARAM: begin
+        next.mot_gain.offset = data[11:0];
+        next.mot_gain.gain = data[23:16];
+        next.mot_gain.shift = data[27:24];
+      end
+      MSA_REG_LEAN_LEVEL: next.lean_level = data[15:0];
+      MSA_REG_TNR_A: next.tnr_a = data[23:0];
+      MSA_REG_TNR_B: next.tnr_b = data;
+      MSA_REG_TNR_PARAM: begin
+        next.tnr_gain.offset = data[11:0];
+        next.tnr_gain.gain = data[23:16];
+        next.tnr_gain.shift = data[27:24];
+      end
+      MSA_REG_TNR_K: begin
+        next.k_min = data[8:0];
+        next.k_max = data[24:16];
+      end
+      MSA_REG_REF_BASE: next.ref_base = {data[31:8], 8'h00};
+      MSA_REG_REF_STRIDE: next.ref_stride = {data[23:8], 8'h00};
+      MSA_REG_DMA_LIMIT: begin
+        next.la_max = data[3:0];
+        next.wr_max = data[11:8];
+      end
+      MSA_REG_STATS_ZONE: begin
+        next.zone_width = data[11:0];
+        next.zone_height = data[27:16];
+      end
+      MSA_REG_PWL_NSEG: begin
+        next.dec_nseg = data[4:0];
+        next.enc_nseg = data[12:8];
+        next.ref_nseg = data[20:16];
+      end
+      [13'h100 : 13'h17C]: begin
+        if (offset[2:0] == 3'b000) begin
+          next.dec[segment].start_code = data[11:0];
+          next.dec[segment].shift = data[19:16];
+        end else if (offset[2:0] == 3'b100) begin
+          next.dec[segment].start_value = data[15:0];
+        end
+      end
+      [13'h180 : 13'h1FC]: begin
+        if (offset[2:0] == 3'b000) begin
+          next.enc[segment].start_code = data[11:0];
+          next.enc[segment].shift = data[20:16];
+        end else if (offset[2:0] == 3'b100) begin
+          next.enc[segment].start_value = data[23:0];
+        end
+      end
+      [13'h200 : 13'h27C]: begin
+        if (offset[2:0] == 3'b000) begin
+          next.refc[segment].start_code = data[15:0];
+          next.refc[segment].shift = data[20:16];
+        end else if (offset[2:0] == 3'b100) begin
+          next.refc[segment].start_value = data[27:0];
+        end
+      end
+      default: ;
+    endcase
+    return next;
+  endfunction
+
+  // commit clamps
+  function automatic msa_cfg_t msa_model_commit(input msa_cfg_t pending, output bit cfg_err);
+    msa_cfg_t cfg;
+    int       width;
+    int       height;
+    int       stagger;
+
+    cfg = pending;
+    cfg_err = 1'b0;
+
+    if (pending.ratio < 16'h0080) cfg.ratio = 16'h0080;
+    else if (pending.ratio > 16'h8000) cfg.ratio = 16'h8000;
+    if (cfg.ratio != pending.ratio) cfg_err = 1'b1;
+
+    width = int'(pending.width);
+    if (width < int'(MSA_MIN_WIDTH)) width = int'(MSA_MIN_WIDTH);
+    if (width > int'(MSA_MAX_WIDTH)) width = int'(MSA_MAX_WIDTH);
+    width = width & ~7;
+    cfg.width = MSA_COL_W'(width);
+    if (cfg.width != pending.width) cfg_err = 1'b1;
+
+    height = int'(pending.height);
+    if (height < int'(MSA_MIN_HEIGHT)) height = int'(MSA_MIN_HEIGHT);
+    if (height > int'(MSA_MAX_HEIGHT)) height = int'(MSA_MAX_HEIGHT);
+    cfg.height = MSA_ROW_W'(height);
+    if (cfg.height != pending.height) cfg_err = 1'b1;
+
+    stagger = int'(pending.stagger);
+    if (stagger < 1) stagger = 1;
+    if (stagger > int'(MSA_MAX_STAGGER)) stagger = int'(MSA_MAX_STAGGER);
+    if (stagger > height - 1) stagger = height - 1;
+    cfg.stagger = 6'(stagger);
+    if (cfg.stagger != pending.stagger) cfg_err = 1'b1;
+
+    return cfg;
+  endfunction
+
+  // segment count of a pwl table
+  function automatic int msa_model_nseg(input logic [MSA_SEG_W-1:0] field);
+    int count;
+    count = int'(field);
+    if (count == 0) return 1;
+    if (count > int'(MSA_PWL_SEGS)) return int'(MSA_PWL_SEGS);
+    return count;
+  endfunction
+
+  function automatic logic [1:0] msa_model_channel(input msa_cfg_t cfg, input int row, input int col);
+    logic row_odd;
+    logic col_odd;
+    row_odd = row[0] ^ cfg.cfa_phase[1];
+    col_odd = col[0] ^ cfg.cfa_phase[0];
+    return {row_odd, col_odd};
+  endfunction
+
+  // decode with black level
+  function automatic msa_lin_t msa_model_decode(input msa_cfg_t cfg, input msa_code_t code,
+                                                input logic [1:0] channel);
+    int     count;
+    int     segment;
+    longint diff;
+    longint value;
+
+    count = msa_model_nseg(cfg.dec_nseg);
+    segment = 0;
+    for (int i = 0; i < count; i++) begin
+      if (cfg.dec[i].start_code <= code) segment = i;
+    end
+
+    diff = longint'(code) - longint'(cfg.dec[segment].start_code);
+    if (diff < 0) diff = 0;
+    value = longint'(cfg.dec[segment].start_value) + (diff << cfg.dec[segment].shift);
+    if (value > 64'hFFFF) value = 64'hFFFF;
+
+    value = value - longint'(cfg.black_level[channel]);
+    if (value < 0) value = 0;
+    return msa_lin_t'(value);
+  endfunction
+
+  // companion output encode
+  function automatic logic [11:0] msa_model_encode12(input msa_cfg_t cfg, input msa_out_t value);
+    int     count;
+    int     segment;
+    longint diff;
+    longint half;
+    longint code;
+
+    count = msa_model_nseg(cfg.enc_nseg);
+    segment = 0;
+    for (int i = 0; i < count; i++) begin
+      if (cfg.enc[i].start_value <= value) segment = i;
+    end
+
+    diff = longint'(value) - longint'(cfg.enc[segment].start_value);
+    if (diff < 0) diff = 0;
+    half = (cfg.enc[segment].shift == 0) ? 0 : (64'd1 << (cfg.enc[segment].shift - 1));
+    code = longint'(cfg.enc[segment].start_code) + ((diff + half) >> cfg.enc[segment].shift);
+    if (code > 64'hFFF) code = 64'hFFF;
+    return 12'(code);
+  endfunction
+
+  // reference encode
+  function automatic logic [15:0] msa_model_encode_ref(input msa_cfg_t cfg, input logic [27:0] value);
+    int     count;
+    int     segment;
+    longint diff;
+    longint half;
+    longint code;
+
+    count = msa_model_nseg(cfg.ref_nseg);
+    segment = 0;
+    for (int i = 0; i < count; i++) begin
+      if (cfg.refc[i].start_value <= value) segment = i;
+    end
+
+    diff = longint'(value) - longint'(cfg.refc[segment].start_value);
+    if (diff < 0) diff = 0;
+    half = (cfg.refc[segment].shift == 0) ? 0 : (64'd1 << (cfg.refc[segment].shift - 1));
+    code = longint'(cfg.refc[segment].start_code) + ((diff + half) >> cfg.refc[segment].shift);
+    if (code > 64'hFFFF) code = 64'hFFFF;
+    return 16'(code);
+  endfunction
+
+  // reference decode, no black level
+  function automatic logic [27:0] msa_model_decode_ref(input msa_cfg_t cfg, input logic [15:0] code);
+    int     count;
+    int     segment;
+    longint diff;
+    longint value;
+
+    count = msa_model_nseg(cfg.ref_nseg);
+    segment = 0;
+    for (int i = 0; i < count; i++) begin
+      if (cfg.refc[i].start_code <= code) segment = i;
+    end
+
+    diff = longint'(code) - longint'(cfg.refc[segment].start_code);
+    if (diff < 0) diff = 0;
+    value = longint'(cfg.refc[segment].start_value) + (diff << cfg.refc[segment].shift);
+    if (value > 64'hFFF_FFFF) value = 64'hFFF_FFFF;
+    return 28'(value);
+  endfunction
+
+  function automatic logic [9:0] msa_model_log2q4(input logic [47:0] value);
+    int         position;
+    logic [3:0] fraction;
+
+    position = -1;
+    for (int i = 0; i < 48; i++) begin
+      if (value[i]) position = i;
+    end
+    if (position < 0) return 10'd0;
+
+    if (position >= 4) fraction = 4'((value >> (position - 4)) & 48'hF);
+    else fraction = 4'((value << (4 - position)) & 48'hF);
+    return 10'(16 * position + int'(fraction));
+  endfunction
+
+  // border mirroring without repeating the edge
+  function automatic int msa_model_mirror(input int index, input int size);
+    if (index < 0) return -index;
+    if (index >= size) return 2 * (size - 1) - index;
+    return index;
+  endfunction
+
+  function automatic msa_weight_t msa_model_clip_weight(input msa_cfg_t cfg, input msa_lin_t clip_max);
+    longint ramp;
+    if (clip_max >= cfg.clip_hi) return 9'd256;
+    if (clip_max <= cfg.clip_lo) return 9'd0;
+    ramp = ((longint'(clip_max) - longint'(cfg.clip_lo)) * longint'(cfg.clip_gain)) >> cfg.clip_shift;
+    if (ramp > 256) ramp = 256;
+    return 9'(ramp);
+  endfunction
+
+  function automatic msa_out_t msa_model_norm_short(input msa_cfg_t cfg, input msa_lin_t short_px);
+    longint product;
+    product = longint'(short_px) * longint'(cfg.ratio);
+    return 24'((product + 64) >> 7);
+  endfunction
+
+  // binomial 3x3 mean of same-colour taps
+  function automatic msa_lin_t msa_model_mean(input msa_tap3_t taps);
+    longint sum;
+    sum = 0;
+    for (int i = 0; i < 3; i++) begin
+      for (int j = 0; j < 3; j++) begin
+        sum += longint'(taps[i][j]) * ((i == 1) ? 2 : 1) * ((j == 1) ? 2 : 1);
+      end
+    end
+    return 16'((sum + 8) >> 4);
+  endfunction
+
+  function automatic msa_weight_t msa_model_lean(input msa_weight_t clip_weight, input msa_conf_t confidence,
+                                                 input msa_lin_t mean_long, input msa_lin_t lean_level);
+    int c;
+    int m;
+    c = int'(clip_weight);
+    m = int'(confidence);
+    if (c >= 256) return 9'd256;
+    if (mean_long >= lean_level) return 9'(c + (((256 - c) * m) >> 6));
+    return 9'(c - ((c * m) >> 6));
+  endfunction
+
+  function automatic msa_out_t msa_model_merge(input msa_lin_t long_px, input msa_out_t short_norm,
+                                               input msa_weight_t weight);
+    longint w;
+    longint sum;
+    w = longint'(weight);
+    sum = (256 - w) * longint'(long_px) + w * longint'(short_norm) + 128;
+    return 24'(sum >> 8);
+  endfunction
+
+  function automatic logic [7:0] msa_model_side(input msa_weight_t weight, input msa_weight_t clip_weight,
+                                                input msa_conf_t confidence, input bit bypass,
+                                                input bit error);
+    logic [3:0] weight_field;
+    weight_field = (weight >= 9'd240) ? 4'd15 : weight[7:4];
+    return {error, bypass, confidence != 0, clip_weight == 9'd256, weight_field};
+  endfunction
+
+  // merge of one pixel from its taps; side carries neither BYPASS nor ERROR
+  function automatic msa_model_pixel_t msa_model_pixel(input msa_cfg_t cfg, input bit linear,
+                                                       input logic [1:0] channel, input msa_tap3_t taps_long,
+                                                       input msa_tap3_t taps_short);
+    msa_model_pixel_t pixel;
+    longint           diff;
+    longint           variance;
+    int               z;
+    int               t;
+    int               m;
+
+    pixel = '0;
+
+    // clip weight
+    pixel.clip_max = taps_long[0][0];
+    for (int i = 0; i < 3; i++) begin
+      for (int j = 0; j < 3; j++) begin
+        if (taps_long[i][j] > pixel.clip_max) pixel.clip_max = taps_long[i][j];
+      end
+    end
+    pixel.clip_weight = msa_model_clip_weight(cfg, pixel.clip_max);
+    pixel.mean_long = msa_model_mean(taps_long);
+
+    if (linear) begin
+      pixel.weight = '0;
+      pixel.value = 24'(taps_long[1][1]);
+      pixel.side = msa_model_side(pixel.weight, pixel.clip_weight, '0, 1'b0, 1'b0);
+      return pixel;
+    end
+
+    pixel.short_norm = msa_model_norm_short(cfg, taps_short[1][1]);
+
+    // motion confidence
+    pixel.mean_short = msa_model_mean(taps_short);
+    pixel.mean_short_norm = msa_model_norm_short(cfg, pixel.mean_short);
+    diff = longint'(pixel.mean_short_norm) - longint'(pixel.mean_long);
+    if (diff < 0) diff = -diff;
+    pixel.motion_diff = 24'(diff);
+    variance = ((longint'(cfg.mot_a[channel]) * longint'(pixel.mean_long)) >> 8) + longint'(cfg.mot_b[channel]);
+    pixel.noise_var = 48'(variance);
+    z = 2 * int'(msa_model_log2q4(48'(diff))) - int'(msa_model_log2q4(48'(variance)));
+    pixel.log_ratio = 16'(z);
+    t = (z - int'($signed(cfg.mot_gain.offset))) * int'(cfg.mot_gain.gain);
+    m = t >>> cfg.mot_gain.shift;
+    if (m < 0) m = 0;
+    if (m > 63) m = 63;
+    if (!cfg.motion_en || diff == 0) m = 0;
+    pixel.confidence = 6'(m);
+
+    // weight and merge
+    pixel.weight = msa_model_lean(pixel.clip_weight, pixel.confidence, pixel.mean_long, cfg.lean_level);
+    pixel.value = msa_model_merge(taps_long[1][1], pixel.short_norm, pixel.weight);
+    pixel.side = msa_model_side(pixel.weight, pixel.clip_weight, pixel.confidence, 1'b0, 1'b0);
+    return pixel;
+  endfunction
+
+  // same-colour taps of (row, col) from a decoded frame
+  function automatic msa_tap3_t msa_model_taps(input msa_lin_t lin[], input int width, input int height,
+                                               input int row, input int col);
+    msa_tap3_t taps;
+    int        tap_row;
+    int        tap_col;
+    for (int i = 0; i < 3; i++) begin
+      tap_row = msa_model_mirror(row + 2 * i - 2, height);
+      for (int j = 0; j < 3; j++) begin
+        tap_col = msa_model_mirror(col + 2 * j - 2, width);
+        taps[i][j] = lin[tap_row*width+tap_col];
+      end
+    end
+    return taps;
+  endfunction
+
+  function automatic void msa_model_decode_frame(input msa_cfg_t cfg, input msa_code_t codes[],
+                                                 output msa_lin_t lin[]);
+    int width;
+    int height;
+    width = int'(cfg.width);
+    height = int'(cfg.height);
+    lin = new[width * height];
+    for (int row = 0; row < height; row++) begin
+      for (int col = 0; col < width; col++) begin
+        lin[row*width+col] = msa_model_decode(cfg, codes[row*width+col], msa_model_channel(cfg, row, col));
+      end
+    end
+  endfunction
+
+  // one frame; the taps are gathered inline because passing the decoded frame per pixel copies it
+  function automatic void msa_model_frame(input msa_cfg_t cfg, input bit front, input bit linear,
+                                          input msa_code_t long_px[], input msa_code_t short_px[],
+                                          output logic [31:0] beats[]);
+    int               width;
+    int               height;
+    msa_lin_t         long_lin[];
+    msa_lin_t         short_lin[];
+    msa_tap3_t        taps_long;
+    msa_tap3_t        taps_short;
+    msa_model_pixel_t pixel;
+    int               tap_rows[3];
+    int               tap_cols[3];
+    int               index;
+
+    width = int'(cfg.width);
+    height = int'(cfg.height);
+    beats = new[width * height];
+    if (long_px.size() != width * height || (!linear && short_px.size() != width * height)) begin
+      $error("msa_model_frame: %0d long and %0d short codes for a %0dx%0d frame", long_px.size(),
+             short_px.size(), width, height);
+      beats.delete();
+      return;
+    end
+
+    msa_model_decode_frame(cfg, long_px, long_lin);
+    if (!linear) msa_model_decode_frame(cfg, short_px, short_lin);
+
+    taps_short = '0;
+    for (int row = 0; row < height; row++) begin
+      for (int i = 0; i < 3; i++) tap_rows[i] = msa_model_mirror(row + 2 * i - 2, height);
+      for (int col = 0; col < width; col++) begin
+        for (int j = 0; j < 3; j++) tap_cols[j] = msa_model_mirror(col + 2 * j - 2, width);
+        for (int i = 0; i < 3; i++) begin
+          for (int j = 0; j < 3; j++) begin
+            index = tap_rows[i] * width + tap_cols[j];
+            taps_long[i][j] = long_lin[index];
+            if (!linear) taps_short[i][j] = short_lin[index];
+          end
+        end
+
+        pixel = msa_model_pixel(cfg, linear, msa_model_channel(cfg, row, col), taps_long, taps_short);
+        if (front) begin
+          beats[row*width+col] = {pixel.side | 8'(1 << MSA_SIDE_BYPASS), pixel.value};
+        end else begin
+          beats[row*width+col] = {16'h0000, pixel.side[7:4], msa_model_encode12(cfg, pixel.value)};
+        end
+      end
+    end
+  endfunction
+
+  // temporal filter of one pixel
+  function automatic msa_model_tnr_t msa_model_tnr_pixel(input msa_cfg_t cfg, input msa_out_t value,
+                                                         input logic [15:0] prev_code, input bit filter);
+    msa_model_tnr_t result;
+    longint         current;
+    longint         prev;
+    longint         diff;
+    longint         variance;
+    longint         product;
+    longint         quotient;
+    longint         remainder;
+    int             z;
+    int             k;
+
+    current = longint'(value) << 4;
+    if (!filter) begin
+      result.value = value;
+      result.bypass = 1'b1;
+      result.gain = 9'd256;
+      result.value4 = 28'(current);
+      result.ref_code = msa_model_encode_ref(cfg, 28'(current));
+      return result;
+    end
+
+    prev = longint'(msa_model_decode_ref(cfg, prev_code));
+    diff = (current > prev) ? current - prev : prev - current;
+    diff = diff >> 4;
+    variance = ((longint'(cfg.tnr_a) * (prev >> 4)) >> 8) + longint'(cfg.tnr_b);
+
+    // gain, clamped with K_MAX applied last
+    if (diff == 0) begin
+      k = int'(cfg.k_min);
+    end else begin
+      z = 2 * int'(msa_model_log2q4(48'(diff))) - int'(msa_model_log2q4(48'(variance)));
+      k = ((z - int'($signed(cfg.tnr_gain.offset))) * int'(cfg.tnr_gain.gain)) >>> cfg.tnr_gain.shift;
+      if (k < int'(cfg.k_min)) k = int'(cfg.k_min);
+    end
+    if (k > int'(cfg.k_max)) k = int'(cfg.k_max);
+
+    // a K_MAX above 256 is limited to 256
+    if (k > 256) k = 256;
+
+    product = (64'sd256 - longint'(k)) * prev + longint'(k) * current;
+    result.value4 = 28'((product + 128) >> 8);
+    quotient = product >> 12;
+    remainder = product & 64'hFFF;
+    if (remainder > 2048 || (remainder == 2048 && quotient[0])) quotient = quotient + 1;
+    if (quotient > 64'hFF_FFFF) quotient = 64'hFF_FFFF;
+    result.value = 24'(quotient);
+    result.bypass = 1'b0;
+    result.gain = 9'(k);
+    result.ref_code = msa_model_encode_ref(cfg, result.value4);
+    return result;
+  endfunction
+
+  // largest drop on a static ramp: ceil(E^2 / W_c + E / 256) for a short step of E long LSB
+  function automatic int msa_model_ramp_bound(input msa_cfg_t cfg, input int short_step_long_lsb);
+    longint step;
+    longint ramp_width;
+    longint numerator;
+    longint denominator;
+    step = longint'(short_step_long_lsb);
+    ramp_width = longint'(cfg.clip_hi) - longint'(cfg.clip_lo);
+    if (ramp_width <= 0) return short_step_long_lsb;
+    numerator = 256 * step * step + step * ramp_width;
+    denominator = 256 * ramp_width;
+    return int'((numerator + denominator - 1) / denominator);
+  endfunction
+
+  // zone of a pixel; pixels beyond the grid count in the last zone
+  function automatic int msa_model_zone(input msa_cfg_t cfg, input int row, input int col);
+    int zone_row;
+    int zone_col;
+    zone_row = (cfg.zone_height == 0) ? MSA_MODEL_ZONE_GRID - 1 : row / int'(cfg.zone_height);
+    zone_col = (cfg.zone_width == 0) ? MSA_MODEL_ZONE_GRID - 1 : col / int'(cfg.zone_width);
+    if (zone_row > MSA_MODEL_ZONE_GRID - 1) zone_row = MSA_MODEL_ZONE_GRID - 1;
+    if (zone_col > MSA_MODEL_ZONE_GRID - 1) zone_col = MSA_MODEL_ZONE_GRID - 1;
+    return MSA_MODEL_ZONE_GRID * zone_row + zone_col;
+  endfunction
+
+  // histograms and zone counts of a good frame
+  function automatic void msa_model_stats(input msa_cfg_t cfg, input bit linear, input msa_code_t long_px[],
+                                          input msa_code_t short_px[],
+                                          output longint hist_long[MSA_MODEL_HIST_BINS],
+                                          output longint hist_short[MSA_MODEL_HIST_BINS],
+                                          output longint zone_long[MSA_MODEL_ZONES],
+                                          output longint zone_short[MSA_MODEL_ZONES]);
+    int          width;
+    int          height;
+    msa_lin_t    long_lin[];
+    msa_lin_t    short_lin[];
+    msa_lin_t    clip_max;
+    msa_lin_t    tap;
+    int          tap_rows[3];
+    int          tap_cols[3];
+    int          bin;
+    int          zone;
+
+    foreach (hist_long[i]) hist_long[i] = 0;
+    foreach (hist_short[i]) hist_short[i] = 0;
+    foreach (zone_long[i]) zone_long[i] = 0;
+    foreach (zone_short[i]) zone_short[i] = 0;
+
+    width = int'(cfg.width);
+    height = int'(cfg.height);
+    if (long_px.size() != width * height || (!linear && short_px.size() != width * height)) begin
+      $error("msa_model_stats: %0d long and %0d short codes for a %0dx%0d frame", long_px.size(),
+             short_px.size(), width, height);
+      return;
+    end
+    msa_model_decode_frame(cfg, long_px, long_lin);
+    if (!linear) msa_model_decode_frame(cfg, short_px, short_lin);
+
+    for (int row = 0; row < height; row++) begin
+      for (int i = 0; i < 3; i++) tap_rows[i] = msa_model_mirror(row + 2 * i - 2, height);
+      for (int col = 0; col < width; col++) begin
+        zone = msa_model_zone(cfg, row, col);
+
+        // long histogram and clipped count
+        bin = int'(msa_model_log2q4(48'(long_lin[row*width+col])));
+        if (hist_long[bin] < MSA_MODEL_COUNT_MAX) hist_long[bin]++;
+        for (int j = 0; j < 3; j++) tap_cols[j] = msa_model_mirror(col + 2 * j - 2, width);
+        clip_max = '0;
+        for (int i = 0; i < 3; i++) begin
+          for (int j = 0; j < 3; j++) begin
+            tap = long_lin[tap_rows[i]*width+tap_cols[j]];
+            if (tap > clip_max) clip_max = tap;
+          end
+        end
+        if (msa_model_clip_weight(cfg, clip_max) == 9'd256 && zone_long[zone] < MSA_MODEL_COUNT_MAX) begin
+          zone_long[zone]++;
+        end
+
+        // short histogram and count
+        if (!linear) begin
+          bin = int'(msa_model_log2q4(48'(short_lin[row*width+col])));
+          if (hist_short[bin] < MSA_MODEL_COUNT_MAX) hist_short[bin]++;
+          if (short_lin[row*width+col] >= cfg.clip_hi && zone_short[zone] < MSA_MODEL_COUNT_MAX) begin
+            zone_short[zone]++;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // scene files: a 'WIDTH HEIGHT' line, then one hex value per line, row-major
+  function automatic bit msa_model_read_hex(input string path, output int width, output int height,
+                                            output logic [31:0] values[]);
+    int fd;
+    width = 0;
+    height = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $error("cannot open %s", path);
+      return 1'b0;
+    end
+    if ($fscanf(fd, "%d %d", width, height) != 2 || width <= 0 || height <= 0) begin
+      $error("%s: no 'WIDTH HEIGHT' line", path);
+      $fclose(fd);
+      return 1'b0;
+    end
+    values = new[width * height];
+    foreach (values[i]) begin
+      if ($fscanf(fd, "%h", values[i]) != 1) begin
+        $error("%s: value %0d missing", path, i);
+        $fclose(fd);
+        return 1'b0;
+      end
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  // register file of '0xOFFSET 0xVALUE' lines applied over a pending set; returns the line count, -1 on error
+  function automatic int msa_model_read_registers(input string path, input msa_cfg_t start,
+                                                  output msa_cfg_t pending);
+    int          fd;
+    int          count;
+    string       line;
+    logic [31:0] offset;
+    logic [31:0] data;
+    pending = start;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $error("cannot open %s", path);
+      return -1;
+    end
+    count = 0;
+    while (!$feof(fd)) begin
+      line = "";
+      void'($fgets(line, fd));
+      if (line.len() == 0 || line == "\n") continue;
+      if ($sscanf(line, "0x%h 0x%h", offset, data) != 2) begin
+        $error("%s: cannot parse '%s'", path, line);
+        $fclose(fd);
+        return -1;
+      end
+      pending = msa_model_reg_write(pending, offset[MSA_APB_ADDR_W-1:0], data);
+      count++;
+    end
+    $fclose(fd);
+    return count;
+  endfunction
+
+endpackage

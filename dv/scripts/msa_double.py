@@ -1,0 +1,259 @@
+#!/usr/bin/env python3
+"""Double-precision model of the exposure merge.
+
+Decode is exact. The normalized short, the clip weight, the motion confidence, the short weight and the
+merged value are real numbers computed from the same registers as the hardware, so the model gives the
+merge that the integer arithmetic approximates. The accuracy target compares the hardware against it
+within 1 LSB or 2^-12 relative, whichever is larger.
+
+As a program it reads one scene (configuration, long and short codes) and writes the expected merge as
+hex of round(value * 256), one pixel per line after a 'WIDTH HEIGHT' header line.
+"""
+
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+
+SEGMENTS = 16
+KERNEL = np.array([[1.0, 2.0, 1.0], [2.0, 4.0, 2.0], [1.0, 2.0, 1.0]])
+
+# register reset values of the pending set
+RESET = {
+    0x004: 0x0000_0000,
+    0x020: 3840,
+    0x024: 2160,
+    0x028: 32,
+    0x02C: 0,
+    0x030: 0,
+    0x034: 0x0800,
+    0x038: 0,
+    0x03C: 0,
+    0x040: 0xE000,
+    0x044: 0xF000,
+    0x048: (4 << 16) | 1,
+    0x070: 0,
+    0x074: 0x8000,
+    0x080: 0,
+    0x084: 0,
+    0x088: 0,
+    0x08C: (256 << 16) | 64,
+    0x090: 0,
+    0x094: 0x1E00,
+    0x098: (8 << 8) | 8,
+    0x0A0: (270 << 16) | 480,
+    0x0B0: (1 << 16) | (1 << 8) | 1,
+}
+for _channel in range(4):
+    RESET[0x050 + 4 * _channel] = 0
+    RESET[0x060 + 4 * _channel] = 0
+for _segment in range(SEGMENTS):
+    RESET[0x100 + 8 * _segment] = 4 << 16
+    RESET[0x104 + 8 * _segment] = 0
+    RESET[0x180 + 8 * _segment] = 12 << 16
+    RESET[0x184 + 8 * _segment] = 0
+    RESET[0x200 + 8 * _segment] = 12 << 16
+    RESET[0x204 + 8 * _segment] = 0
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+class Config:
+    """A committed register set."""
+
+    def __init__(self, registers=None):
+        regs = dict(RESET)
+        regs.update(registers or {})
+        self.registers = regs
+        ctrl = regs[0x004]
+        self.enable = bool(ctrl & 1)
+        self.linear = bool(ctrl >> 1 & 1)
+        self.tnr_en = bool(ctrl >> 2 & 1)
+        self.stats_en = bool(ctrl >> 3 & 1)
+        self.motion = bool(ctrl >> 4 & 1)
+        self.width = regs[0x020] & 0xFFF
+        self.height = regs[0x024] & 0xFFF
+        self.stagger = regs[0x028] & 0x3F
+        self.cfa_pattern = regs[0x030] & 1
+        self.cfa_phase = regs[0x030] >> 1 & 3
+        self.ratio = regs[0x034] & 0xFFFF
+        self.black = [regs[0x038] & 0xFFFF, regs[0x038] >> 16 & 0xFFFF,
+                      regs[0x03C] & 0xFFFF, regs[0x03C] >> 16 & 0xFFFF]
+        self.clip_lo = regs[0x040] & 0xFFFF
+        self.clip_hi = regs[0x044] & 0xFFFF
+        self.clip_gain = regs[0x048] & 0xFFFF
+        self.clip_shift = regs[0x048] >> 16 & 0x1F
+        self.mot_a = [regs[0x050 + 4 * ch] & 0xFF_FFFF for ch in range(4)]
+        self.mot_b = [regs[0x060 + 4 * ch] & 0xFFFF_FFFF for ch in range(4)]
+        self.mot_offset = signed(regs[0x070], 12)
+        self.mot_gain = regs[0x070] >> 16 & 0xFF
+        self.mot_shift = regs[0x070] >> 24 & 0xF
+        self.lean_level = regs[0x074] & 0xFFFF
+        nseg = regs[0x0B0]
+        self.dec_nseg = min(max(nseg & 0x1F, 1), SEGMENTS)
+        self.enc_nseg = min(max(nseg >> 8 & 0x1F, 1), SEGMENTS)
+        self.ref_nseg = min(max(nseg >> 16 & 0x1F, 1), SEGMENTS)
+        self.dec = [(regs[0x100 + 8 * i] & 0xFFF, regs[0x104 + 8 * i] & 0xFFFF, regs[0x100 + 8 * i] >> 16 & 0xF)
+                    for i in range(SEGMENTS)]
+        self.enc = [(regs[0x180 + 8 * i] & 0xFFF, regs[0x184 + 8 * i] & 0xFF_FFFF, regs[0x180 + 8 * i] >> 16 & 0x1F)
+                    for i in range(SEGMENTS)]
+        self.ref = [(regs[0x200 + 8 * i] & 0xFFFF, regs[0x204 + 8 * i] & 0xFFF_FFFF,
+                     regs[0x200 + 8 * i] >> 16 & 0x1F) for i in range(SEGMENTS)]
+        self._commit()
+
+    def _commit(self):
+        self.ratio = min(max(self.ratio, 0x0080), 0x8000)
+        self.width = min(max(self.width, 8), 3840) & ~7
+        self.height = min(max(self.height, 3), 4095)
+        self.stagger = min(max(self.stagger, 1), 32, self.height - 1)
+
+
+def channels(cfg, height, width):
+    rows = (np.arange(height)[:, None] & 1) ^ (cfg.cfa_phase >> 1 & 1)
+    cols = (np.arange(width)[None, :] & 1) ^ (cfg.cfa_phase & 1)
+    return (2 * rows + cols).astype(np.int64)
+
+
+def decode(cfg, codes):
+    """Exact decode with black level; codes is a (height, width) integer array."""
+    codes = np.asarray(codes, dtype=np.int64)
+    segment = np.zeros(codes.shape, dtype=np.int64)
+    for index in range(cfg.dec_nseg):
+        segment = np.where(cfg.dec[index][0] <= codes, index, segment)
+    start_code = np.array([s[0] for s in cfg.dec], dtype=np.int64)[segment]
+    start_value = np.array([s[1] for s in cfg.dec], dtype=np.int64)[segment]
+    shift = np.array([s[2] for s in cfg.dec], dtype=np.int64)[segment]
+    value = np.minimum(start_value + (np.maximum(codes - start_code, 0) << shift), 0xFFFF)
+    black = np.array(cfg.black, dtype=np.int64)[channels(cfg, *codes.shape)]
+    return np.maximum(value - black, 0)
+
+
+def taps(image):
+    """Same-colour 3x3 taps, shape (3, 3, height, width), mirrored without repeating the edge."""
+    height, width = image.shape
+    padded = np.pad(image, 2, mode="reflect")
+    out = np.empty((3, 3, height, width), dtype=image.dtype)
+    for i in range(3):
+        for j in range(3):
+            out[i, j] = padded[2 * i:2 * i + height, 2 * j:2 * j + width]
+    return out
+
+
+def merge(cfg, long_codes, short_codes, linear=None):
+    """Real-valued merge of one frame; returns a dict of per-pixel arrays."""
+    linear = cfg.linear if linear is None else linear
+    long_lin = decode(cfg, long_codes).astype(np.float64)
+    long_taps = taps(long_lin)
+    centre_long = long_lin
+    result = {"long": centre_long}
+
+    clip_max = long_taps.max(axis=(0, 1))
+    ramp = np.minimum(256.0, (clip_max - cfg.clip_lo) * cfg.clip_gain / 2.0 ** cfg.clip_shift)
+    clip = np.where(clip_max >= cfg.clip_hi, 256.0, np.where(clip_max <= cfg.clip_lo, 0.0, ramp))
+    result["clip"] = clip
+
+    if linear:
+        result["weight"] = np.zeros_like(clip)
+        result["confidence"] = np.zeros_like(clip)
+        result["value"] = centre_long
+        return result
+
+    ratio = cfg.ratio / 128.0
+    short_lin = decode(cfg, short_codes).astype(np.float64)
+    short_taps = taps(short_lin)
+    short_norm = short_lin * ratio
+    result["short_norm"] = short_norm
+
+    # motion confidence from the true logarithm
+    mean_long = np.tensordot(KERNEL, long_taps, axes=([0, 1], [0, 1])) / 16.0
+    mean_short = np.tensordot(KERNEL, short_taps, axes=([0, 1], [0, 1])) / 16.0
+    diff = np.abs(mean_short * ratio - mean_long)
+    channel = channels(cfg, *long_lin.shape)
+    variance = (np.array(cfg.mot_a, dtype=np.float64)[channel] / 256.0 * mean_long
+                + np.array(cfg.mot_b, dtype=np.float64)[channel])
+    with np.errstate(divide="ignore"):
+        z = 16.0 * (2.0 * np.log2(np.where(diff > 0, diff, 1.0)) - np.log2(np.maximum(variance, 1.0)))
+    confidence = np.clip((z - cfg.mot_offset) * cfg.mot_gain / 2.0 ** cfg.mot_shift, 0.0, 63.0)
+    confidence = np.where(diff > 0, confidence, 0.0) if cfg.motion else np.zeros_like(diff)
+    result["confidence"] = confidence
+
+    # weight and merge
+    up = clip + (256.0 - clip) * confidence / 64.0
+    down = clip - clip * confidence / 64.0
+    weight = np.where(clip >= 256.0, 256.0, np.where(mean_long >= cfg.lean_level, up, down))
+    result["weight"] = weight
+    result["value"] = (1.0 - weight / 256.0) * centre_long + (weight / 256.0) * short_norm
+    return result
+
+
+def quantize(value):
+    """The expected-file form: round(value * 256)."""
+    return np.floor(np.asarray(value) * 256.0 + 0.5).astype(np.int64)
+
+
+def within_bound(hardware, expected_q8):
+    """True where an integer output is within 1 LSB or 2^-12 relative of the double model."""
+    hardware = np.asarray(hardware, dtype=np.int64)
+    expected_q8 = np.asarray(expected_q8, dtype=np.int64)
+    limit = np.maximum(256.0, expected_q8 / 4096.0)
+    return np.abs(hardware * 256 - expected_q8) <= limit
+
+
+def read_config(path):
+    registers = {}
+    for number, text in enumerate(Path(path).read_text().splitlines(), start=1):
+        words = text.split("#", 1)[0].split()
+        if not words:
+            continue
+        if len(words) != 2:
+            raise ValueError(f"{path}:{number}: expected '0xOFFSET 0xVALUE'")
+        registers[int(words[0], 16)] = int(words[1], 16)
+    return Config(registers)
+
+
+def write_config(path, registers):
+    with open(path, "w") as handle:
+        for offset in sorted(registers):
+            handle.write(f"0x{offset:03X} 0x{registers[offset]:08X}\n")
+
+
+def read_hex(path):
+    lines = Path(path).read_text().split()
+    width, height = int(lines[0]), int(lines[1])
+    values = np.array([int(word, 16) for word in lines[2:]], dtype=np.int64)
+    if values.size != width * height:
+        raise ValueError(f"{path}: {values.size} values for {width}x{height}")
+    return values.reshape(height, width)
+
+
+def write_hex(path, values, digits):
+    values = np.asarray(values, dtype=np.int64)
+    height, width = values.shape
+    body = "\n".join(f"{v:0{digits}X}" for v in values.ravel())
+    Path(path).write_text(f"{width} {height}\n{body}\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("config", help="register file, '0xOFFSET 0xVALUE' per line")
+    parser.add_argument("long", help="long codes")
+    parser.add_argument("short", help="short codes")
+    parser.add_argument("-o", "--output", required=True, help="expected merge, hex of round(value * 256)")
+    args = parser.parse_args()
+
+    cfg = read_config(args.config)
+    long_codes = read_hex(args.long)
+    short_codes = read_hex(args.short)
+    if long_codes.shape != (cfg.height, cfg.width) or short_codes.shape != long_codes.shape:
+        print(f"frame size differs from the configuration ({cfg.width}x{cfg.height})", file=sys.stderr)
+        return 1
+    write_hex(args.output, quantize(merge(cfg, long_codes, short_codes)["value"]), 8)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

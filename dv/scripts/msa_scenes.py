@@ -1,0 +1,312 @@
+#!/usr/bin/env python3
+"""Write the test scenes of the merge: sensor codes, configuration and the double-precision expectation.
+
+Each scene NAME gets four files in the output folder:
+
+  NAME.cfg          register writes, '0xOFFSET 0xVALUE' per line, in address order
+  NAME.long.hex     long codes, a 'WIDTH HEIGHT' line, then one 3-digit hex code per line, row-major
+  NAME.short.hex    short codes, same layout
+  NAME.expect.hex   merge of the double model, same header, then round(value * 256) as 8-digit hex
+
+scenes.txt lists one scene per line as 'NAME KIND RATIO WIDTH HEIGHT'. KIND is static (noise-free and
+still, where the accuracy target applies), moving (noise-free, an edge moves between the exposures) or
+noisy (Poisson-Gaussian noise; frames of one noisy sequence share a stem and differ in the suffix
+_fNN, and the stem with _clean is the same scene without noise).
+
+Everything is drawn from fixed seeds, so two runs write identical files.
+"""
+
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import msa_double  # noqa: E402
+
+# sensor: 12-bit companded output of a 16-bit linear pixel, pedestal per channel
+DEC_SEGMENTS = [(0, 0, 0), (1024, 1024, 1), (1536, 2048, 2), (2048, 4096, 3), (2560, 8192, 4),
+                (3072, 16384, 5), (3584, 32768, 6)]
+PEDESTAL = (64, 60, 68, 72)
+ELECTRONS_PER_LSB = 0.625
+READ_NOISE_LSB = 4.0
+CHANNEL_GAIN = (0.8, 1.0, 1.0, 0.7)
+SENSOR_MAX = 0xFFFF
+
+# noise model in long LSB, sigma^2 = a x + b
+NOISE_A = 1.0 / ELECTRONS_PER_LSB
+NOISE_B = READ_NOISE_LSB ** 2
+
+# motion: MOT_OFFSET puts the onset near three sigma of the mean difference, and m reaches 63 near six
+MOT_OFFSET = 5
+MOT_GAIN = 2
+MOT_SHIFT = 0
+
+RATIOS = {1: 0x0080, 16: 0x0800, 256: 0x8000}
+REF_BASE = 0x0010_0000
+
+
+def enc_segments():
+    """Companion output curve: 24-bit linear to 12 bits, one octave per 256 codes."""
+    segments = [(0, 0, 0)]
+    for k in range(1, 15):
+        segments.append((256 * k, 128 << k, k - 1))
+    segments.append((256 * 15, 128 << 15, 16))
+    return segments
+
+
+def ref_segments():
+    """Reference curve: 24.4 linear to 16 bits with the step at most a quarter of sigma.
+
+    Octave segments from 64 LSB, and two-octave segments at the top so that the last code reaches
+    the full 28-bit range."""
+    segments = [(0, 0, 0)]
+    start_value = 64 * 16
+    code = start_value
+    for factor in [2] * 12 + [4] * 3:
+        sigma16 = 16.0 * np.sqrt(NOISE_A * (start_value / 16.0) + NOISE_B)
+        shift = int(np.floor(np.log2(sigma16 / 4.0)))
+        segments.append((code, start_value, shift))
+        code += (start_value * factor - start_value) >> shift
+        start_value *= factor
+    return segments
+
+
+def check_ref_segments(segments):
+    # every step at most sigma / 4, every code within 16 bits, and the top code beyond 28 bits
+    code, value, shift = segments[-1]
+    if value + ((0xFFFF - code) << shift) < (1 << 28) - 1:
+        raise SystemExit("reference curve ends below the 28-bit range")
+    for index, (code, value, shift) in enumerate(segments):
+        sigma16 = 16.0 * np.sqrt(NOISE_A * (value / 16.0) + NOISE_B)
+        if (1 << shift) > sigma16 / 4.0:
+            raise SystemExit(f"reference segment {index}: step {1 << shift} above sigma/4")
+        if code > 0xFFFF:
+            raise SystemExit(f"reference segment {index}: start code {code} beyond 16 bits")
+
+
+def registers(width, height, ratio, motion=True, tnr=False, phase=0, pattern=0, clip=(0xE000, 0xF000, 1, 4)):
+    regs = {
+        0x004: 1 | (1 << 3) | (int(motion) << 4) | (int(tnr) << 2),
+        0x020: width,
+        0x024: height,
+        0x028: min(32, height - 1),
+        0x030: pattern | (phase << 1),
+        0x034: RATIOS[ratio],
+        0x038: PEDESTAL[0] | PEDESTAL[1] << 16,
+        0x03C: PEDESTAL[2] | PEDESTAL[3] << 16,
+        0x040: clip[0],
+        0x044: clip[1],
+        0x048: (clip[3] << 16) | clip[2],
+        0x070: (MOT_OFFSET & 0xFFF) | MOT_GAIN << 16 | MOT_SHIFT << 24,
+        0x074: 0x8000,
+        0x080: int(round(NOISE_A * 256)),
+        0x084: int(round(NOISE_B)),
+        0x088: (MOT_OFFSET & 0xFFF) | MOT_GAIN << 16 | MOT_SHIFT << 24,
+        0x08C: (64 << 16) | 64,
+        0x090: REF_BASE,
+        0x094: -(-2 * width // 256) * 256,
+        0x0A0: (max(1, height // 8) << 16) | max(1, width // 8),
+    }
+
+    # noise model of the mean difference, programmed per channel for the real ratio
+    real_ratio = RATIOS[ratio] / 128.0
+    for channel in range(4):
+        regs[0x050 + 4 * channel] = int(round((1 + real_ratio) * NOISE_A * 256))
+        regs[0x060 + 4 * channel] = int(round((1 + real_ratio ** 2) * NOISE_B))
+
+    tables = ((0x100, DEC_SEGMENTS, 0), (0x180, enc_segments(), 8), (0x200, ref_segments(), 16))
+    nseg = 0
+    for base, segments, field in tables:
+        nseg |= len(segments) << field
+        for index in range(16):
+            code, value, shift = segments[index] if index < len(segments) else segments[-1]
+            regs[base + 8 * index] = code | shift << 16
+            regs[base + 8 * index + 4] = value
+    regs[0x0B0] = nseg
+    return regs
+
+
+def compand(cfg, linear16):
+    """The sensor's 12-bit code of a 16-bit linear value, rounded to the nearest step."""
+    value = np.asarray(linear16, dtype=np.int64)
+    segment = np.zeros(value.shape, dtype=np.int64)
+    for index in range(cfg.dec_nseg):
+        segment = np.where(cfg.dec[index][1] <= value, index, segment)
+    start_code = np.array([s[0] for s in cfg.dec], dtype=np.int64)[segment]
+    start_value = np.array([s[1] for s in cfg.dec], dtype=np.int64)[segment]
+    shift = np.array([s[2] for s in cfg.dec], dtype=np.int64)[segment]
+    half = np.where(shift > 0, 1 << np.maximum(shift - 1, 0), 0)
+    return np.minimum(start_code + ((value - start_value + half) >> shift), 0xFFF)
+
+
+def expose(cfg, radiance, ratio, rng=None):
+    """Codes of one exposure; radiance is in long LSB above black, per pixel."""
+    height, width = radiance.shape
+    channel = msa_double.channels(cfg, height, width)
+    gain = np.array(CHANNEL_GAIN)[channel]
+    signal = np.maximum(radiance * gain / ratio, 0.0)
+    if rng is not None:
+        electrons = rng.poisson(signal * ELECTRONS_PER_LSB)
+        signal = electrons / ELECTRONS_PER_LSB + rng.normal(0.0, READ_NOISE_LSB, signal.shape)
+    pedestal = np.array(PEDESTAL)[channel]
+    linear16 = np.clip(np.floor(signal + pedestal + 0.5), 0, SENSOR_MAX)
+    return compand(cfg, linear16)
+
+
+def smooth_disc(height, width, row, col, radius, peak):
+    rows, cols = np.mgrid[0:height, 0:width]
+    distance = np.hypot(rows - row, cols - col)
+    return peak / (1.0 + np.exp((distance - radius) / 1.5))
+
+
+class Writer:
+    def __init__(self, folder):
+        self.folder = Path(folder)
+        self.folder.mkdir(parents=True, exist_ok=True)
+        self.manifest = []
+
+    def scene(self, name, kind, ratio, regs, long_radiance, short_radiance=None, rng=None):
+        cfg = msa_double.Config(regs)
+        short_radiance = long_radiance if short_radiance is None else short_radiance
+        long_codes = expose(cfg, long_radiance, 1.0, rng)
+        short_codes = expose(cfg, short_radiance, RATIOS[ratio] / 128.0, rng)
+        expected = msa_double.quantize(msa_double.merge(cfg, long_codes, short_codes)["value"])
+
+        msa_double.write_config(self.folder / f"{name}.cfg", regs)
+        msa_double.write_hex(self.folder / f"{name}.long.hex", long_codes, 3)
+        msa_double.write_hex(self.folder / f"{name}.short.hex", short_codes, 3)
+        msa_double.write_hex(self.folder / f"{name}.expect.hex", expected, 8)
+        self.manifest.append(f"{name} {kind} {ratio} {cfg.width} {cfg.height}")
+
+    def close(self):
+        (self.folder / "scenes.txt").write_text("\n".join(self.manifest) + "\n")
+
+
+def ramp(width, height, low, high, axis, log):
+    position = np.linspace(0.0, 1.0, width if axis == 1 else height)
+    line = low * (high / low) ** position if log else low + (high - low) * position
+    return np.tile(line, (height, 1)) if axis == 1 else np.tile(line[:, None], (1, width))
+
+
+def discs(height, width, rng, peaks):
+    image = ramp(width, height, 1500.0, 9000.0, 1, False)
+    for peak in peaks:
+        row = rng.uniform(0, height)
+        col = rng.uniform(0, width)
+        radius = rng.uniform(3.0, min(height, width) / 5.0)
+        image = image + smooth_disc(height, width, row, col, radius, peak)
+    return image
+
+
+def border_region(height, width, peak):
+    rows, cols = np.mgrid[0:height, 0:width]
+    image = 3000.0 + 200.0 * rows + 50.0 * cols
+    image = np.where((rows < height // 4) & (cols < width // 5), peak, image)
+    image = np.where(cols >= width - 3, peak, image)
+    image = np.where((rows >= height - 2) & (cols >= width // 2) & (cols < width // 2 + 6), peak, image)
+    return image
+
+
+def moving_edges(height, width, shift):
+    """A bright bar on a dark half and a dark bar on a bright half, moved by shift between exposures."""
+    def frame(offset):
+        cols = np.arange(width)[None, :] + np.zeros((height, 1))
+        image = np.where(cols < width // 2, 2000.0, 45000.0)
+        left = (cols >= width // 8 + offset) & (cols < width // 8 + width // 8 + offset)
+        right = (cols >= 5 * width // 8 + offset) & (cols < 5 * width // 8 + width // 8 + offset)
+        image = np.where(left, 20000.0, image)
+        image = np.where(right, 5000.0, image)
+        rows = np.arange(height)[:, None] + np.zeros((1, width))
+        image = np.where((rows >= height // 2 + offset // 2) & (cols >= 3 * width // 8) & (cols < width // 2),
+                         300000.0, image)
+        return image
+    return frame(0), frame(shift)
+
+
+def noisy_scene(height, width):
+    image = ramp(width, height, 50.0, 50000.0, 1, True)
+    rows = np.arange(height)[:, None] + np.zeros((1, width))
+    return np.where(rows < height // 4, 400.0, np.where(rows >= 3 * height // 4, 12000.0, image))
+
+
+def write_main(folder):
+    check_ref_segments(ref_segments())
+    out = Writer(folder)
+    rng = np.random.default_rng(20240611)
+
+    # static, noise-free
+    out.scene("ramp_h_lin_r16", "static", 16, registers(256, 16, 16),
+              ramp(256, 16, 0.0, 90000.0, 1, False))
+    out.scene("ramp_h_log_r256", "static", 256, registers(256, 8, 256),
+              ramp(256, 8, 5.0, 4.0e6, 1, True))
+    out.scene("ramp_v_lin_r1", "static", 1, registers(64, 128, 1),
+              ramp(64, 128, 0.0, 70000.0, 0, False))
+    out.scene("ramp_v_log_r16", "static", 16, registers(96, 96, 16, phase=3),
+              ramp(96, 96, 10.0, 8.0e5, 0, True))
+    out.scene("ramp_h_wide_r16", "static", 16, registers(3840, 16, 16),
+              ramp(3840, 16, 2.0, 9.0e5, 1, True))
+    out.scene("ramp_h_clip_r16", "static", 16, registers(512, 4, 16), ramp(512, 4, 52000.0, 66000.0, 1, False))
+    out.scene("ramp_h_clip_r256", "static", 256, registers(512, 4, 256),
+              ramp(512, 4, 52000.0, 66000.0, 1, False))
+    out.scene("ramp_h_steep_r256", "static", 256, registers(512, 4, 256, clip=(0xEE00, 0xF000, 1, 1)),
+              ramp(512, 4, 56000.0, 64000.0, 1, False))
+    out.scene("discs_r16", "static", 16, registers(128, 64, 16),
+              discs(64, 128, rng, (3.0e5, 1.2e5, 7.0e4, 6.2e4)))
+    out.scene("discs_r256", "static", 256, registers(192, 64, 256, phase=2, pattern=1),
+              discs(64, 192, rng, (5.0e6, 1.0e6, 2.0e5, 7.0e4)))
+    out.scene("border_clip_r256", "static", 256, registers(64, 32, 256), border_region(32, 64, 2.0e6))
+    out.scene("border_clip_r1", "static", 1, registers(64, 16, 1), border_region(16, 64, 9.0e4))
+    out.scene("border_clip_r16", "static", 16, registers(128, 24, 16, phase=1), border_region(24, 128, 4.0e5))
+
+    # moving edges
+    long_image, short_image = moving_edges(32, 128, 4)
+    out.scene("moving_edges_r16", "moving", 16, registers(128, 32, 16), long_image, short_image)
+    long_image, short_image = moving_edges(24, 256, 7)
+    out.scene("moving_edges_r256", "moving", 256, registers(256, 24, 256), long_image, short_image)
+    long_image, short_image = moving_edges(16, 64, 3)
+    out.scene("moving_edges_r1", "moving", 1, registers(64, 16, 1), long_image, short_image)
+
+    # noisy static sequence for temporal filtering, and its noise-free twin
+    image = noisy_scene(32, 128)
+    regs = registers(128, 32, 16, tnr=True)
+    out.scene("noisy_r16_clean", "static", 16, regs, image)
+    for frame in range(16):
+        out.scene(f"noisy_r16_f{frame:02d}", "noisy", 16, regs, image, rng=rng)
+    out.close()
+
+
+def write_unit(folder):
+    """Small scenes for the model's own self-test."""
+    check_ref_segments(ref_segments())
+    out = Writer(folder)
+    rng = np.random.default_rng(7)
+    out.scene("unit_ramp_h_r16", "static", 16, registers(64, 8, 16), ramp(64, 8, 0.0, 90000.0, 1, False))
+    out.scene("unit_ramp_h_r256", "static", 256, registers(64, 8, 256), ramp(64, 8, 5.0, 4.0e6, 1, True))
+    out.scene("unit_ramp_v_r1", "static", 1, registers(16, 32, 1, phase=3), ramp(16, 32, 0.0, 70000.0, 0, False))
+    out.scene("unit_ramp_h_steep_r256", "static", 256, registers(128, 4, 256, clip=(0xEE00, 0xF000, 1, 1)),
+              ramp(128, 4, 59000.0, 63000.0, 1, False))
+    out.scene("unit_discs_r16", "static", 16, registers(48, 24, 16, phase=2, pattern=1),
+              discs(24, 48, rng, (3.0e5, 6.2e4)))
+    out.scene("unit_border_r256", "static", 256, registers(32, 16, 256), border_region(16, 32, 2.0e6))
+    long_image, short_image = moving_edges(16, 64, 4)
+    out.scene("unit_moving_r16", "moving", 16, registers(64, 16, 16), long_image, short_image)
+    out.close()
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("folder", nargs="?", default="build/scenes", help="output folder")
+    parser.add_argument("--unit", action="store_true", help="write the small self-test scenes instead")
+    args = parser.parse_args()
+    if args.unit:
+        write_unit(args.folder)
+    else:
+        write_main(args.folder)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
