@@ -94,6 +94,11 @@ def link_tree(root, folder):
         if entry.name in ("build", ".git"):
             continue
         (folder / entry.name).symlink_to(entry.resolve())
+    # generated inputs that the tests read from the build folder
+    scenes = root / "build" / "scenes"
+    if scenes.is_dir():
+        (folder / "build").mkdir()
+        (folder / "build" / "scenes").symlink_to(scenes.resolve())
 
 
 def run_one(test, root, out, sim_threads):
