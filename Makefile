@@ -49,7 +49,12 @@ done | awk -v keep_going="$(KEEP_GOING)" ' \
         printf "%d passed, %d failed\n", passed, failed; exit (failed > 0 && keep_going == "") }'
 endef
 
-.PHONY: ci lint test elab synth mutants versions clean
+.PHONY: ci lint test scenes elab synth mutants versions clean
+
+# scenes of the accuracy tests, generated at test time by a fixed-seed script
+scenes:
+	@mkdir -p $(BUILD) && python3 dv/scripts/msa_scenes.py $(BUILD)/scenes > $(BUILD)/scenes.log 2>&1 || \
+	  { echo "scene generation failed (log $(BUILD)/scenes.log)"; exit 1; }
 
 ci:
 	@rm -f $(BUILD)/{lint,test,elab}/results.txt
@@ -68,7 +73,7 @@ lint:
 	  $(call check,lint,slang-$(t),$(call need_list,$($(t).f)) && $(call SLANG_LINT,$(t),$($(t).f))))
 	@$(call tally,$(BUILD)/lint/results.txt)
 
-test:
+test: scenes
 	@mkdir -p $(BUILD)/test && rm -f $(BUILD)/test/results.txt
 	@echo "== test"
 	@$(call test_command,$(BUILD)/test,$(TESTS)) $(if $(KEEP_GOING),|| true)
