@@ -1,0 +1,173 @@
+=============
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part in it and saw only
+the requirements and the plan. Each row gives the failing case they showed, its severity, the fix
+now in the design, and the test or run that covers it. Test names are lines of the ``*.tests``
+files and run in ``make test``. A row marked "not yet covered" has no test yet, and the README's
+known-issues list repeats it.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 1
+     - STAGGER 32 with long line 10 lost: the long-minus-short count stays in range, so every
+       later row pairs long r + 1 with short r and no error is raised. A short line lost in the
+       short-only tail mispairs the remaining rows the same way.
+     - serious
+     - Exact line order (interface "Line order"), checked line by line. The line-gap watchdog
+       catches a loss in the short-only tail.
+     - ``top_*_drop_long``, ``top_*_drop_short_mid``, ``top_*_drop_short_tail``,
+       ``top_*_order_faults``, and the stagger unit tests. No formal proof of the pairing yet
+       (not yet covered).
+   * - 2
+     - A bad frame ends while a look-ahead read is outstanding. The read returns in blanking into a
+       sleeping SRAM, or a Q-channel request is accepted with reads outstanding.
+     - serious
+     - Frame end and Q-channel accept require an empty tracker. A bad frame stops look-ahead, and
+       late read data is taken and dropped.
+     - Not yet covered: the reference DMA is not built. The rule stands in the specification.
+   * - 3
+     - Static scene, k = 1/4, reference step equal to the sensor sigma: residual noise 0.50 sigma
+       against at most 0.416 sigma. Integer rounding of k(cur - prev) adds a further bias.
+     - serious
+     - Reference curve with a step of at most sigma/4, four fraction bits in the reference, the
+       encoder rounds to nearest, the stream rounds half to even.
+     - Not yet covered: the temporal filter is not built. The reference encoder's rounding is
+       tested in ``pwl_*``, and the filter arithmetic in the model self-test ``model_*``.
+   * - 4
+     - Firmware reads the histograms after frame end: 512 macro reads in blanking.
+     - serious
+     - Banks swap at frame end. The finished bank is read from the next SOF until the following
+       frame end, and a window read in blanking ends with PSLVERR.
+     - ``ctrl_*`` (PSLVERR in blanking). The statistics unit is not built, so the read after SOF is
+       not yet covered.
+   * - 5
+     - ``aresetn`` alone during a statistics read: the unit resets, PREADY never rises and the CPU
+       hangs.
+     - serious
+     - While the core is in reset, every access to core state ends with PSLVERR and zero data,
+       including one already waiting.
+     - ``ctrl_*``, ``top_*_reset_stats``, ``top_*_reset_core``.
+   * - 6
+     - First frame with filtering on has no valid reference, and the head waits for reference words
+       that never come.
+     - serious
+     - The head waits for reference words only while the frame filters, and for write room
+       whenever the frame writes its reference.
+     - Not yet covered: the reference DMA is not built. The head's ``back_ready`` input is tied
+       high.
+   * - 7
+     - The reference table changes between frames, and the next frame decodes old codes with the
+       new table.
+     - serious
+     - Any commit that changes the filter enable, REF_BASE, REF_STRIDE, the size or the reference
+       table invalidates the reference.
+     - Not yet covered: the temporal filter is not built.
+   * - 8
+     - Quiesced at frame end, the first beats of the next frame are lost while the exit handshake
+       runs.
+     - serious
+     - The controller must end quiescence before the next SOF. QACTIVE follows TVALID, a late wake
+       is reported as a bad frame, and the next frame is taken normally.
+     - ``top_*_q_frame_end``, ``top_*_q_late_wake``, ``top_*_q_mid_frame``, ``ctrl_*``.
+   * - 9
+     - Ratio 256 with a 128-LSB clip ramp: inside one short step the long-driven weight rises while
+       Sn lies below L, and the output falls 32 LSB while radiance rises 64.
+     - serious
+     - The specification derives the bound ``ceil(E^2 / W_c + E / 256)`` on the drop and states the
+       invariant in that form (interface "Monotone ramp").
+     - ``top_front_ramp`` (ratios 1, 16 and 256, at and above the bound, and a narrow ramp below
+       it), ``model_*``.
+   * - 10
+     - STAGGER 32 single-exposure frame: long line 33 arrives with no short line, which is both an
+       order error and linear mode.
+     - minor
+     - Linear mode wins when no short line has arrived in the frame.
+     - ``top_*_single_exposure``, stagger unit tests.
+   * - 11
+     - The last line without TLAST swallows the next frame's SOF, and a SOF during a bad frame's
+       zero fill is dropped.
+     - minor
+     - A SOF always ends a discard and starts a frame. Frames overlap between input and head, and
+       the configuration travels with its frame.
+     - ``top_*_no_tlast_sof``, ``top_*_sof_in_fill``, ``top_*_short_blank``.
+   * - 12
+     - Budget figures: 2.07 GB/s counted 2,250 rows, and 16 bursts for 1,000 cycles ignored the
+       reserved entry.
+     - minor
+     - 1.99 GB/s over active rows and 2.2 GB/s peak. 15 entries cover 1,000 cycles at 3.8 bytes
+       per clock, and a constant 1,000-cycle latency slows the head to about 0.94 pixel per clock.
+     - Not yet covered: the reference DMA is not built.
+   * - 13
+     - ``prev + k (cur - prev)`` has a 25-bit signed difference and breaks the multiply rule.
+     - minor
+     - Computed as ``((256 - k) prev + k cur) / 256``.
+     - Not yet covered: the temporal filter is not built.
+   * - 14
+     - Flat field: one histogram bin every clock, and a 1R1W RAM without forwarding counts about
+       half the pixels.
+     - minor
+     - Read-modify-write with forwarding.
+     - Not yet covered: the statistics unit is not built.
+
+Second review
+=============
+
+A second reading of the plan found the cases below, each of which held for the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 15
+     - A bad filtering frame waits at the head for reference words that the DMA drops, so the frame
+       never ends and every later frame overflows. The zero fill pixels would also be filtered.
+     - serious
+     - A bad frame no longer filters: the head stops waiting for reference data, and fill pixels
+       carry BYPASS.
+     - Not yet covered: the reference DMA is not built. The rule stands in the specification
+       (interface "Errors and recovery").
+   * - 16
+     - After quiescence the controller stops the clock, which is also the APB clock. An APB access
+       then is lost or hangs, because QACTIVE ignores APB.
+     - serious
+     - QACTIVE includes PSEL, a request during an APB transfer is denied, and PREADY stays low while
+       stopped, so the access completes after the exit.
+     - ``top_*_q_apb_wake``, ``top_*_q_apb_deny``, ``ctrl_*``.
+   * - 17
+     - STAGGER 32 with short line 0 lost: long row 32 arrives before any short line, so the frame
+       turns linear and is reported good.
+     - serious
+     - A short line that arrives in an automatically linear frame marks the frame bad.
+     - ``top_*_lost_first_short``, stagger unit tests.
+   * - 18
+     - ``presetn`` asserted asynchronously in the setup window of a commit: the frame set captures a
+       mix of old and reset values. The core reset likewise corrupts event capture.
+     - serious
+     - Each reset's assertion is synchronized, and its early copy blocks commits and event
+       captures into the other domain one clock before the registers clear.
+     - ``top_*_reset_at_commit``, ``ctrl_*``, ``reset_sync_*``.
+   * - 19
+     - The motion test uses ``v = a x + b`` at every ratio, although scaling the short exposure by R
+       scales its noise, so most static pixels read as motion at high ratios.
+     - serious
+     - ``MOT_A`` and ``MOT_B`` hold ``(1 + R) a`` and ``(1 + R^2) b``, sized for R = 256, and
+       software rewrites them with the ratio (interface "Motion confidence").
+     - ``motion_*`` covers the arithmetic at the register maxima. A static noisy scene at ratios
+       16 and 256 with motion on is not yet covered.
