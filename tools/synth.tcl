@@ -43,7 +43,9 @@ set_design_rules -same_polarity
 read_liberty -dont_use $dont_use {*}$libraries
 read_rtl -top $top {*}$include_options {*}$sources
 read_sdc $sdc_file
-synthesize
+# speed goal: the default balanced goal sizes to the layout estimate and leaves ripple adders
+# that miss the ideal-clock check
+synthesize -goal speed
 write_netlist $out_dir/$top.v
 
 report_results
