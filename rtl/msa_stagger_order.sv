@@ -1,0 +1,159 @@
+module msa_stagger_order
+  import msa_pkg::*;
+(
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 frame_start,
+    input  logic                 frame_enable,
+    input  logic                 frame_linear,
+    input  msa_row_idx_t         frame_height,
+    input  logic          [ 5:0] frame_stagger,
+    input  logic          [19:0] frame_gap_max,
+    input  logic                 line_start,
+    input  msa_exposure_e        line_exposure,
+    input  logic                 line_close,
+    input  logic                 frame_bad,
+    output logic                 active,
+    output logic                 complete,
+    output logic                 linear,
+    output logic                 gap_running,
+    output logic                 line_store,
+    output logic                 early_sof,
+    output logic                 extra_row,
+    output logic                 order_err,
+    output logic                 gap_err,
+    output logic                 linear_enter
+);
+
+  localparam msa_row_idx_t COUNT_MAX = '1;
+
+  logic                active_q;
+  msa_row_idx_t        long_count_q;
+  msa_row_idx_t        short_count_q;
+  logic                auto_linear_q;
+  logic                open_q;
+  logic         [19:0] gap_count_q;
+  logic                gap_fired_q;
+  logic                linear_force_q;
+  msa_row_idx_t        height_q;
+  logic         [ 5:0] stagger_q;
+  logic         [19:0] gap_max_q;
+
+  logic                forced_linear;
+  logic                frame_linear_now;
+  logic                reached;
+  logic                is_long;
+  logic                forced_short;
+  logic                expect_long;
+  logic                enter_linear;
+  logic                legal;
+  logic                counted;
+  logic                next_line;
+
+  // frame parameters
+  // The input side changes them in the start-of-frame clock, where the old frame's completion
+  // is still being judged, so a copy is held here.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      linear_force_q <= 1'b0;
+      height_q       <= '0;
+      stagger_q      <= '0;
+      gap_max_q      <= '0;
+    end else if (frame_start) begin
+      linear_force_q <= frame_linear;
+      height_q       <= frame_height;
+      stagger_q      <= frame_stagger;
+      gap_max_q      <= frame_gap_max;
+    end
+  end
+
+  // expected exposure
+  assign forced_linear = linear_force_q;
+  assign frame_linear_now = forced_linear | auto_linear_q;
+  assign reached = long_count_q >= height_q && (frame_linear_now || short_count_q >= height_q);
+  assign is_long = line_exposure == MSA_EXP_LONG;
+  assign forced_short = forced_linear & ~is_long;
+
+  always_comb begin
+    if (frame_linear_now) expect_long = 1'b1;
+    else if (long_count_q < msa_row_idx_t'(stagger_q)) expect_long = 1'b1;
+    else if (long_count_q < height_q)
+      expect_long = short_count_q + msa_row_idx_t'(stagger_q) != long_count_q;
+    else expect_long = 1'b0;
+  end
+
+  assign enter_linear = ~frame_linear_now & is_long & ~expect_long &
+      long_count_q == msa_row_idx_t'(stagger_q) & short_count_q == '0;
+  assign legal = (is_long == expect_long) | enter_linear;
+
+  // line classification
+  assign next_line = line_start & ~frame_start & active_q;
+  assign counted = next_line & ~forced_short & ~reached;
+  assign extra_row = next_line & ~forced_short & reached;
+  assign order_err = counted & ~legal;
+  assign linear_enter = counted & enter_linear;
+  assign line_store = frame_start ? frame_enable : counted & legal;
+  assign early_sof = frame_start & active_q & ~(reached & ~open_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q      <= 1'b0;
+      long_count_q  <= '0;
+      short_count_q <= '0;
+      auto_linear_q <= 1'b0;
+      open_q        <= 1'b0;
+    end else if (frame_start) begin
+      active_q      <= frame_enable;
+      long_count_q  <= msa_row_idx_t'(1);
+      short_count_q <= '0;
+      auto_linear_q <= 1'b0;
+      open_q        <= frame_enable & ~line_close;
+    end else if (active_q) begin
+      if (counted) begin
+        if (is_long && long_count_q != COUNT_MAX) long_count_q <= long_count_q + 1'b1;
+        if (!is_long && short_count_q != COUNT_MAX) short_count_q <= short_count_q + 1'b1;
+      end
+      if (linear_enter) auto_linear_q <= 1'b1;
+      if (counted) open_q <= ~line_close;
+      else if (line_close) open_q <= 1'b0;
+    end
+  end
+
+  // line-gap watchdog
+  assign gap_running = active_q & ~reached & ~frame_bad & ~gap_fired_q & (gap_max_q != '0);
+  assign gap_err     = gap_running & ~line_start & (gap_count_q == gap_max_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_count_q <= '0;
+      gap_fired_q <= 1'b0;
+    end else if (line_start) begin
+      gap_count_q <= '0;
+      if (frame_start) gap_fired_q <= 1'b0;
+    end else if (gap_running) begin
+      if (gap_err) gap_fired_q <= 1'b1;
+      else gap_count_q <= gap_count_q + 1'b1;
+    end
+  end
+
+  assign active   = active_q;
+  assign complete = active_q & reached & ~open_q;
+  assign linear   = frame_linear_now;
+
+  // assertions
+  a_stagger_below_height :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_q |-> msa_row_idx_t'(stagger_q) < height_q);
+
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {counted & legal, order_err, extra_row}
+  ));
+
+  a_linear_once :
+  assert property (@(posedge clk) disable iff (!rst_n) linear_enter |-> !auto_linear_q);
+
+  a_gap_fires_once :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_err |=> !gap_err);
+
+endmodule

@@ -1,0 +1,219 @@
+module msa_stagger_slots
+  import msa_pkg::*;
+#(
+    parameter  int unsigned SLOTS  = MSA_STAGGER_SLOTS,
+    parameter  int unsigned WORDS  = MSA_WORDS_PER_LINE,
+    localparam int unsigned SLOT_W = $clog2(SLOTS),
+    localparam int unsigned ADDR_W = $clog2(SLOTS * WORDS)
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    // allocation
+    input  logic                       alloc,
+    input  logic                       alloc_tag,
+    output logic                       cand_valid,
+    output logic          [SLOT_W-1:0] cand_slot,
+    output logic          [ADDR_W-1:0] cand_base,
+    // release
+    input  logic                       free_line,
+    input  logic          [SLOT_W-1:0] free_line_slot,
+    input  logic                       free_long,
+    input  logic          [SLOT_W-1:0] free_long_slot,
+    input  logic                       free_short,
+    input  logic          [SLOT_W-1:0] free_short_slot,
+    input  logic                       free_frame,
+    input  logic                       free_frame_tag,
+    // line queues
+    input  logic                       push,
+    input  msa_exposure_e              push_exposure,
+    input  logic          [SLOT_W-1:0] push_slot,
+    input  logic                       mark_frame,
+    input  logic                       drop_input,
+    input  logic                       flush_head,
+    input  logic                       limit_at_mark,
+    input  logic                       pop,
+    input  logic                       pop_short,
+    output logic                       long_avail,
+    output logic                       short_avail,
+    output logic          [SLOT_W-1:0] long_front,
+    output logic          [SLOT_W-1:0] short_front,
+    output logic                       all_free
+);
+
+  localparam int unsigned QDEPTH = SLOTS + 1;
+  localparam int unsigned QPTR_W = $clog2(QDEPTH);
+  localparam int unsigned NUM_QUEUES = 2;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [QPTR_W-1:0] qptr_t;
+  typedef logic [SLOTS-1:0] slot_mask_t;
+
+  function automatic qptr_t wrap_inc(qptr_t ptr);
+    return (ptr == qptr_t'(QDEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  function automatic qptr_t occupancy(qptr_t wr, qptr_t rd);
+    return (wr >= rd) ? wr - rd : qptr_t'(QDEPTH) - rd + wr;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] slot_base(slot_t slot);
+    return ADDR_W'(slot) * ADDR_W'(WORDS);
+  endfunction
+
+  slot_mask_t              in_use_q;
+  slot_mask_t              tag_q;
+  slot_mask_t              alloc_mask;
+  slot_mask_t              free_mask;
+  slot_mask_t              frame_mask;
+
+  // candidates
+  // The lowest and the highest free slot are both kept, because a start of frame can cut a
+  // line one clock after it took a slot and then allocates again in the next clock.
+  slot_t                   low_next;
+  slot_t                   high_next;
+  logic                    any_free;
+  logic                    two_free;
+  logic                    alloc_q;
+  slot_t                   low_q;
+  slot_t                   high_q;
+  logic       [ADDR_W-1:0] low_base_q;
+  logic       [ADDR_W-1:0] high_base_q;
+  logic                    low_valid_q;
+  logic                    high_valid_q;
+
+  always_comb begin
+    low_next  = '0;
+    high_next = '0;
+    any_free  = 1'b0;
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (!in_use_q[slot]) begin
+        low_next = slot_t'(slot);
+        any_free = 1'b1;
+      end
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (!in_use_q[slot]) high_next = slot_t'(slot);
+    end
+  end
+
+  assign two_free = any_free & (low_next != high_next);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_q      <= 1'b0;
+      low_valid_q  <= 1'b0;
+      high_valid_q <= 1'b0;
+      low_q        <= '0;
+      high_q       <= '0;
+      low_base_q   <= '0;
+      high_base_q  <= '0;
+    end else begin
+      alloc_q      <= alloc;
+      low_valid_q  <= any_free;
+      high_valid_q <= two_free;
+      low_q        <= low_next;
+      high_q       <= high_next;
+      low_base_q   <= slot_base(low_next);
+      high_base_q  <= slot_base(high_next);
+    end
+  end
+
+  assign cand_valid = alloc_q ? high_valid_q : low_valid_q;
+  assign cand_slot  = alloc_q ? high_q : low_q;
+  assign cand_base  = alloc_q ? high_base_q : low_base_q;
+
+  // ownership
+  always_comb begin
+    alloc_mask = '0;
+    free_mask  = '0;
+    if (alloc) alloc_mask[cand_slot] = 1'b1;
+    if (free_line) free_mask[free_line_slot] = 1'b1;
+    if (free_long) free_mask[free_long_slot] = 1'b1;
+    if (free_short) free_mask[free_short_slot] = 1'b1;
+  end
+
+  assign frame_mask = free_frame ? in_use_q & (free_frame_tag ? tag_q : ~tag_q) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_use_q <= '0;
+      tag_q    <= '0;
+    end else begin
+      in_use_q <= (in_use_q & ~free_mask & ~frame_mask) | alloc_mask;
+      if (alloc) tag_q[cand_slot] <= alloc_tag;
+    end
+  end
+
+  assign all_free = in_use_q == '0;
+
+  // line queues, long first
+  qptr_t rd_q      [NUM_QUEUES];
+  qptr_t wr_q      [NUM_QUEUES];
+  qptr_t mark_q    [NUM_QUEUES];
+  slot_t entry_q   [NUM_QUEUES] [QDEPTH];
+  qptr_t limit     [NUM_QUEUES];
+  logic  queue_push[NUM_QUEUES];
+  logic  queue_pop [NUM_QUEUES];
+  qptr_t wr_next   [NUM_QUEUES];
+
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue
+    assign queue_push[queue] = push & (push_exposure == msa_exposure_e'(queue)) & ~drop_input;
+    assign queue_pop[queue] = pop & ((queue == 0) | pop_short);
+    assign limit[queue] = limit_at_mark ? mark_q[queue] : wr_q[queue];
+    assign wr_next[queue] = drop_input ? mark_q[queue] : queue_push[queue] ? wrap_inc(
+        wr_q[queue]
+    ) : wr_q[queue];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_q[queue]   <= '0;
+        wr_q[queue]   <= '0;
+        mark_q[queue] <= '0;
+      end else begin
+        wr_q[queue] <= wr_next[queue];
+        if (mark_frame) mark_q[queue] <= wr_next[queue];
+        if (flush_head) rd_q[queue] <= limit[queue];
+        else if (queue_pop[queue]) rd_q[queue] <= wrap_inc(rd_q[queue]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (queue_push[queue]) entry_q[queue][wr_q[queue]] <= push_slot;
+    end
+  end
+
+  assign long_avail  = rd_q[0] != limit[0];
+  assign short_avail = rd_q[1] != limit[1];
+  assign long_front  = entry_q[0][rd_q[0]];
+  assign short_front = entry_q[1][rd_q[1]];
+
+  // assertions
+  a_alloc_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> cand_valid && !in_use_q[cand_slot]);
+
+  a_no_double_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (free_mask & ~in_use_q) == '0);
+
+  a_alloc_not_freed :
+  assert property (@(posedge clk) disable iff (!rst_n) (alloc_mask & (free_mask | frame_mask)) == '0);
+
+  a_long_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) pop && !flush_head |-> long_avail);
+
+  a_short_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) pop && pop_short && !flush_head |-> short_avail);
+
+  a_popped_slot_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) pop && !flush_head |-> in_use_q[long_front]);
+
+  a_queues_within_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(occupancy(
+      wr_q[0], rd_q[0]
+  )) + 32'(occupancy(
+      wr_q[1], rd_q[1]
+  )) <= SLOTS);
+
+  a_pushed_slot_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> in_use_q[push_slot]);
+
+endmodule
