@@ -11,7 +11,10 @@ module msa_blend
     input  msa_cfg_t    cfg_pipe,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        in_valid,
+    // lint_off: the short centre is carried for the statistics only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  msa_sat_t    sat,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  msa_motion_t motion,
     output logic        out_valid,
     output msa_merged_t merged,

@@ -111,7 +111,7 @@ module msa_lbuf
     position.meta.col     = col - WINDOW_COL_MIN;
     position.meta.sof     = row == WINDOW_ROW_MIN && col == WINDOW_COL_MIN;
     position.meta.eol     = col == width + 12'd1;
-    position.meta.eof     = row == height + 12'd1 && col == width + 12'd1;
+    position.meta.eof     = issue.frame_end;
     position.meta.fill    = issue.fill;
     position.meta.linear  = issue.linear;
     position.meta.channel = msa_channel(cfg_pipe.cfa_phase, position.meta.row, position.meta.col);

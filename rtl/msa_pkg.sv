@@ -313,6 +313,7 @@ package msa_pkg;
   typedef struct packed {
     msa_meta_t   meta;
     msa_lin_t    long_px;
+    msa_lin_t    short_px;
     msa_out_t    short_norm;
     msa_weight_t clip_weight;
     logic        clipped;

@@ -49,6 +49,7 @@ module msa_sat
   partial_t                 s1_norm_low;
   partial_t                 s1_norm_high;
   msa_lin_t                 s1_long;
+  msa_lin_t                 s1_short;
   msa_meta_t                s1_meta;
 
   // stage 2: window maximum against the thresholds, normalized short
@@ -57,6 +58,7 @@ module msa_sat
   msa_lin_t                 s2_excess;
   msa_out_t                 s2_short_norm;
   msa_lin_t                 s2_long;
+  msa_lin_t                 s2_short;
   msa_meta_t                s2_meta;
 
   // stage 3: ramp product halves
@@ -66,6 +68,7 @@ module msa_sat
   partial_t                 s3_ramp_high;
   msa_out_t                 s3_short_norm;
   msa_lin_t                 s3_long;
+  msa_lin_t                 s3_short;
   msa_meta_t                s3_meta;
 
   // stage 4: ramp product
@@ -74,6 +77,7 @@ module msa_sat
   product_t                 s4_ramp_product;
   msa_out_t                 s4_short_norm;
   msa_lin_t                 s4_long;
+  msa_lin_t                 s4_short;
   msa_meta_t                s4_meta;
 
   // valid pipe
@@ -98,6 +102,7 @@ module msa_sat
       s1_norm_low <= win.taps_short[CENTRE][CENTRE] * cfg_pipe.ratio[SPLIT_W-1:0];
       s1_norm_high <= win.taps_short[CENTRE][CENTRE] * cfg_pipe.ratio[RATIO_W-1:SPLIT_W];
       s1_long <= win.taps_long[CENTRE][CENTRE];
+      s1_short <= win.taps_short[CENTRE][CENTRE];
       s1_meta <= win.meta;
     end
   end
@@ -118,6 +123,7 @@ module msa_sat
       s2_excess <= window_max - cfg_pipe.clip_lo;
       s2_short_norm <= msa_out_t'(norm_product >> RATIO_FRAC_W);
       s2_long <= s1_long;
+      s2_short <= s1_short;
       s2_meta <= s1_meta;
     end
   end
@@ -131,6 +137,7 @@ module msa_sat
       s3_ramp_high <= s2_excess * cfg_pipe.clip_gain[GAIN_W-1:SPLIT_W];
       s3_short_norm <= s2_short_norm;
       s3_long <= s2_long;
+      s3_short <= s2_short;
       s3_meta <= s2_meta;
     end
   end
@@ -143,6 +150,7 @@ module msa_sat
       s4_ramp_product <= join_halves(s3_ramp_low, s3_ramp_high);
       s4_short_norm <= s3_short_norm;
       s4_long <= s3_long;
+      s4_short <= s3_short;
       s4_meta <= s3_meta;
     end
   end
@@ -168,6 +176,7 @@ module msa_sat
     if (valid_q[3]) begin
       sat.meta <= s4_meta;
       sat.long_px <= s4_long;
+      sat.short_px <= s4_short;
       sat.short_norm <= s4_short_norm;
       sat.clip_weight <= clip_weight;
       sat.clipped <= (clip_weight == FULL_WEIGHT);

@@ -72,6 +72,7 @@ module tb_sat;
     short_product = longint'(window.taps_short[1][1]) * config_set.ratio;
     result.short_norm = msa_out_t'((short_product + 64) >> 7);
     result.long_px = window.taps_long[1][1];
+    result.short_px = window.taps_short[1][1];
     result.meta = window.meta;
     return result;
   endfunction
