@@ -1,0 +1,427 @@
+module msa_core
+  import msa_pkg::*;
+#(
+    parameter type                apb_req_t = msa_apb_req_t,
+    parameter type                apb_rsp_t = msa_apb_rsp_t,
+    parameter logic        [31:0] ID_VALUE  = MSA_ID_FRONT,
+    parameter int unsigned        CREDITS   = 64
+) (
+    input logic clk,
+    // lint_off: the assertions read the core reset in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input logic core_rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic core_rst_early_n,
+    input logic apb_rst_n,
+    input logic apb_rst_early_n,
+
+    input  logic [MSA_IN_DATA_W-1:0] s_axis_tdata,
+    input  logic [              1:0] s_axis_tuser,
+    input  logic                     s_axis_tlast,
+    input  logic                     s_axis_tvalid,
+    output logic                     s_axis_tready,
+
+    input  apb_req_t apb_req_i,
+    output apb_rsp_t apb_rsp_o,
+
+    input  logic qreqn,
+    output logic qacceptn,
+    output logic qdeny,
+    output logic qactive,
+    output logic irq,
+
+    output msa_cfg_t    cfg_pipe,
+    output logic        out_valid,
+    output msa_merged_t out,
+    input  logic        out_busy,
+    output logic        out_clk,
+    input  logic        credit_return,
+    input  logic        frame_done,
+    input  logic        back_ready
+);
+
+  // the motion detector takes 10 clocks and sat 5, so sat results wait 5 clocks for it
+  localparam int unsigned SAT_LATENCY = 5;
+  localparam int unsigned MOTION_LATENCY = 10;
+  localparam int unsigned SAT_DELAY = MOTION_LATENCY - SAT_LATENCY;
+
+  // control
+  msa_cfg_t                               cfg_pending;
+  msa_cfg_t                               cfg_frame;
+  // lint_off: run enables of the filter, DMA and statistics units wait for those units
+  /* verilator lint_off UNUSEDSIGNAL */
+  msa_unit_en_t                           run_en;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // lint_off: kept whole for the power checks, fields of units not yet built stay zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  msa_unit_en_t                           gate_en;
+  /* verilator lint_on UNUSEDSIGNAL */
+  msa_events_t                            events;
+  msa_core_status_t                       status;
+  msa_inject_t                            inject;
+  msa_stats_req_t                         stats_req;
+  msa_stats_rsp_t                         stats_rsp;
+  logic                                   stopped;
+  logic                                   commit;
+  logic                                   pipe_load;
+  logic                                   quiescent;
+
+  // unit clocks
+  logic                                   rx_clk;
+  logic                                   stagger_clk;
+  logic                                   lbuf_clk;
+  logic                                   merge_clk;
+  logic                                   motion_clk;
+  logic                                   stats_clk;
+  logic                                   stats_busy;
+
+  // rx to stagger
+  logic                                   sof_pending;
+  logic                                   frame_start;
+  logic                                   frame_enable;
+  logic                                   frame_linear;
+  msa_col_idx_t                           frame_width;
+  msa_row_idx_t                           frame_height;
+  logic             [                5:0] frame_stagger;
+  logic             [               19:0] frame_gap_max;
+  logic                                   line_start;
+  msa_exposure_e                          line_exposure;
+  logic                                   line_end;
+  logic                                   line_abort;
+  logic                                   line_fault;
+  logic                                   word_valid;
+  logic             [MSA_WORD_DATA_W-1:0] word_data;
+  msa_events_t                            rx_events;
+  logic                                   rx_busy;
+
+  // head
+  logic                                   issue_valid;
+  msa_issue_t                             issue;
+  logic                                   sleep;
+  msa_events_t                            stagger_events;
+  logic                                   stagger_busy;
+  logic                                   stagger_ack_single;
+  logic                                   stagger_ack_double;
+
+  // line buffers
+  logic                                   win_valid;
+  msa_window_t                            win;
+  msa_events_t                            lbuf_events;
+  logic                                   lbuf_busy_long;
+  logic                                   lbuf_busy_short;
+  logic                                   lbuf_ack_single;
+  logic                                   lbuf_ack_double;
+
+  // merge
+  logic                                   sat_valid;
+  msa_sat_t                               sat;
+  logic                                   sat_busy;
+  logic             [      SAT_DELAY-1:0] sat_delay_valid;
+  msa_sat_t                               sat_delay          [SAT_DELAY];
+  logic                                   motion_valid;
+  msa_motion_t                            motion;
+  msa_meta_t                              motion_meta;
+  logic                                   motion_busy;
+  logic                                   blend_busy;
+
+  msa_ctrl #(
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .ID_VALUE (ID_VALUE)
+  ) u_ctrl (
+      .clk             (clk),
+      .apb_rst_n       (apb_rst_n),
+      .apb_rst_early_n (apb_rst_early_n),
+      .core_rst_n      (core_rst_n),
+      .core_rst_early_n(core_rst_early_n),
+      .apb_req_i       (apb_req_i),
+      .apb_rsp_o       (apb_rsp_o),
+      .cfg_pending     (cfg_pending),
+      .cfg_frame       (cfg_frame),
+      .cfg_pipe        (cfg_pipe),
+      .commit          (commit),
+      .pipe_load       (pipe_load),
+      .events          (events),
+      .status          (status),
+      .inject          (inject),
+      .inject_ack      ({stagger_ack_single, stagger_ack_double, lbuf_ack_single, lbuf_ack_double}),
+      .run_en          (run_en),
+      .stopped         (stopped),
+      .qreqn           (qreqn),
+      .qacceptn        (qacceptn),
+      .qdeny           (qdeny),
+      .qactive         (qactive),
+      .s_axis_tvalid   (s_axis_tvalid),
+      .quiescent       (quiescent),
+      .stats_req       (stats_req),
+      .stats_rsp       (stats_rsp),
+      .irq             (irq)
+  );
+
+  // clock gates
+  always_comb begin
+    gate_en            = '0;
+    gate_en.rx         = run_en.rx & (s_axis_tvalid | rx_busy);
+    gate_en.stagger    = run_en.stagger & (rx_busy | stagger_busy | credit_return | frame_done);
+    gate_en.lbuf_long  = run_en.lbuf_long & (issue_valid | lbuf_busy_long);
+    // the short half of the line buffers is gated inside msa_lbuf, this copy is for observation
+    gate_en.lbuf_short = run_en.lbuf_short & ((issue_valid & ~issue.linear) | lbuf_busy_short);
+    gate_en.merge      = run_en.merge & (win_valid | sat_busy | (|sat_delay_valid) | blend_busy);
+    gate_en.motion     = run_en.motion & (win_valid | motion_busy);
+    gate_en.out        = run_en.out & (out_valid | out_busy);
+    gate_en.stats      = run_en.stats & (sat_valid | stats_busy | frame_done);
+  end
+
+  msa_clk_gate u_rx_gate (
+      .clk    (clk),
+      .en     (gate_en.rx),
+      .test_en(1'b0),
+      .gclk   (rx_clk)
+  );
+
+  msa_clk_gate u_stagger_gate (
+      .clk    (clk),
+      .en     (gate_en.stagger),
+      .test_en(1'b0),
+      .gclk   (stagger_clk)
+  );
+
+  msa_clk_gate u_lbuf_gate (
+      .clk    (clk),
+      .en     (gate_en.lbuf_long),
+      .test_en(1'b0),
+      .gclk   (lbuf_clk)
+  );
+
+  msa_clk_gate u_merge_gate (
+      .clk    (clk),
+      .en     (gate_en.merge),
+      .test_en(1'b0),
+      .gclk   (merge_clk)
+  );
+
+  msa_clk_gate u_motion_gate (
+      .clk    (clk),
+      .en     (gate_en.motion),
+      .test_en(1'b0),
+      .gclk   (motion_clk)
+  );
+
+  msa_clk_gate u_stats_gate (
+      .clk    (clk),
+      .en     (gate_en.stats),
+      .test_en(1'b0),
+      .gclk   (stats_clk)
+  );
+
+  msa_clk_gate u_out_gate (
+      .clk    (clk),
+      .en     (gate_en.out),
+      .test_en(1'b0),
+      .gclk   (out_clk)
+  );
+
+  // intake
+  msa_rx u_rx (
+      .clk          (rx_clk),
+      .rst_n        (core_rst_n),
+      .cfg_frame    (cfg_frame),
+      .cfg_pending  (cfg_pending),
+      .stopped      (stopped),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tuser (s_axis_tuser),
+      .s_axis_tlast (s_axis_tlast),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .commit       (commit),
+      .sof_pending  (sof_pending),
+      .frame_start  (frame_start),
+      .frame_enable (frame_enable),
+      .frame_linear (frame_linear),
+      .frame_width  (frame_width),
+      .frame_height (frame_height),
+      .frame_stagger(frame_stagger),
+      .frame_gap_max(frame_gap_max),
+      .line_start   (line_start),
+      .line_exposure(line_exposure),
+      .line_end     (line_end),
+      .line_abort   (line_abort),
+      .line_fault   (line_fault),
+      .word_valid   (word_valid),
+      .word_data    (word_data),
+      .events       (rx_events),
+      .busy         (rx_busy)
+  );
+
+  // stagger buffer and head
+  msa_stagger #(
+      .CREDITS(CREDITS)
+  ) u_stagger (
+      .clk              (stagger_clk),
+      .rst_n            (core_rst_n),
+      .cfg_frame        (cfg_frame),
+      .sof_pending      (sof_pending),
+      .frame_start      (frame_start),
+      .frame_enable     (frame_enable),
+      .frame_linear     (frame_linear),
+      .frame_width      (frame_width),
+      .frame_height     (frame_height),
+      .frame_stagger    (frame_stagger),
+      .frame_gap_max    (frame_gap_max),
+      .line_start       (line_start),
+      .line_exposure    (line_exposure),
+      .line_end         (line_end),
+      .line_abort       (line_abort),
+      .line_fault       (line_fault),
+      .word_valid       (word_valid),
+      .word_data        (word_data),
+      .issue_valid      (issue_valid),
+      .issue            (issue),
+      .credit_return    (credit_return),
+      .back_ready       (back_ready),
+      .frame_done       (frame_done),
+      .pipe_load        (pipe_load),
+      .inject           (inject),
+      .inject_ack_single(stagger_ack_single),
+      .inject_ack_double(stagger_ack_double),
+      .events           (stagger_events),
+      .status           (status),
+      .sleep            (sleep),
+      .busy             (stagger_busy)
+  );
+
+  // line buffers and windows
+  msa_lbuf u_lbuf (
+      .clk              (lbuf_clk),
+      .rst_n            (core_rst_n),
+      .cfg_pipe         (cfg_pipe),
+      .issue_valid      (issue_valid),
+      .issue            (issue),
+      .sleep            (sleep),
+      .win_valid        (win_valid),
+      .win              (win),
+      .inject           (inject),
+      .inject_ack_single(lbuf_ack_single),
+      .inject_ack_double(lbuf_ack_double),
+      .events           (lbuf_events),
+      .busy_long        (lbuf_busy_long),
+      .busy_short       (lbuf_busy_short)
+  );
+
+  // merge
+  msa_sat u_sat (
+      .clk      (merge_clk),
+      .rst_n    (core_rst_n),
+      .cfg_pipe (cfg_pipe),
+      .in_valid (win_valid),
+      .win      (win),
+      .out_valid(sat_valid),
+      .sat      (sat),
+      .busy     (sat_busy)
+  );
+
+  always_ff @(posedge merge_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      sat_delay_valid <= '0;
+    end else begin
+      sat_delay_valid <= {sat_delay_valid[SAT_DELAY-2:0], sat_valid};
+    end
+  end
+
+  always_ff @(posedge merge_clk) begin
+    if (sat_valid) sat_delay[0] <= sat;
+    for (int stage = 1; stage < SAT_DELAY; stage++) begin
+      if (sat_delay_valid[stage-1]) sat_delay[stage] <= sat_delay[stage-1];
+    end
+  end
+
+  // The detector is stopped in linear frames, and blend then ignores its stale output.
+  msa_motion u_motion (
+      .clk      (motion_clk),
+      .rst_n    (core_rst_n),
+      .cfg_pipe (cfg_pipe),
+      .in_valid (win_valid),
+      .win      (win),
+      .out_valid(motion_valid),
+      .motion   (motion),
+      .meta     (motion_meta),
+      .busy     (motion_busy)
+  );
+
+  msa_blend u_blend (
+      .clk      (merge_clk),
+      .rst_n    (core_rst_n),
+      .cfg_pipe (cfg_pipe),
+      .in_valid (sat_delay_valid[SAT_DELAY-1]),
+      .sat      (sat_delay[SAT_DELAY-1]),
+      .motion   (motion),
+      .out_valid(out_valid),
+      .merged   (out),
+      .busy     (blend_busy)
+  );
+
+  // statistics
+  // A bad frame in the pipeline shows as its fill pixels, which mark the running bank invalid.
+  msa_stats u_stats (
+      .clk       (stats_clk),
+      .rst_n     (core_rst_n),
+      .cfg_pipe  (cfg_pipe),
+      .in_valid  (sat_valid),
+      .sat       (sat),
+      .short_px  (sat.short_px),
+      .frame_done(frame_done),
+      .frame_bad (sat_valid & sat.meta.fill),
+      .sleep     (sleep),
+      .stats_req (stats_req),
+      .stats_rsp (stats_rsp),
+      .busy      (stats_busy)
+  );
+
+  // events
+  always_comb begin
+    events            = rx_events | stagger_events | lbuf_events;
+    events.frame_done = frame_done;
+  end
+
+  // quiescence
+  // The intake is included because a start of frame takes a few clocks to reach the stagger
+  // buffer's input status, and a request must not be accepted in between.
+  assign quiescent = status.blanking & ~status.input_active & ~rx_busy & ~stagger_busy &
+      ~lbuf_busy_long & ~sat_busy & ~(|sat_delay_valid) & ~motion_busy & ~blend_busy & ~out_busy & ~stats_busy;
+
+`ifndef SYNTHESIS
+  // assertions
+  a_events_disjoint :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+      ((rx_events & stagger_events) == '0) && ((rx_events & lbuf_events) == '0) &&
+      ((stagger_events & lbuf_events) == '0) && !rx_events.frame_done &&
+      !stagger_events.frame_done && !lbuf_events.frame_done)
+  else $error("msa_core: two units drive one event field");
+
+  a_no_issue_in_blanking :
+  assert property (@(posedge clk) disable iff (!core_rst_n) issue_valid |-> !status.blanking)
+  else $error("msa_core: head issue during blanking");
+
+  a_merge_runs_with_data :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+      win_valid || sat_busy || (|sat_delay_valid) || blend_busy |-> gate_en.merge)
+  else $error("msa_core: merge clock stopped with pixels in flight");
+
+  a_line_buffers_run_with_data :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+      issue_valid || lbuf_busy_long |-> gate_en.lbuf_long)
+  else $error("msa_core: line buffer clock stopped with columns in flight");
+
+  a_motion_aligned :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+      sat_delay_valid[SAT_DELAY-1] && !sat_delay[SAT_DELAY-1].meta.linear |->
+      motion_valid && motion_meta == sat_delay[SAT_DELAY-1].meta)
+  else $error("msa_core: motion result not aligned with the sat result");
+
+  a_motion_only_with_sat :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+      motion_valid |-> sat_delay_valid[SAT_DELAY-1])
+  else $error("msa_core: motion result without a sat result");
+`endif
+
+endmodule
