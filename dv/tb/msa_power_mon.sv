@@ -1,0 +1,63 @@
+module msa_ram_sp_mon (
+    input logic clk,
+    input logic sleep,
+    input logic ce
+);
+  import msa_tb_pkg::*;
+
+  int index = -1;
+
+  initial begin
+    index = power_register($sformatf("%m"), POWER_RAM_SP);
+    power_asleep_now[index] = (sleep === 1'b1);
+  end
+
+  always @(sleep) if (index >= 0) power_asleep_now[index] = (sleep === 1'b1);
+
+  always @(posedge clk) begin
+    if (ce === 1'b1) begin
+      power_count(index);
+    end
+  end
+endmodule
+
+module msa_ram_1r1w_mon (
+    input logic clk,
+    input logic sleep,
+    input logic re,
+    input logic we
+);
+  import msa_tb_pkg::*;
+
+  int index = -1;
+
+  initial begin
+    index = power_register($sformatf("%m"), POWER_RAM_1R1W);
+    power_asleep_now[index] = (sleep === 1'b1);
+  end
+
+  always @(sleep) if (index >= 0) power_asleep_now[index] = (sleep === 1'b1);
+
+  always @(posedge clk) begin
+    if (re === 1'b1 || we === 1'b1) begin
+      power_count(index);
+    end
+  end
+endmodule
+
+module msa_clk_gate_mon (
+    input logic clk,
+    input logic en
+);
+  import msa_tb_pkg::*;
+
+  int index = -1;
+
+  initial index = power_register($sformatf("%m"), POWER_CLK_GATE);
+
+  always @(posedge clk) begin
+    if (en === 1'b1) begin
+      power_count(index);
+    end
+  end
+endmodule

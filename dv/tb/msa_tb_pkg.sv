@@ -1,0 +1,732 @@
+package msa_tb_pkg;
+  import msa_pkg::*;
+  import msa_model_pkg::*;
+
+  // run status
+  int unsigned errors;
+  int unsigned checks;
+  int unsigned error_print_limit = 40;
+  longint unsigned cycle;
+
+  function automatic void tb_error(string text);
+    errors++;
+    if (errors <= error_print_limit) $display("ERROR at cycle %0d: %s", cycle, text);
+    if (errors == error_print_limit) $display("further errors are counted but not printed");
+  endfunction
+
+  function automatic void tb_check(bit condition, string text);
+    checks++;
+    if (!condition) tb_error(text);
+  endfunction
+
+  // output beats, in order of acceptance
+  typedef struct {
+    logic [31:0]     data;
+    bit              sof;
+    bit              last;
+    longint unsigned cycle;
+  } msa_beat_t;
+
+  msa_beat_t out_beats[$];
+  int unsigned out_consumed;
+
+  // sink control and throughput figures
+  int unsigned sink_ready_permille = 1000;
+  bit sink_stall;
+  bit throughput_enable;
+  longint unsigned throughput_rows;
+  longint unsigned throughput_beats;
+  longint unsigned throughput_ready_cycles;
+  longint unsigned throughput_bubbles;
+  longint unsigned throughput_worst_row_bubbles;
+
+  // sensor figures
+  longint unsigned in_beats;
+  longint unsigned in_lost;
+  longint unsigned in_sof_count;
+  longint unsigned in_sof_cycles[$];
+  int unsigned sensor_gap_permille;
+
+  // axi memory figures
+  longint unsigned axi_requests;
+  longint unsigned axi_read_bytes;
+  longint unsigned axi_write_bytes;
+  int unsigned axi_writes_outstanding;
+
+  // power monitors, one entry per bound instance
+  typedef enum int {
+    POWER_RAM_SP,
+    POWER_RAM_1R1W,
+    POWER_CLK_GATE
+  } msa_power_kind_e;
+
+  string power_name[$];
+  msa_power_kind_e power_kind[$];
+  longint unsigned power_total[$];
+  longint unsigned power_blank[$];
+  longint unsigned power_window[$];
+  longint unsigned power_blank_awake[$];
+  longint unsigned power_blank_first[$];
+  longint unsigned power_blank_last[$];
+  bit power_asleep_now[$];
+  bit power_in_blanking;
+  bit power_in_window;
+
+  function automatic int power_register(string name, msa_power_kind_e kind);
+    power_name.push_back(name);
+    power_kind.push_back(kind);
+    power_total.push_back(0);
+    power_blank.push_back(0);
+    power_window.push_back(0);
+    power_blank_awake.push_back(0);
+    power_blank_first.push_back(0);
+    power_blank_last.push_back(0);
+    power_asleep_now.push_back(1'b0);
+    return power_name.size() - 1;
+  endfunction
+
+  function automatic void power_count(int index);
+    power_total[index]++;
+    if (power_in_blanking) begin
+      power_blank[index]++;
+      if (power_blank_first[index] == 0) power_blank_first[index] = cycle;
+      power_blank_last[index] = cycle;
+    end
+    if (power_in_window) power_window[index]++;
+  endfunction
+
+  function automatic void power_clear_window();
+    foreach (power_window[i]) power_window[i] = 0;
+  endfunction
+
+  function automatic string power_kind_name(msa_power_kind_e kind);
+    case (kind)
+      POWER_RAM_SP: return "ram_sp";
+      POWER_RAM_1R1W: return "ram_1r1w";
+      default: return "clk_gate";
+    endcase
+  endfunction
+
+  // substring search, for classifying instances by their path
+  function automatic bit contains(string text, string part);
+    if (part.len() > text.len()) return 0;
+    for (int i = 0; i + part.len() <= text.len(); i++) begin
+      if (text.substr(i, i + part.len() - 1) == part) return 1;
+    end
+    return 0;
+  endfunction
+
+  // one sensor line
+  typedef struct {
+    bit short_exp;
+    int row;
+    int beats;
+    bit tlast;
+    bit sof;
+    int gap;
+  } msa_line_t;
+
+  typedef enum int {
+    EXPECT_GOOD,
+    EXPECT_BAD,
+    EXPECT_NONE,
+    EXPECT_CUT,
+    EXPECT_GOOD_OR_NONE,
+    EXPECT_GOOD_OR_BAD
+  } msa_expect_e;
+
+  function automatic string expect_name(msa_expect_e kind);
+    case (kind)
+      EXPECT_GOOD: return "good";
+      EXPECT_BAD: return "bad";
+      EXPECT_NONE: return "none";
+      EXPECT_CUT: return "cut";
+      EXPECT_GOOD_OR_NONE: return "good or none";
+      default: return "good or bad";
+    endcase
+  endfunction
+
+  class msa_frame;
+    string name;
+    msa_cfg_t pending;
+    msa_cfg_t cfg;
+    bit cfg_err;
+    bit linear;
+    int width;
+    int height;
+    msa_code_t long_px[];
+    msa_code_t short_px[];
+    msa_line_t lines[$];
+    logic [31:0] beats[];
+    bit error_mask[];
+    msa_expect_e expect_kind;
+    int vblank;
+    int out_start;
+    int out_count;
+    int fill_from;
+
+    function new(string name, msa_cfg_t pending);
+      bit err;
+      this.name = name;
+      this.pending = pending;
+      cfg = msa_model_commit(pending, err);
+      cfg_err = err;
+      width = int'(cfg.width);
+      height = int'(cfg.height);
+      linear = cfg.linear_force;
+      long_px = new[width * height];
+      short_px = new[width * height];
+      expect_kind = cfg.enable ? EXPECT_GOOD : EXPECT_NONE;
+      vblank = 64;
+      out_start = -1;
+      fill_from = -1;
+    endfunction
+
+    function void predict(bit front);
+      msa_model_frame(cfg, front, linear, long_px, short_px, beats);
+      error_mask = new[beats.size()];
+      if (beats.size() != width * height)
+        tb_error($sformatf("%s: model gave %0d beats for %0dx%0d", name, beats.size(), width, height));
+    endfunction
+
+    function int find_line(bit short_exp, int row);
+      foreach (lines[i]) if (lines[i].short_exp == short_exp && lines[i].row == row) return i;
+      return -1;
+    endfunction
+
+    // drop a line and keep the timing of the lines after it
+    function void drop_line(bit short_exp, int row);
+      int index = find_line(short_exp, row);
+      if (index < 0) begin
+        tb_error($sformatf("%s: no line %s%0d to drop", name, short_exp ? "S" : "L", row));
+        return;
+      end
+      if (index + 1 < lines.size()) lines[index+1].gap += lines[index].gap + lines[index].beats;
+      if (lines[index].sof && index + 1 < lines.size()) lines[index+1].sof = 1;
+      lines.delete(index);
+    endfunction
+  endclass
+
+  // legal line order, one long and one short line per slot once the short lines have started
+  function automatic void build_lines(msa_frame f, int slot_clocks, int hgap, bit single_exposure);
+    int stagger = int'(f.cfg.stagger);
+    int h = f.height;
+    int beats = f.width / 4;
+    longint last_end = 0;
+    f.lines.delete();
+    for (int slot = 0; slot < h + stagger; slot++) begin
+      for (int half = 0; half < 2; half++) begin
+        msa_line_t line;
+        longint start;
+        bit present;
+        line.short_exp = (half == 0);
+        line.row = (half == 0) ? slot - stagger : slot;
+        present = (half == 0) ? (!single_exposure && slot >= stagger && line.row < h) : (slot < h);
+        if (!present) continue;
+        line.beats = beats;
+        line.tlast = 1;
+        line.sof = (f.lines.size() == 0);
+        if (slot_clocks > 0) begin
+          start = longint'(slot) * slot_clocks + ((half == 1 && !single_exposure && slot >= stagger) ?
+                                                  slot_clocks / 2 : 0);
+          line.gap = (f.lines.size() == 0) ? 0 : int'((start > last_end) ? start - last_end : 0);
+          if (f.lines.size() != 0 && line.gap < hgap) line.gap = hgap;
+          last_end = (f.lines.size() == 0 ? start : last_end + line.gap) + beats;
+        end else begin
+          line.gap = (f.lines.size() == 0) ? 0 : hgap;
+        end
+        f.lines.push_back(line);
+      end
+    end
+  endfunction
+
+  // scenes
+
+  typedef enum int {
+    SCENE_RANDOM,
+    SCENE_NATURAL,
+    SCENE_ROW_UNIQUE,
+    SCENE_FLAT,
+    SCENE_STATIC
+  } msa_scene_e;
+
+  class msa_scene;
+    msa_cfg_t cfg;
+    int lut[4][4096];
+
+    function new(msa_cfg_t cfg);
+      this.cfg = cfg;
+      for (int ch = 0; ch < 4; ch++)
+        for (int code = 0; code < 4096; code++)
+          lut[ch][code] = int'(msa_model_decode(cfg, msa_code_t'(code), 2'(ch)));
+    endfunction
+
+    // nearest code to a linear target, assuming a non-decreasing table
+    function msa_code_t code_for(int ch, real target);
+      int lo = 0;
+      int hi = 4095;
+      if (target <= lut[ch][0]) return 0;
+      if (target >= lut[ch][4095]) return 4095;
+      while (lo < hi) begin
+        int mid = (lo + hi) / 2;
+        if (real'(lut[ch][mid]) >= target) hi = mid;
+        else lo = mid + 1;
+      end
+      if (lo > 0 && (target - lut[ch][lo-1]) < (lut[ch][lo] - target)) return msa_code_t'(lo - 1);
+      return msa_code_t'(lo);
+    endfunction
+  endclass
+
+  function automatic real gauss();
+    real sum = 0.0;
+    for (int i = 0; i < 12; i++) sum += real'($urandom_range(0, 65535)) / 65536.0;
+    return sum - 6.0;
+  endfunction
+
+  function automatic real ratio_real(msa_cfg_t cfg);
+    return real'(cfg.ratio) / 128.0;
+  endfunction
+
+  // radiance in long linear units: gradient, texture, bright discs and a bar that moves between
+  // the two exposures
+  function automatic void fill_natural(msa_frame f, bit with_motion, bit with_noise, bit border_disc);
+    msa_scene scene = new(f.cfg);
+    real ratio = ratio_real(f.cfg);
+    real base = real'($urandom_range(0, 20000));
+    real slope_x = (real'($urandom_range(0, 60000)) - 20000.0) / real'(f.width);
+    real slope_y = (real'($urandom_range(0, 40000)) - 10000.0) / real'(f.height);
+    real disc_r = real'($urandom_range(2, 8));
+    real disc_x = border_disc ? 0.0 : real'($urandom_range(0, f.width - 1));
+    real disc_y = border_disc ? real'(f.height - 1) : real'($urandom_range(0, f.height - 1));
+    int bar_x = $urandom_range(0, f.width - 1);
+    int bar_w = $urandom_range(2, 6);
+    int shift = with_motion ? $urandom_range(1, 6) : 0;
+    for (int row = 0; row < f.height; row++) begin
+      for (int col = 0; col < f.width; col++) begin
+        int ch = int'(msa_channel(f.cfg.cfa_phase, msa_row_idx_t'(row), msa_col_idx_t'(col)));
+        real long_rad = base + slope_x * col + slope_y * row + 3000.0 * $sin(0.7 * col + 0.3 * row);
+        real short_rad;
+        real dx = col - disc_x;
+        real dy = row - disc_y;
+        if (dx * dx + dy * dy <= disc_r * disc_r) long_rad = 150000.0;
+        short_rad = long_rad;
+        if (col >= bar_x && col < bar_x + bar_w) long_rad += 30000.0;
+        if (col >= bar_x + shift && col < bar_x + shift + bar_w) short_rad += 30000.0;
+        if (long_rad < 0) long_rad = 0;
+        if (short_rad < 0) short_rad = 0;
+        short_rad = short_rad / ratio;
+        if (with_noise) begin
+          long_rad += gauss() * $sqrt(4.0 + long_rad / 16.0);
+          short_rad += gauss() * $sqrt(4.0 + short_rad / 16.0);
+        end
+        f.long_px[row*f.width+col] = scene.code_for(ch, long_rad);
+        f.short_px[row*f.width+col] = scene.code_for(ch, short_rad);
+      end
+    end
+  endfunction
+
+  // noise-free static scene: the short is the long radiance divided by the ratio
+  function automatic void fill_static(msa_frame f, real peak);
+    msa_scene scene = new(f.cfg);
+    real ratio = ratio_real(f.cfg);
+    for (int row = 0; row < f.height; row++) begin
+      for (int col = 0; col < f.width; col++) begin
+        int ch = int'(msa_channel(f.cfg.cfa_phase, msa_row_idx_t'(row), msa_col_idx_t'(col)));
+        real rad = peak * (0.5 + 0.5 * $sin(0.05 * col + 0.11 * row));
+        f.long_px[row*f.width+col] = scene.code_for(ch, rad);
+        f.short_px[row*f.width+col] = scene.code_for(ch, rad / ratio);
+      end
+    end
+  endfunction
+
+  function automatic void fill_random(msa_frame f, int high_permille);
+    foreach (f.long_px[i]) begin
+      f.long_px[i] = ($urandom_range(0, 999) < high_permille) ? msa_code_t'($urandom_range(3900, 4095)) :
+                                                                msa_code_t'($urandom_range(0, 4095));
+      f.short_px[i] = msa_code_t'($urandom_range(0, 4095));
+    end
+  endfunction
+
+  // every row of each exposure differs from every other row at every column
+  function automatic void fill_row_unique(msa_frame f);
+    for (int row = 0; row < f.height; row++) begin
+      for (int col = 0; col < f.width; col++) begin
+        f.long_px[row*f.width+col] = msa_code_t'((200 + 97 * row + 3 * (col % 5)) % 4096);
+        f.short_px[row*f.width+col] = msa_code_t'((3900 - 61 * row + 5 * (col % 3)) % 4096);
+      end
+    end
+  endfunction
+
+  function automatic void fill_scene(msa_frame f, msa_scene_e kind);
+    case (kind)
+      SCENE_RANDOM: fill_random(f, 100);
+      SCENE_NATURAL: fill_natural(f, 1, 1, $urandom_range(0, 3) == 0);
+      SCENE_ROW_UNIQUE: fill_row_unique(f);
+      SCENE_STATIC: fill_static(f, 60000.0);
+      default: begin
+        foreach (f.long_px[i]) begin
+          f.long_px[i] = 12'd1000;
+          f.short_px[i] = 12'd500;
+        end
+      end
+    endcase
+  endfunction
+
+  // configurations
+
+  function automatic void random_dec_table(ref msa_cfg_t cfg);
+    int count = $urandom_range(1, 16);
+    int code = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 64) : 0;
+    int value = $urandom_range(0, 256);
+    for (int i = 0; i < MSA_PWL_SEGS; i++) begin
+      int shift = $urandom_range(0, 6);
+      int span;
+      cfg.dec[i].start_code = msa_code_t'(code);
+      cfg.dec[i].start_value = msa_lin_t'(value > 65535 ? 65535 : value);
+      cfg.dec[i].shift = 4'(shift);
+      span = (i + 1 < count) ? $urandom_range(1, (4096 - code) / (count - i)) : 4096 - code;
+      if (i >= count) begin
+        cfg.dec[i].start_code = msa_code_t'($urandom_range(0, 4095));
+        cfg.dec[i].start_value = msa_lin_t'($urandom_range(0, 65535));
+      end
+      code = (code + span > 4095) ? 4095 : code + span;
+      value = value + (span << shift);
+    end
+    cfg.dec_nseg = 5'(count);
+    case ($urandom_range(0, 9))
+      0: cfg.dec_nseg = 5'd0;
+      1: cfg.dec_nseg = 5'($urandom_range(17, 31));
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void random_enc_table(ref msa_cfg_t cfg);
+    int count = $urandom_range(1, 16);
+    longint value = $urandom_range(0, 64);
+    int code = 0;
+    for (int i = 0; i < MSA_PWL_SEGS; i++) begin
+      int shift = $urandom_range(0, 12);
+      int span = (i + 1 < count) ? $urandom_range(1, (4096 - code) / (count - i)) : 4096 - code;
+      cfg.enc[i].start_code = msa_code_t'(code);
+      cfg.enc[i].start_value = msa_out_t'(value > 24'hFF_FFFF ? 24'hFF_FFFF : value);
+      cfg.enc[i].shift = 5'(shift);
+      code = (code + span > 4095) ? 4095 : code + span;
+      value = value + (longint'(span) << shift);
+    end
+    cfg.enc_nseg = 5'(count);
+  endfunction
+
+  function automatic logic [15:0] random_ratio();
+    case ($urandom_range(0, 19))
+      0: return 16'h0080;
+      1: return 16'h8000;
+      2: return 16'($urandom_range(0, 16'h7F));
+      3: return 16'($urandom_range(16'h8001, 16'hFFFF));
+      default: return 16'(int'(128.0 * (2.0 ** (real'($urandom_range(0, 8000)) / 1000.0))));
+    endcase
+  endfunction
+
+  function automatic msa_cfg_t random_cfg(bit front, int min_width, int max_width, int min_height,
+                                          int max_height);
+    msa_cfg_t cfg = msa_model_default_cfg();
+    int width = 8 * $urandom_range((min_width + 7) / 8, max_width / 8);
+    int height = $urandom_range(min_height, max_height);
+    int max_stagger = (height - 1 < 32) ? height - 1 : 32;
+    int lo;
+    int span;
+    cfg.enable = 1;
+    cfg.linear_force = ($urandom_range(0, 9) == 0);
+    cfg.tnr_en = 0;
+    cfg.stats_en = $urandom_range(0, 1);
+    cfg.motion_en = ($urandom_range(0, 3) != 0);
+    cfg.width = 12'(width);
+    cfg.height = 12'(height);
+    cfg.stagger = 6'($urandom_range(1, max_stagger));
+    cfg.line_gap_max = 0;
+    cfg.cfa_pattern = msa_cfa_pattern_e'($urandom_range(0, 1));
+    cfg.cfa_phase = 2'($urandom_range(0, 3));
+    for (int ch = 0; ch < 4; ch++) cfg.black_level[ch] = 16'($urandom_range(0, 400));
+    cfg.ratio = random_ratio();
+    lo = $urandom_range(0, 60000);
+    span = $urandom_range(1, 65535 - lo);
+    cfg.clip_lo = 16'(lo);
+    cfg.clip_hi = 16'(lo + span);
+    if ($urandom_range(0, 9) == 0) cfg.clip_hi = 16'($urandom_range(0, lo));
+    cfg.clip_shift = 5'($urandom_range(0, 16));
+    cfg.clip_gain = 16'($urandom_range(1, 65535) >> $urandom_range(0, 15));
+    for (int ch = 0; ch < 4; ch++) begin
+      cfg.mot_a[ch] = 24'($urandom_range(0, 24'hFF_FFFF) >> $urandom_range(0, 20));
+      cfg.mot_b[ch] = $urandom() >> $urandom_range(4, 31);
+    end
+    cfg.mot_gain.offset = 12'($urandom_range(0, 400) - 200);
+    cfg.mot_gain.gain = 8'($urandom_range(0, 255));
+    cfg.mot_gain.shift = 4'($urandom_range(0, 8));
+    cfg.lean_level = 16'($urandom_range(0, 65535));
+    cfg.zone_width = 12'($urandom_range(1, width));
+    cfg.zone_height = 12'($urandom_range(1, height));
+    random_dec_table(cfg);
+    if (!front) random_enc_table(cfg);
+    return cfg;
+  endfunction
+
+  // register image of a configuration, in address order
+  function automatic void cfg_regs(msa_cfg_t cfg, ref int unsigned addr[$], ref int unsigned data[$]);
+    addr.delete();
+    data.delete();
+    addr.push_back(MSA_REG_CTRL);
+    data.push_back({27'd0, cfg.motion_en, cfg.stats_en, cfg.tnr_en, cfg.linear_force, cfg.enable});
+    addr.push_back(MSA_REG_WIDTH);
+    data.push_back({20'd0, cfg.width});
+    addr.push_back(MSA_REG_HEIGHT);
+    data.push_back({20'd0, cfg.height});
+    addr.push_back(MSA_REG_STAGGER);
+    data.push_back({26'd0, cfg.stagger});
+    addr.push_back(MSA_REG_LINE_GAP_MAX);
+    data.push_back({12'd0, cfg.line_gap_max});
+    addr.push_back(MSA_REG_CFA);
+    data.push_back({29'd0, cfg.cfa_phase, cfg.cfa_pattern});
+    addr.push_back(MSA_REG_RATIO);
+    data.push_back({16'd0, cfg.ratio});
+    addr.push_back(MSA_REG_BLACK_LEVEL01);
+    data.push_back({cfg.black_level[1], cfg.black_level[0]});
+    addr.push_back(MSA_REG_BLACK_LEVEL23);
+    data.push_back({cfg.black_level[3], cfg.black_level[2]});
+    addr.push_back(MSA_REG_CLIP_LO);
+    data.push_back({16'd0, cfg.clip_lo});
+    addr.push_back(MSA_REG_CLIP_HI);
+    data.push_back({16'd0, cfg.clip_hi});
+    addr.push_back(MSA_REG_CLIP_GAIN);
+    data.push_back({11'd0, cfg.clip_shift, cfg.clip_gain});
+    for (int ch = 0; ch < 4; ch++) begin
+      addr.push_back(MSA_REG_MOT_A0 + 13'(4 * ch));
+      data.push_back({8'd0, cfg.mot_a[ch]});
+    end
+    for (int ch = 0; ch < 4; ch++) begin
+      addr.push_back(MSA_REG_MOT_B0 + 13'(4 * ch));
+      data.push_back(cfg.mot_b[ch]);
+    end
+    addr.push_back(MSA_REG_MOT_PARAM);
+    data.push_back({4'd0, cfg.mot_gain.shift, cfg.mot_gain.gain, 4'd0, cfg.mot_gain.offset});
+    addr.push_back(MSA_REG_LEAN_LEVEL);
+    data.push_back({16'd0, cfg.lean_level});
+    addr.push_back(MSA_REG_TNR_A);
+    data.push_back({8'd0, cfg.tnr_a});
+    addr.push_back(MSA_REG_TNR_B);
+    data.push_back(cfg.tnr_b);
+    addr.push_back(MSA_REG_TNR_PARAM);
+    data.push_back({4'd0, cfg.tnr_gain.shift, cfg.tnr_gain.gain, 4'd0, cfg.tnr_gain.offset});
+    addr.push_back(MSA_REG_TNR_K);
+    data.push_back({7'd0, cfg.k_max, 7'd0, cfg.k_min});
+    addr.push_back(MSA_REG_REF_BASE);
+    data.push_back({cfg.ref_base[31:8], 8'd0});
+    addr.push_back(MSA_REG_REF_STRIDE);
+    data.push_back({8'd0, cfg.ref_stride[23:8], 8'd0});
+    addr.push_back(MSA_REG_DMA_LIMIT);
+    data.push_back({20'd0, cfg.wr_max, 4'd0, cfg.la_max});
+    addr.push_back(MSA_REG_STATS_ZONE);
+    data.push_back({4'd0, cfg.zone_height, 4'd0, cfg.zone_width});
+    addr.push_back(MSA_REG_PWL_NSEG);
+    data.push_back({11'd0, cfg.ref_nseg, 3'd0, cfg.enc_nseg, 3'd0, cfg.dec_nseg});
+    for (int i = 0; i < MSA_PWL_SEGS; i++) begin
+      addr.push_back(MSA_REG_DEC_SEG0 + 13'(8 * i));
+      data.push_back({12'd0, cfg.dec[i].shift, 4'd0, cfg.dec[i].start_code});
+      addr.push_back(MSA_REG_DEC_SEG0 + 13'(8 * i + 4));
+      data.push_back({16'd0, cfg.dec[i].start_value});
+    end
+    for (int i = 0; i < MSA_PWL_SEGS; i++) begin
+      addr.push_back(MSA_REG_ENC_SEG0 + 13'(8 * i));
+      data.push_back({11'd0, cfg.enc[i].shift, 4'd0, cfg.enc[i].start_code});
+      addr.push_back(MSA_REG_ENC_SEG0 + 13'(8 * i + 4));
+      data.push_back({8'd0, cfg.enc[i].start_value});
+    end
+    for (int i = 0; i < MSA_PWL_SEGS; i++) begin
+      addr.push_back(MSA_REG_REF_SEG0 + 13'(8 * i));
+      data.push_back({11'd0, cfg.refc[i].shift, cfg.refc[i].start_code});
+      addr.push_back(MSA_REG_REF_SEG0 + 13'(8 * i + 4));
+      data.push_back({4'd0, cfg.refc[i].start_value});
+    end
+  endfunction
+
+  // output checking
+
+  function automatic logic [31:0] fill_word(bit front);
+    return front ? 32'hC000_0000 : 32'h0000_8000;
+  endfunction
+
+  function automatic int error_bit(bit front);
+    return front ? 31 : 15;
+  endfunction
+
+  function automatic string beat_text(logic [31:0] data, bit front);
+    if (front) return $sformatf("value %06h side %02h", data[23:0], data[31:24]);
+    return $sformatf("code %03h flags %01h", data[11:0], data[15:12]);
+  endfunction
+
+  function automatic bit skippable(msa_expect_e kind);
+    return kind != EXPECT_GOOD;
+  endfunction
+
+  // does one output frame, out_beats[start +: count], fit the expectation
+  function automatic bit frame_fits(msa_frame f, int start, int count, bit front, bit report);
+    int width = f.width;
+    int total = f.width * f.height;
+    int first_fill = -1;
+    int faults = 0;
+    bit fill_allowed = (f.expect_kind == EXPECT_BAD || f.expect_kind == EXPECT_GOOD_OR_BAD);
+    logic [31:0] fill = fill_word(front);
+    if (f.expect_kind == EXPECT_NONE) return 0;
+    if (count > total) begin
+      if (report) tb_error($sformatf("%s: %0d output beats, more than %0dx%0d", f.name, count, width,
+                                     f.height));
+      return 0;
+    end
+    for (int i = 0; i < count; i++) begin
+      msa_beat_t beat = out_beats[start+i];
+      int col = i % width;
+      int row = i / width;
+      string where = $sformatf("%s pixel (%0d, %0d)", f.name, row, col);
+      if (beat.sof != (i == 0) || beat.last != (col == width - 1)) begin
+        faults++;
+        if (report && faults <= 8)
+          tb_error($sformatf("%s: sof %0d last %0d", where, beat.sof, beat.last));
+      end
+      if (first_fill < 0 && fill_allowed && beat.data === fill && f.beats[i] !== fill) first_fill = i;
+      if (first_fill >= 0) begin
+        if (beat.data !== fill) begin
+          faults++;
+          if (report && faults <= 8)
+            tb_error($sformatf("%s: %s after fill began at pixel %0d", where, beat_text(beat.data, front),
+                               first_fill));
+        end
+      end else if (f.error_mask[i]) begin
+        if (beat.data[error_bit(front)] !== 1'b1) begin
+          faults++;
+          if (report && faults <= 8)
+            tb_error($sformatf("%s: ERROR flag expected, seen %s", where, beat_text(beat.data, front)));
+        end
+      end else if (beat.data !== f.beats[i]) begin
+        faults++;
+        if (report && faults <= 8)
+          tb_error($sformatf("%s: expected %s, seen %s", where, beat_text(f.beats[i], front),
+                             beat_text(beat.data, front)));
+      end
+    end
+    if (faults > 8 && report) tb_error($sformatf("%s: %0d faulty pixels in all", f.name, faults));
+    if (faults != 0) return 0;
+    f.fill_from = first_fill;
+    case (f.expect_kind)
+      EXPECT_GOOD, EXPECT_GOOD_OR_NONE: begin
+        if (count != total) begin
+          if (report) tb_error($sformatf("%s: %0d of %0d pixels sent", f.name, count, total));
+          return 0;
+        end
+      end
+      EXPECT_BAD, EXPECT_GOOD_OR_BAD: begin
+        bit complete = (count == total && first_fill < 0);
+        bit filled = (first_fill >= 0 && count == (first_fill / width + 1) * width);
+        bit whole_rows = (first_fill < 0 && count % width == 0 && count < total);
+        if (!(filled || whole_rows || (complete && f.expect_kind == EXPECT_GOOD_OR_BAD))) begin
+          if (report)
+            tb_error($sformatf("%s: expected a bad frame, seen %0d beats, fill from %0d", f.name, count,
+                               first_fill));
+          return 0;
+        end
+      end
+      default: ;
+    endcase
+    return 1;
+  endfunction
+
+  function automatic bit match_frames(msa_frame expected[$], int starts[$], int counts[$], int ei,
+                                      int oi, bit front);
+    if (ei == expected.size()) return oi == starts.size();
+    if (oi < starts.size() && expected[ei].expect_kind != EXPECT_NONE &&
+        frame_fits(expected[ei], starts[oi], counts[oi], front, 0)) begin
+      if (match_frames(expected, starts, counts, ei + 1, oi + 1, front)) begin
+        expected[ei].out_start = starts[oi];
+        expected[ei].out_count = counts[oi];
+        return 1;
+      end
+    end
+    if (skippable(expected[ei].expect_kind)) begin
+      if (match_frames(expected, starts, counts, ei + 1, oi, front)) begin
+        expected[ei].out_start = -1;
+        expected[ei].out_count = 0;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // match every output frame since the last call against the expected frames, in order
+  function automatic bit check_output(msa_frame expected[$], bit front);
+    int starts[$];
+    int counts[$];
+    int oi;
+    bit ok;
+    for (int i = out_consumed; i < out_beats.size(); i++) begin
+      if (out_beats[i].sof) begin
+        starts.push_back(i);
+        counts.push_back(0);
+      end
+      if (starts.size() == 0) begin
+        tb_error($sformatf("output beat %0d arrived before any start of frame", i));
+        out_consumed = out_beats.size();
+        return 0;
+      end
+      counts[counts.size()-1]++;
+    end
+    out_consumed = out_beats.size();
+    checks++;
+    ok = match_frames(expected, starts, counts, 0, 0, front);
+    if (ok) begin
+      foreach (expected[i]) begin
+        if (expected[i].out_start >= 0)
+          void'(frame_fits(expected[i], expected[i].out_start, expected[i].out_count, front, 0));
+        $display("frame %s: %s, %0dx%0d, %0d beats matched%s", expected[i].name,
+                 expect_name(expected[i].expect_kind), expected[i].width, expected[i].height,
+                 expected[i].out_count, expected[i].fill_from >= 0 ?
+                 $sformatf(", fill from pixel %0d", expected[i].fill_from) : "");
+      end
+      return 1;
+    end
+    tb_error($sformatf("output frames do not match the expected frames (%0d expected, %0d seen)",
+                       expected.size(), starts.size()));
+    foreach (starts[i]) $display("  output frame %0d: %0d beats", i, counts[i]);
+    oi = 0;
+    foreach (expected[i]) begin
+      $display("  expected %s: %s, %0dx%0d", expected[i].name, expect_name(expected[i].expect_kind),
+               expected[i].width, expected[i].height);
+      if (expected[i].expect_kind == EXPECT_NONE) continue;
+      if (oi < starts.size() && frame_fits(expected[i], starts[oi], counts[oi], front, 0)) begin
+        oi++;
+        continue;
+      end
+      // an absent frame may be skipped, unless the output frame fits no later frame either
+      if (skippable(expected[i].expect_kind)) begin
+        bit later = 0;
+        for (int j = i + 1; j < expected.size() && oi < starts.size(); j++)
+          if (expected[j].expect_kind != EXPECT_NONE && frame_fits(expected[j], starts[oi], counts[oi], front, 0))
+            later = 1;
+        if (later || oi >= starts.size() || expected[i].expect_kind == EXPECT_NONE) continue;
+      end
+      if (oi < starts.size()) begin
+        void'(frame_fits(expected[i], starts[oi], counts[oi], front, 1));
+        oi++;
+      end else begin
+        tb_error($sformatf("%s: no output frame", expected[i].name));
+      end
+    end
+    return 0;
+  endfunction
+
+  // fields of a matched output pixel
+  function automatic logic [31:0] out_pixel(msa_frame f, int row, int col);
+    return out_beats[f.out_start+row*f.width+col].data;
+  endfunction
+
+  function automatic int ceil_div(longint numerator, longint denominator);
+    return int'((numerator + denominator - 1) / denominator);
+  endfunction
+
+endpackage
