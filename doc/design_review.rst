@@ -50,8 +50,9 @@ First review
      - serious
      - Banks swap at frame end. The finished bank is read from the next SOF until the following
        frame end, and a window read in blanking ends with PSLVERR.
-     - ``ctrl_*`` (PSLVERR in blanking). The statistics unit is not built, so the read after SOF is
-       not yet covered.
+     - ``ctrl_*`` (PSLVERR in blanking), ``stats_sleep`` (no SRAM access in blanking),
+       ``stats_*`` (reads of the finished bank while the next frame updates),
+       ``top_*_reset_stats``.
    * - 5
      - ``aresetn`` alone during a statistics read: the unit resets, PREADY never rises and the CPU
        hangs.
@@ -119,7 +120,7 @@ First review
        half the pixels.
      - minor
      - Read-modify-write with forwarding.
-     - Not yet covered: the statistics unit is not built.
+     - ``stats_flat``, ``stats_flat_gaps``.
 
 Second review
 =============

@@ -120,6 +120,11 @@ then the first beat of long line 0. ``TREADY`` is high whenever the core is out 
 stopped by the Q-channel. The block never stalls the sensor. A frame whose ``ENABLE`` bit is 0
 when it is committed is accepted and dropped without any SRAM access.
 
+Beats that arrive outside a frame are discarded up to the next start of frame. This happens after a
+core reset in the middle of a sensor frame, and to a frame whose start of frame was lost while the
+block was stopped (a beat offered while ``TREADY`` is low is lost). The first lost or discarded beat
+raises ``SOF_ERR`` and ``FRAME_BAD`` once, and a frame that loses a beat is bad.
+
 Line order
 ----------
 
@@ -377,8 +382,9 @@ Each exposure has a 256-bin histogram of ``LOG2Q4(lin)`` of the centre pixel of 
 (the short exposure is skipped in linear mode). The frame is divided into an 8 x 8 grid of zones of
 ``STATS_ZONE.WIDTH`` by ``STATS_ZONE.HEIGHT`` pixels, and pixels beyond the grid count in the last
 zone of their row or column (with a zone size of 0, every pixel is in the last zone). Each zone counts clipped long pixels and short centre pixels whose
-linear value is at or above ``CLIP_HI``. Counts are 24 bits and saturate. Fill pixels are not
-counted.
+linear value is at or above ``CLIP_HI``. Counts are 24 bits and saturate, which no legal frame size reaches. Fill pixels are not
+counted, and neither are short pixels in linear mode. With ``STATS_EN`` 0 nothing is counted and
+the banks do not swap.
 
 Reference frame
 ---------------
@@ -712,7 +718,9 @@ Statistics window
      - [0] VALID: the bank's frame was good
 
 The two banks swap at frame end. The finished bank can be read from the next start of frame until
-the following frame end, and a read may add wait states. A read in blanking, or while the core is
+the following frame end, and a read may add wait states. A read that is waiting when the banks swap
+returns the bank it started on. The running bank starts every frame from zero. Offsets from 0x1A04
+to 0x1FFC end with ``PSLVERR``. A read in blanking, or while the core is
 in reset, ends with ``PSLVERR`` and zero data, including a read already waiting. Writes end with
 ``PSLVERR``.
 
@@ -786,8 +794,9 @@ clock running.
 
 ``PREADY`` falls, and STATUS and window accesses start to end with ``PSLVERR``, at the early copy
 of the reset, one clock before the reset reaches the registers. A commit is blocked for as long as
-``presetn`` is asserted, so a start of frame in that time keeps the previous frame set. An access
-in the first clock after a reset is released completes normally.
+``presetn`` is asserted, so a start of frame in that time keeps the previous frame set. A reset is
+released when its synchronized copy rises, two clock edges after the pin. An access in the first
+clock after that completes normally.
 
 Q-channel
 =========

@@ -1,0 +1,88 @@
+# Meissa-ISP
+
+Meissa-ISP is a staggered-HDR merge and temporal noise-reduction subsystem for an 8.3-megapixel
+automotive front camera (3840 x 2160 at 60 frames per second). It pairs the long and short lines
+of a staggered sensor, decodes the piecewise-linear companding of both, and merges each pixel by
+saturation and motion into 24-bit linear, one pixel per clock at 575 MHz. The design is written in
+SystemVerilog for the ASAP7 reference flow.
+
+```
+                     +--------------------------------- msa_core ---------------------------------+
+ s_axis (48b) ------>| msa_rx --> msa_stagger ---------> msa_lbuf ------> msa_sat -----+          |
+ 4 codes/beat        |            (SRAM ring, 35 lines,  (line SRAMs,    (clip map,    |          |
+                     |             pairing, order check,  PWL decode,     Sn)          v          |
+                     |             head, credits)         3x3 taps)  +--> msa_motion -> msa_blend |--+
+                     |                                                                           |  |
+ APB4 <------------->| msa_ctrl (registers, pending/frame/pipeline sets, events, Q-channel)      |  |
+ Q-channel, irq <----|                                                                           |  |
+                     +---------------------------------------------------------------------------+  |
+                                                                                                    |
+   front:      -> output FIFO -> m_axis (32b: side byte, 24-bit value)  <---------------------------+
+   companion:  -> msa_pwl_enc (12-bit PWL) -> output FIFO -> m_axis (16b: 4 flags, 12-bit code)
+```
+
+## Features
+
+- AXI4-Stream input of four 12-bit companded pixels per beat, with start of frame, exposure id and
+  line end, never stalled.
+- Stagger buffer of 35 line slots in SRAM with SECDED, holding up to 32 lines of stagger in
+  companded form, and an exact line-order check that catches a lost long or short line.
+- Automatic and forced linear mode for single-exposure frames.
+- Piecewise-linear decode of up to 16 segments, exact to 16-bit linear, with black level per CFA
+  channel and a programmable 2x2 phase (RGGB, RCCB).
+- Line buffers that hold the 12-bit codes, with SECDED, mirrored borders and SRAM sleep.
+- Clip weight from the 3x3 same-colour maximum of the long exposure with a soft ramp, short
+  normalization by a 9.7 ratio from 1 to 256, noise-model motion confidence, and a merge that
+  returns the long value exactly where the short weight is zero.
+- APB4 registers with a pending set committed at start of frame, a pipeline set that travels with
+  its frame, saturating error counters, ECC error injection and a level interrupt.
+- AMBA Q-channel for quiescence between frames.
+- A clock gate per unit, and enables on every pipeline register.
+
+The specification of the ports, registers and arithmetic is [doc/interface.rst](doc/interface.rst),
+and the review of the architecture with the test of each finding is
+[doc/design_review.rst](doc/design_review.rst). The register header is [sw/msa_regs.h](sw/msa_regs.h).
+
+## Repository
+
+| folder | contents |
+| --- | --- |
+| rtl/ | the design, one module per file, and the file lists `msa_front.f` and `msa_companion.f` (synthesis) and `msa_sim_front.f` and `msa_sim_companion.f` (with the SRAM macro models) |
+| dv/ | testbenches: `unit/` per unit, `tb/` and `top/` for both tops, `model/` the bit-exact reference model, `scripts/` the scene generator and the double-precision model, `macros/` simulation models of the ASAP7 SRAM macros, `mutants/` the planted-fault table |
+| doc/ | specification and design review |
+| syn/ | timing constraints |
+| sw/ | register header |
+| tools/ | the commands of the synthesis, layout, simulation and equivalence tools, with their versions ([tools/README.rst](tools/README.rst)) |
+
+## Running
+
+The test command is `make ci`, which runs `make lint`, `make test` and `make elab` and ends with a
+line `N passed, N failed`. `.ci/run` installs what is missing and calls it.
+
+| target | what it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on each top |
+| `make test` | every test line of `dv/**/*.tests` in the simulator, in parallel; `make test TESTS=NAME` runs one |
+| `make elab` | synthesis elaboration of each top, failing on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make synth` | synthesis of each top at the ASAP7 slow corner against `syn/msa.sdc` (not in CI) |
+| `make mutants` | runs the planted faults of `dv/mutants/mutants.tsv` (not in CI) |
+
+Python 3 with NumPy generates the scenes. The tools used are listed in tools/README.rst.
+
+## Measured results
+
+| figure | target | result | measured by |
+| --- | --- | --- | --- |
+| throughput, 3840-wide rows, STAGGER 32, sink ready 95% | one pixel per clock on every active line, no input loss | 1.0000 pixel per ready clock, 0 beats lost, both variants | `make test TESTS='top_*_throughput'` |
+| merge accuracy, noise-free static scenes | within 1 LSB or 2^-12 relative for 99.9% of pixels | 100% of 121,856 pixels | `make test TESTS=top_front_accuracy` |
+| power, stopped units in linear frames | zero enables and SRAM accesses | zero | `make test TESTS='top_*_power'` |
+| power, blanking | zero enables and SRAM accesses | see known issues | `make test TESTS='top_*_power'` |
+
+## Known issues
+
+- The temporal filter (`msa_tnr`) and the reference DMA (`msa_refdma`) are not built. The front
+  variant marks every pixel BYPASS and its AXI4 master drives no valid. Review findings 2, 3, 6, 7,
+  12, 13 and 15 are therefore not yet covered by tests, and the denoising and reference-traffic
+  targets are not measured.
+- The statistics unit (`msa_stats`) is not built. Window reads end with PSLVERR.
+- No formal proof, coverage measurement or layout has been run yet.
