@@ -1,0 +1,1373 @@
+// intake and stagger buffer together, as they sit in the core
+module stagger_dut
+  import msa_pkg::*;
+#(
+    parameter int unsigned CREDITS = 32
+) (
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  msa_cfg_t                             cfg_frame,
+    input  msa_cfg_t                             cfg_pending,
+    input  logic                                 stopped,
+    input  logic             [MSA_IN_DATA_W-1:0] s_axis_tdata,
+    input  logic             [              1:0] s_axis_tuser,
+    input  logic                                 s_axis_tlast,
+    input  logic                                 s_axis_tvalid,
+    output logic                                 s_axis_tready,
+    output logic                                 commit,
+    output logic                                 issue_valid,
+    output msa_issue_t                           issue,
+    input  logic                                 credit_return,
+    input  logic                                 back_ready,
+    input  logic                                 frame_done,
+    output logic                                 pipe_load,
+    input  msa_inject_t                          inject,
+    output logic                                 inject_ack_single,
+    output logic                                 inject_ack_double,
+    output msa_events_t                          events,
+    output msa_core_status_t                     status,
+    output logic                                 sleep,
+    output logic                                 busy
+);
+
+  logic                                sof_pending;
+  logic                                frame_start;
+  logic                                frame_enable;
+  logic                                frame_linear;
+  msa_col_idx_t                        frame_width;
+  msa_row_idx_t                        frame_height;
+  logic          [                5:0] frame_stagger;
+  logic          [               19:0] frame_gap_max;
+  logic                                line_start;
+  msa_exposure_e                       line_exposure;
+  logic                                line_end;
+  logic                                line_abort;
+  logic                                line_fault;
+  logic                                word_valid;
+  logic          [MSA_WORD_DATA_W-1:0] word_data;
+  msa_events_t                         rx_events;
+  msa_events_t                         stagger_events;
+  logic                                rx_busy;
+  logic                                stagger_busy;
+
+  msa_rx u_rx (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_frame    (cfg_frame),
+      .cfg_pending  (cfg_pending),
+      .stopped      (stopped),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tuser (s_axis_tuser),
+      .s_axis_tlast (s_axis_tlast),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .commit       (commit),
+      .sof_pending  (sof_pending),
+      .frame_start  (frame_start),
+      .frame_enable (frame_enable),
+      .frame_linear (frame_linear),
+      .frame_width  (frame_width),
+      .frame_height (frame_height),
+      .frame_stagger(frame_stagger),
+      .frame_gap_max(frame_gap_max),
+      .line_start   (line_start),
+      .line_exposure(line_exposure),
+      .line_end     (line_end),
+      .line_abort   (line_abort),
+      .line_fault   (line_fault),
+      .word_valid   (word_valid),
+      .word_data    (word_data),
+      .events       (rx_events),
+      .busy         (rx_busy)
+  );
+
+  msa_stagger #(
+      .CREDITS(CREDITS)
+  ) u_stagger (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_frame        (cfg_frame),
+      .sof_pending      (sof_pending),
+      .frame_start      (frame_start),
+      .frame_enable     (frame_enable),
+      .frame_linear     (frame_linear),
+      .frame_width      (frame_width),
+      .frame_height     (frame_height),
+      .frame_stagger    (frame_stagger),
+      .frame_gap_max    (frame_gap_max),
+      .line_start       (line_start),
+      .line_exposure    (line_exposure),
+      .line_end         (line_end),
+      .line_abort       (line_abort),
+      .line_fault       (line_fault),
+      .word_valid       (word_valid),
+      .word_data        (word_data),
+      .issue_valid      (issue_valid),
+      .issue            (issue),
+      .credit_return    (credit_return),
+      .back_ready       (back_ready),
+      .frame_done       (frame_done),
+      .pipe_load        (pipe_load),
+      .inject           (inject),
+      .inject_ack_single(inject_ack_single),
+      .inject_ack_double(inject_ack_double),
+      .events           (stagger_events),
+      .status           (status),
+      .sleep            (sleep),
+      .busy             (stagger_busy)
+  );
+
+  assign events = rx_events | stagger_events;
+  assign busy   = rx_busy | stagger_busy;
+
+endmodule
+
+module tb;
+  import msa_pkg::*;
+
+  localparam int unsigned CREDITS = 32;
+  localparam int unsigned OUT_LATENCY = 12;
+  localparam int unsigned DONE_DELAY = 3;
+  localparam int unsigned EXP_LONG = 0;
+  localparam int unsigned EXP_SHORT = 1;
+
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_TRUNC,
+    FAULT_LONG,
+    FAULT_NOLAST,
+    FAULT_CUT
+  } fault_e;
+
+  typedef enum int {
+    EV_TRUNC,
+    EV_LONG,
+    EV_SOF,
+    EV_ORDER,
+    EV_GAP,
+    EV_OVERFLOW,
+    EV_LINEAR,
+    EV_BAD,
+    EV_SEC,
+    EV_DED,
+    EV_START,
+    EV_COUNT
+  } event_e;
+
+  // slot is the line time of the line, half puts it in the second half of that line time
+  typedef struct {
+    int     row;
+    int     exposure;
+    fault_e fault;
+    int     beats;
+    int     slot;
+    int     half;
+  } line_t;
+
+  class frame_c;
+    int    id;
+    bit    enable;
+    int    width;
+    int    height;
+    int    stagger;
+    int    gap_max;
+    bit    linear_force;
+    int    period;
+    int    pause_after;
+    int    pause;
+    line_t lines[$];
+    longint start_times[$];
+    // specification model
+    bit    exp_linear;
+    int    exp_bad;
+    // head side
+    bit    seen_at_head;
+    bit    head_good;
+  endclass
+
+  logic                                 clk;
+  logic                                 rst_n;
+  msa_cfg_t                             cfg_pending;
+  msa_cfg_t                             cfg_frame;
+  logic                                 stopped;
+  logic             [MSA_IN_DATA_W-1:0] s_axis_tdata;
+  logic             [              1:0] s_axis_tuser;
+  logic                                 s_axis_tlast;
+  logic                                 s_axis_tvalid;
+  logic                                 s_axis_tready;
+  logic                                 commit;
+  logic                                 issue_valid;
+  msa_issue_t                           issue;
+  logic                                 credit_return;
+  logic                                 back_ready;
+  logic                                 frame_done;
+  logic                                 pipe_load;
+  msa_inject_t                          inject;
+  logic                                 inject_ack_single;
+  logic                                 inject_ack_double;
+  msa_events_t                          events;
+  msa_core_status_t                     status;
+  logic                                 sleep;
+  logic                                 busy;
+
+  stagger_dut #(
+      .CREDITS(CREDITS)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_frame        (cfg_frame),
+      .cfg_pending      (cfg_pending),
+      .stopped          (stopped),
+      .s_axis_tdata     (s_axis_tdata),
+      .s_axis_tuser     (s_axis_tuser),
+      .s_axis_tlast     (s_axis_tlast),
+      .s_axis_tvalid    (s_axis_tvalid),
+      .s_axis_tready    (s_axis_tready),
+      .commit           (commit),
+      .issue_valid      (issue_valid),
+      .issue            (issue),
+      .credit_return    (credit_return),
+      .back_ready       (back_ready),
+      .frame_done       (frame_done),
+      .pipe_load        (pipe_load),
+      .inject           (inject),
+      .inject_ack_single(inject_ack_single),
+      .inject_ack_double(inject_ack_double),
+      .events           (events),
+      .status           (status),
+      .sleep            (sleep),
+      .busy             (busy)
+  );
+
+  frame_c frames             [       $];
+  frame_c pending_frame;
+  int     pending_late_extra;
+  int     errors;
+  longint cycle;
+  longint max_cycles;
+  string  test_name;
+  int     got_events         [EV_COUNT];
+  int     exp_min            [EV_COUNT];
+  int     exp_max            [EV_COUNT];
+
+  // knobs
+  int     beat_gap_pct;
+  int     sink_ready_pct;
+  int     back_ready_pct;
+  bit     sink_pause;
+
+  // the reset is asserted before the first clock edge, so a random start state never reaches
+  // a sampled assertion
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    #2;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) begin
+      $error("watchdog: %0d cycles without finishing test %s", cycle, test_name);
+      $finish;
+    end
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    $error("[%0d] %s", cycle, message);
+  endfunction
+
+  // pixel codes carry frame, sensor row, exposure and column, so any mispairing shows
+  function automatic logic [MSA_CODE_W-1:0] code_of(int fid, int row, int exposure, int col);
+    int unsigned mix;
+    mix = 32'(fid) * 32'd40503 ^ 32'(row) * 32'd2654435761 ^ 32'(exposure) * 32'd97531 ^
+        32'(col) * 32'd69069;
+    mix = mix ^ (mix >> 15);
+    mix = mix * 32'd2246822519;
+    mix = mix ^ (mix >> 13);
+    return mix[MSA_CODE_W-1:0];
+  endfunction
+
+  // control model: commit at start of frame, pipeline load at the head
+  int frame_set_id;
+  int bus_frame_id;
+  int head_id;
+
+  always @(posedge clk) begin
+    if (pipe_load) begin
+      head_start(frame_set_id);
+    end
+    if (commit) begin
+      cfg_frame    <= cfg_pending;
+      frame_set_id <= bus_frame_id;
+    end
+  end
+
+  // ecc injection held until acknowledged
+  always @(posedge clk) begin
+    if (inject_ack_single) inject.stg_single <= 1'b0;
+    if (inject_ack_double) inject.stg_double <= 1'b0;
+  end
+
+  // event counts
+  always @(posedge clk) begin
+    if (rst_n) begin
+      got_events[EV_TRUNC] += int'(events.trunc_line);
+      got_events[EV_LONG] += int'(events.long_line);
+      got_events[EV_SOF] += int'(events.sof_err);
+      got_events[EV_ORDER] += int'(events.order_err);
+      got_events[EV_GAP] += int'(events.gap_err);
+      got_events[EV_OVERFLOW] += int'(events.overflow);
+      got_events[EV_LINEAR] += int'(events.linear_auto);
+      got_events[EV_BAD] += int'(events.frame_bad);
+      got_events[EV_SEC] += int'(events.stg_sec[0]) + int'(events.stg_sec[1]);
+      got_events[EV_DED] += int'(events.stg_ded[0]) + int'(events.stg_ded[1]);
+      got_events[EV_START] += int'(events.frame_start);
+    end
+  end
+
+  bit trace;
+
+  always @(posedge clk) begin
+    if (trace && rst_n && (events & ~msa_events_t'(0)) != '0)
+      $display("[%0d] events %b head frame %0d", cycle, events, head_id);
+    if (trace && pipe_load) $display("[%0d] pipeline load of frame %0d", cycle, frame_set_id);
+    if (trace && commit) $display("[%0d] commit of frame %0d", cycle, bus_frame_id);
+    if (trace && issue_valid && (issue.fill || issue.frame_end || issue.frame_start))
+      $display(
+          "[%0d] issue row %0d col %0d fill %0d end %0d start %0d",
+          cycle,
+          issue.row,
+          issue.col,
+          issue.fill,
+          issue.frame_end,
+          issue.frame_start
+      );
+  end
+
+  // status
+  always @(posedge clk) begin
+    if (rst_n && status.blanking != sleep) fail("status blanking differs from sleep");
+    if (rst_n && sleep && (issue_valid || status.head_active)) fail("head active while asleep");
+  end
+
+  // the sensor is never stalled
+  always @(posedge clk) begin
+    if (rst_n && s_axis_tvalid && !s_axis_tready) fail("beat offered while TREADY is low");
+  end
+
+  // back end: fixed latency, output fifo of CREDITS entries, sink with backpressure
+  typedef struct {
+    int     fid;
+    bit     frame_end;
+    longint due;
+  } out_pixel_t;
+
+  out_pixel_t pipe_q  [$];
+  out_pixel_t fifo_q  [$];
+  longint     done_due[$];
+  longint     popped;
+
+  always @(posedge clk) begin
+    credit_return <= 1'b0;
+    frame_done    <= 1'b0;
+    back_ready    <= ($urandom % 100) < back_ready_pct;
+    if (!rst_n) begin
+      pipe_q.delete();
+      fifo_q.delete();
+      done_due.delete();
+    end else begin
+      if (issue_valid && issue.row >= 2 && issue.col >= 2) begin
+        pipe_q.push_back('{fid: head_id, frame_end: issue.frame_end, due: cycle + OUT_LATENCY});
+      end
+      while (pipe_q.size() > 0 && pipe_q[0].due <= cycle) fifo_q.push_back(pipe_q.pop_front());
+      if (fifo_q.size() > CREDITS) fail($sformatf("output fifo holds %0d", fifo_q.size()));
+      if (fifo_q.size() > 0 && !sink_pause && ($urandom % 100) < sink_ready_pct) begin
+        out_pixel_t pixel;
+        pixel = fifo_q.pop_front();
+        credit_return <= 1'b1;
+        popped++;
+        if (pixel.frame_end) done_due.push_back(cycle + DONE_DELAY);
+      end
+      if (done_due.size() > 0 && done_due[0] <= cycle) begin
+        void'(done_due.pop_front());
+        frame_done <= 1'b1;
+      end
+    end
+  end
+
+  // issue scoreboard
+  frame_c head_frame;
+  int     exp_row;
+  int     exp_col;
+  bit     filling;
+  bit     ended;
+  int     err_words;
+  int     err_issues;
+  longint issue_count;
+  longint last_issue_cycle;
+
+  function automatic void head_finish();
+    if (head_frame == null) return;
+    head_frame.head_good = ended && !filling && exp_row == head_frame.height + 2;
+    if (filling && head_frame.exp_bad == 0)
+      fail($sformatf("frame %0d expected good but was filled", head_frame.id));
+    if (head_frame.exp_bad == 0 && !head_frame.head_good)
+      fail($sformatf(
+           "frame %0d expected good but stopped at head row %0d col %0d fill %0d",
+           head_frame.id,
+           exp_row,
+           exp_col,
+           filling
+           ));
+    if (head_frame.exp_bad == 1 && head_frame.head_good)
+      fail($sformatf("frame %0d expected bad but was issued complete", head_frame.id));
+    if (filling && !ended) fail($sformatf("frame %0d fill did not end", head_frame.id));
+    head_frame = null;
+  endfunction
+
+  function automatic void head_start(int fid);
+    head_finish();
+    if (fid < 0 || fid >= frames.size()) begin
+      fail($sformatf("pipeline load for unknown frame %0d", fid));
+      return;
+    end
+    if (fid <= head_id) fail($sformatf("frame %0d loaded after frame %0d", fid, head_id));
+    head_id    = fid;
+    head_frame = frames[fid];
+    if (!head_frame.enable) fail($sformatf("disabled frame %0d reached the head", fid));
+    head_frame.seen_at_head = 1'b1;
+    exp_row = 0;
+    exp_col = 0;
+    filling = 1'b0;
+    ended = 1'b0;
+  endfunction
+
+  function automatic void check_issue(msa_issue_t item);
+    int          width;
+    int          height;
+    bit          data_cell;
+    logic [11:0] want_long;
+    logic [11:0] want_short;
+    if (head_frame == null) begin
+      fail("issue with no frame at the head");
+      return;
+    end
+    width  = head_frame.width;
+    height = head_frame.height;
+    if (ended) fail($sformatf("frame %0d issue after frame end", head_frame.id));
+    if (int'(item.row) != (exp_row & 12'hFFF) || int'(item.col) != exp_col)
+      fail($sformatf(
+           "frame %0d issue at row %0d col %0d, expected row %0d col %0d",
+           head_frame.id,
+           item.row,
+           item.col,
+           exp_row,
+           exp_col
+           ));
+    if (item.frame_start != (exp_row == 0 && exp_col == 0))
+      fail($sformatf(
+           "frame %0d frame_start %0d at row %0d col %0d",
+           head_frame.id,
+           item.frame_start,
+           exp_row,
+           exp_col
+           ));
+    if (item.row_end != (exp_col == width + 1))
+      fail($sformatf("frame %0d row_end %0d at col %0d", head_frame.id, item.row_end, exp_col));
+    if (item.linear != head_frame.exp_linear)
+      fail($sformatf("frame %0d linear flag %0d", head_frame.id, item.linear));
+    if (item.fill) begin
+      if (exp_row < 2) fail($sformatf("frame %0d fill in head row %0d", head_frame.id, exp_row));
+      if (!filling && exp_col == 0) fail($sformatf("frame %0d fill starts a row", head_frame.id));
+      filling = 1'b1;
+      if (item.code_long != '0 || item.code_short != '0 || item.err_long || item.err_short)
+        fail($sformatf("frame %0d fill issue carries data", head_frame.id));
+      if (item.frame_end != (exp_col == width + 1))
+        fail($sformatf("frame %0d fill frame_end at col %0d", head_frame.id, exp_col));
+    end else begin
+      if (filling) fail($sformatf("frame %0d data issue after fill", head_frame.id));
+      if (item.frame_end != (exp_row == height + 1 && exp_col == width + 1))
+        fail($sformatf("frame %0d frame_end at row %0d col %0d", head_frame.id, exp_row, exp_col));
+      data_cell = exp_row < height && exp_col < width;
+      want_long = data_cell ? code_of(head_frame.id, exp_row, EXP_LONG, exp_col) : '0;
+      want_short = (data_cell && !head_frame.exp_linear) ?
+          code_of(head_frame.id, exp_row, EXP_SHORT, exp_col) : '0;
+      if (item.err_long || item.err_short) begin
+        // an uncorrectable word reaches the head raw, with data bits 0 and 1 inverted
+        err_issues++;
+        if (exp_col % 8 == 0) begin
+          err_words++;
+          if (item.err_long) want_long ^= 12'h003;
+          if (item.err_short) want_short ^= 12'h003;
+        end
+        if (!data_cell) fail("error flag on a mirror issue");
+      end
+      if (item.code_long != want_long)
+        fail($sformatf(
+             "frame %0d row %0d col %0d long code %03h, expected %03h",
+             head_frame.id,
+             exp_row,
+             exp_col,
+             item.code_long,
+             want_long
+             ));
+      if (!head_frame.exp_linear && item.code_short != want_short)
+        fail($sformatf(
+             "frame %0d row %0d col %0d short code %03h, expected %03h",
+             head_frame.id,
+             exp_row,
+             exp_col,
+             item.code_short,
+             want_short
+             ));
+    end
+    if (item.frame_end) ended = 1'b1;
+    if (exp_col == width + 1) begin
+      exp_col = 0;
+      exp_row++;
+    end else begin
+      exp_col++;
+    end
+  endfunction
+
+  // throughput probes
+  localparam int unsigned USE_WINDOW = 960;
+  int     credits_model;
+  int     window_accesses;
+  int     window_cycles;
+  real    worst_port_use;
+  longint port_accesses;
+  longint port_cycles;
+  bit     measure;
+  longint row_first_cycle;
+  longint row_issues;
+  longint stall_run;
+  longint longest_stall;
+  longint data_stalls;
+  real    worst_row_rate;
+  longint rows_measured;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credits_model = CREDITS;
+    end else begin
+      if (issue_valid) begin
+        check_issue(issue);
+        issue_count++;
+        last_issue_cycle = cycle;
+      end
+      // a stall inside a row with a credit free and the back end ready is a data stall
+      if (measure && head_frame != null && exp_col != 0 && !ended && !filling) begin
+        if (dut.u_stagger.u_head.go) stall_run = 0;
+        else begin
+          stall_run++;
+          if (stall_run > longest_stall) longest_stall = stall_run;
+          if (credits_model > 0 && back_ready) data_stalls++;
+        end
+      end
+      if (measure && issue_valid && issue.col == 0) row_first_cycle = cycle;
+      if (measure && issue_valid && issue.row_end && !issue.fill && issue.row >= 2) begin
+        real rate;
+        rate = real'(head_frame.width + 2) / real'(cycle - row_first_cycle + 1);
+        if (rows_measured == 0 || rate < worst_row_rate) worst_row_rate = rate;
+        rows_measured++;
+      end
+      // sram port use, over windows of one 3840-wide line at full input rate
+      if (measure && !sleep) begin
+        window_cycles++;
+        port_cycles++;
+        if (dut.u_stagger.u_port.ram_ce_q) begin
+          window_accesses++;
+          port_accesses++;
+        end
+        if (window_cycles == USE_WINDOW) begin
+          if (real'(window_accesses) / USE_WINDOW > worst_port_use)
+            worst_port_use = real'(window_accesses) / USE_WINDOW;
+          window_cycles   = 0;
+          window_accesses = 0;
+        end
+      end
+      if (dut.u_stagger.u_head.go && dut.u_stagger.u_head.out_pixel) credits_model--;
+      if (credit_return) credits_model++;
+    end
+  end
+
+  // sensor
+  function automatic longint now();
+    return cycle;
+  endfunction
+
+  // The stream is driven with blocking assignments at the falling edge, so that a beat that
+  // follows an idle clock never races its own deassertion.
+  task automatic idle(int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      s_axis_tvalid = 1'b0;
+      @(posedge clk);
+    end
+  endtask
+
+  bit wait_for_head;
+  int last_period;
+
+  // a frame that has not reached the head when the next one starts is dropped whole, which
+  // only the overflow test wants
+  task automatic wait_head_started(frame_c frame);
+    longint start;
+    start = cycle;
+    while (frame != null && frame.enable && !frame.seen_at_head && cycle - start < 400000)
+      @(posedge clk);
+  endtask
+
+  task automatic beat(logic [MSA_IN_DATA_W-1:0] data, bit sof, int exposure, bit last);
+    if (beat_gap_pct > 0 && ($urandom % 100) < beat_gap_pct) idle(1 + $urandom % 3);
+    @(negedge clk);
+    s_axis_tvalid = 1'b1;
+    s_axis_tdata  = data;
+    s_axis_tuser  = {exposure[0], sof};
+    s_axis_tlast  = last;
+    @(posedge clk);
+  endtask
+
+  task automatic send_line(frame_c frame, line_t line, bit first);
+    int beats;
+    int total;
+    bit last;
+    logic [MSA_IN_DATA_W-1:0] data;
+    beats = frame.width / 4;
+    unique case (line.fault)
+      FAULT_TRUNC: total = line.beats;
+      FAULT_LONG, FAULT_NOLAST: total = beats + line.beats;
+      FAULT_CUT: total = line.beats;
+      default: total = beats;
+    endcase
+    for (int index = 0; index < total; index++) begin
+      for (int pixel = 0; pixel < 4; pixel++) begin
+        data[pixel*MSA_CODE_W+:MSA_CODE_W] =
+            code_of(frame.id, line.row, line.exposure, index * 4 + pixel);
+      end
+      unique case (line.fault)
+        FAULT_NOLAST, FAULT_CUT: last = 1'b0;
+        default: last = index == total - 1;
+      endcase
+      if (first && index == 0) bus_frame_id = frame.id;
+      beat(data, first && index == 0, line.exposure, last);
+      if (index == 0) frame.start_times.push_back(now());
+      if (first && index == 0 && pending_frame != null && pending_frame != frame)
+        close_pending(1'b1, now());
+    end
+  endtask
+
+  // The line time is kept at or above one output row at the sink and back-end rates, as a
+  // sensor's is, so that the head keeps up and only the tests that mean to overflow do.
+  function automatic int pace(int width);
+    return (width + 2) * 10000 / (sink_ready_pct * back_ready_pct) + 16;
+  endfunction
+
+  task automatic send_lines(frame_c frame, int jitter);
+    longint origin;
+    longint target;
+    int     period;
+    // a sensor keeps the previous line time while it changes mode, so the drain of the
+    // previous frame is never outrun
+    period = frame.period;
+    if (period == 0) period = (pace(frame.width) > last_period) ? pace(frame.width) : last_period;
+    if (period < frame.width / 2 + 8) period = frame.width / 2 + 8;
+    last_period = period;
+    origin = cycle + 1;
+    foreach (frame.lines[index]) begin
+      line_t line;
+      line   = frame.lines[index];
+      target = origin + longint'(line.slot) * period + line.half * (period / 2);
+      if (frame.pause_after >= 0 && index > frame.pause_after) target += frame.pause;
+      if (jitter > 0) target += $urandom % (jitter + 1);
+      while (cycle + 1 < target) idle(1);
+      send_line(frame, line, index == 0);
+    end
+    idle(1);
+  endtask
+
+  // frames
+  function automatic frame_c new_frame(int width, int height, int stagger, bit two_exposures = 1,
+                                       bit linear_force = 0, bit enable = 1, int gap_max = 0);
+    frame_c frame;
+    frame              = new();
+    frame.id           = frames.size();
+    frame.width        = width;
+    frame.height       = height;
+    frame.stagger      = stagger;
+    frame.linear_force = linear_force;
+    frame.enable       = enable;
+    frame.gap_max      = gap_max;
+    frames.push_back(frame);
+    frame.pause_after = -1;
+    if (!two_exposures) begin
+      for (int row = 0; row < height; row++)
+      frame.lines.push_back('{row, EXP_LONG, FAULT_NONE, 0, row, 0});
+    end else begin
+      for (int row = 0; row < stagger; row++)
+      frame.lines.push_back('{row, EXP_LONG, FAULT_NONE, 0, row, 0});
+      for (int row = 0; row < height - stagger; row++) begin
+        frame.lines.push_back('{row, EXP_SHORT, FAULT_NONE, 0, row + stagger, 0});
+        frame.lines.push_back('{row + stagger, EXP_LONG, FAULT_NONE, 0, row + stagger, 1});
+      end
+      for (int row = height - stagger; row < height; row++)
+      frame.lines.push_back('{row, EXP_SHORT, FAULT_NONE, 0, row + stagger, 0});
+    end
+    return frame;
+  endfunction
+
+  function automatic int find_line(frame_c frame, int row, int exposure);
+    foreach (frame.lines[index]) begin
+      if (frame.lines[index].row == row && frame.lines[index].exposure == exposure) return index;
+    end
+    $fatal(1, "line %0d/%0d not in frame %0d", row, exposure, frame.id);
+    return 0;
+  endfunction
+
+  function automatic void drop_line(frame_c frame, int row, int exposure);
+    frame.lines.delete(find_line(frame, row, exposure));
+  endfunction
+
+  function automatic void fault_line(frame_c frame, int row, int exposure, fault_e fault,
+                                     int beats);
+    int index;
+    index = find_line(frame, row, exposure);
+    frame.lines[index].fault = fault;
+    frame.lines[index].beats = beats;
+  endfunction
+
+  function automatic void configure(frame_c frame);
+    cfg_pending.enable       = frame.enable;
+    cfg_pending.linear_force = frame.linear_force;
+    cfg_pending.width        = msa_col_idx_t'(frame.width);
+    cfg_pending.height       = msa_row_idx_t'(frame.height);
+    cfg_pending.stagger      = 6'(frame.stagger);
+    cfg_pending.line_gap_max = 20'(frame.gap_max);
+  endfunction
+
+  // Line order model, written as a walk along the one legal sequence of the frame. Counts by
+  // exposure decide completion, the first departure from the sequence is the order error.
+  function automatic void model_frame(frame_c frame, bit followed, longint next_sof, int extra_late,
+                                      bit dry = 0);
+    int     want        [EV_COUNT];
+    int     legal       [       $];
+    int     long_count;
+    int     short_count;
+    int     position;
+    bit     bad;
+    bit     maybe;
+    bit     linear;
+    bit     forced;
+    bit     departed;
+    bit     reached;
+    bit     open_line;
+    longint next_start;
+    foreach (want[kind]) want[kind] = 0;
+    forced = frame.linear_force;
+    linear = forced;
+    if (!frame.enable) begin
+      frame.exp_bad = 0;
+      return;
+    end
+    for (int row = 0; row < frame.stagger; row++) legal.push_back(EXP_LONG);
+    for (int row = 0; row < frame.height - frame.stagger; row++) begin
+      legal.push_back(EXP_SHORT);
+      legal.push_back(EXP_LONG);
+    end
+    for (int row = 0; row < frame.stagger; row++) legal.push_back(EXP_SHORT);
+    long_count  = 0;
+    short_count = 0;
+    position    = 0;
+    bad         = 1'b0;
+    maybe       = 1'b0;
+    departed    = 1'b0;
+    open_line   = 1'b0;
+    foreach (frame.lines[index]) begin
+      line_t line;
+      int    exposure;
+      line      = frame.lines[index];
+      exposure  = (index == 0) ? EXP_LONG : line.exposure;
+      reached   = long_count >= frame.height && (linear || short_count >= frame.height);
+      open_line = 1'b0;
+      if (forced && exposure == EXP_SHORT) begin
+        // discarded without error
+      end else if (reached) begin
+        want[EV_SOF]++;
+        // extra_late: 0 the frame is still in the pipeline, 1 unknown, 2 it has left
+        if (!bad && extra_late == 0) bad = 1'b1;
+        if (!bad && extra_late == 1) maybe = 1'b1;
+      end else begin
+        if (!departed) begin
+          if (linear) begin
+            if (exposure != EXP_LONG) departed = 1'b1;
+          end else if (exposure == EXP_LONG && legal[position] == EXP_SHORT &&
+                       position == frame.stagger && short_count == 0) begin
+            linear = 1'b1;
+            want[EV_LINEAR]++;
+          end else if (exposure != legal[position]) begin
+            departed = 1'b1;
+          end
+          if (departed && !bad) begin
+            want[EV_ORDER]++;
+          end
+          if (departed) bad = 1'b1;
+        end
+        position++;
+        if (exposure == EXP_LONG) long_count++;
+        else short_count++;
+        open_line = line.fault == FAULT_CUT;
+      end
+      if (line.fault == FAULT_TRUNC) begin
+        want[EV_TRUNC]++;
+        bad = 1'b1;
+      end
+      if (line.fault == FAULT_LONG || line.fault == FAULT_NOLAST) begin
+        want[EV_LONG]++;
+        bad = 1'b1;
+      end
+      // line-gap watchdog over the time to the next line of the frame
+      reached = long_count >= frame.height && (linear || short_count >= frame.height);
+      if (frame.gap_max != 0 && !bad && !reached) begin
+        if (index + 1 < frame.lines.size()) next_start = frame.start_times[index+1];
+        else next_start = followed ? next_sof : 64'h7FFF_FFFF_FFFF_FFFF;
+        // the error comes when the count reaches LINE_GAP_MAX + 1 with no line starting
+        if (next_start - frame.start_times[index] > frame.gap_max + 1) begin
+          want[EV_GAP]++;
+          bad = 1'b1;
+        end
+      end
+    end
+    reached = long_count >= frame.height && (linear || short_count >= frame.height);
+    if (followed && !(reached && !open_line)) begin
+      want[EV_SOF]++;
+      bad = 1'b1;
+    end
+    frame.exp_linear = linear;
+    frame.exp_bad    = bad ? 1 : (maybe ? 2 : 0);
+    if (dry) return;
+    foreach (want[kind]) begin
+      exp_min[kind] += want[kind];
+      exp_max[kind] += want[kind];
+    end
+    exp_max[EV_BAD] += (bad || maybe) ? 1 : 0;
+    exp_min[EV_BAD] += bad ? 1 : 0;
+  endfunction
+
+  // frames are modelled when the next start of frame is known
+
+  function automatic void close_pending(bit followed, longint next_sof);
+    if (pending_frame != null) model_frame(pending_frame, followed, next_sof, pending_late_extra);
+    pending_frame      = null;
+    pending_late_extra = 0;
+  endfunction
+
+  task automatic run_frame(frame_c frame, int jitter = 8, int late_extra = 0);
+    if (wait_for_head) wait_head_started(pending_frame);
+    configure(frame);
+    model_frame(frame, 1'b0, 0, late_extra, 1'b1);
+    send_lines(frame, jitter);
+    exp_min[EV_START]++;
+    exp_max[EV_START]++;
+    pending_frame      = frame;
+    pending_late_extra = late_extra;
+  endtask
+
+  // A frame's model needs the start time of the next frame, which send_lines has only after
+  // its first beat, so the previous frame is closed once the next one has been sent.
+  task automatic wait_drained(longint limit = 400000);
+    longint start;
+    start = cycle;
+    do
+      @(posedge clk);
+    while (!(sleep && pipe_q.size() == 0 && fifo_q.size() == 0 && done_due.size() == 0 &&
+             !issue_valid) && cycle - start < limit);
+    if (cycle - start >= limit) fail("pipeline did not drain");
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic finish_frames();
+    close_pending(1'b0, 0);
+    wait_drained();
+    head_finish();
+  endtask
+
+  int unsigned sram_accesses_before;
+
+  function automatic int unsigned sram_accesses();
+    return dut.u_stagger.u_port.u_ram.access_count;
+  endfunction
+
+  // tests
+  task automatic test_random(int count);
+    for (int index = 0; index < count; index++) begin
+      frame_c frame;
+      int     width;
+      int     height;
+      int     stagger;
+      int     kind;
+      width          = 8 * (1 + $urandom % 24);
+      height         = 3 + $urandom % 30;
+      stagger        = 1 + $urandom % ((height - 1 < 32) ? height - 1 : 32);
+      kind           = $urandom % 10;
+      beat_gap_pct   = ($urandom % 3 == 0) ? 0 : $urandom % 20;
+      sink_ready_pct = 50 + $urandom % 51;
+      back_ready_pct = 80 + $urandom % 21;
+      // kinds: 0 single exposure, 1 forced linear, 2 disabled, others staggered
+      frame          = new_frame(width, height, stagger, kind != 0, kind == 1, kind != 2);
+      if (trace)
+        $display(
+            "frame %0d: width %0d height %0d stagger %0d kind %0d sink %0d back %0d",
+            frame.id,
+            width,
+            height,
+            stagger,
+            kind,
+            sink_ready_pct,
+            back_ready_pct
+        );
+      run_frame(frame, (kind == 3) ? 0 : 40);
+      if ($urandom % 3 == 0) idle($urandom % 3000);
+    end
+  endtask
+
+  task automatic test_errors();
+    frame_c frame;
+    int     width;
+    width          = 64;
+    beat_gap_pct   = 10;
+    sink_ready_pct = 90;
+    back_ready_pct = 100;
+
+    // truncated long line mid-frame, then a good frame
+    frame          = new_frame(width, 12, 4);
+    fault_line(frame, 6, EXP_LONG, FAULT_TRUNC, 5);
+    run_frame(frame);
+    run_frame(new_frame(width, 12, 4));
+
+    // long line
+    frame = new_frame(width, 12, 4);
+    fault_line(frame, 3, EXP_SHORT, FAULT_LONG, 3);
+    run_frame(frame);
+    run_frame(new_frame(width, 12, 4));
+
+    // missing TLAST on the last line, ended by the next start of frame
+    frame = new_frame(width, 12, 4);
+    fault_line(frame, 11, EXP_SHORT, FAULT_NOLAST, 2);
+    run_frame(frame);
+    run_frame(new_frame(width, 12, 4));
+
+    // early start of frame in the middle of a line
+    frame = new_frame(width, 12, 4);
+    while (frame.lines.size() > 15) void'(frame.lines.pop_back());
+    frame.lines[14].fault = FAULT_CUT;
+    frame.lines[14].beats = 7;
+    run_frame(frame);
+    run_frame(new_frame(width, 12, 4));
+
+    // extra rows after a complete frame, sent while the head still holds the frame, then
+    // after it has left the pipeline, then while it waits for the head
+    wait_drained();
+    sink_pause = 1'b1;
+    frame      = new_frame(width, 12, 4);
+    frame.lines.push_back('{12, EXP_LONG, FAULT_NONE, 0, 16, 0});
+    frame.lines.push_back('{12, EXP_SHORT, FAULT_NONE, 0, 16, 1});
+    run_frame(frame);
+    sink_pause = 1'b0;
+    wait_drained();
+    frame = new_frame(width, 12, 4);
+    frame.lines.push_back('{12, EXP_LONG, FAULT_NONE, 0, 16, 0});
+    frame.pause_after = frame.lines.size() - 2;
+    frame.pause       = 4000;
+    run_frame(frame, 8, 2);
+    sink_pause = 1'b1;
+    run_frame(new_frame(width, 6, 2));
+    frame = new_frame(width, 8, 3);
+    frame.lines.push_back('{8, EXP_SHORT, FAULT_NONE, 0, 11, 0});
+    run_frame(frame);
+    sink_pause = 1'b0;
+    wait_drained();
+    run_frame(new_frame(width, 12, 4));
+
+    // long line lost in the head
+    frame = new_frame(width, 12, 6);
+    drop_line(frame, 2, EXP_LONG);
+    run_frame(frame);
+    run_frame(new_frame(width, 12, 6));
+
+    // long line lost mid-frame
+    frame = new_frame(width, 16, 3);
+    drop_line(frame, 9, EXP_LONG);
+    run_frame(frame);
+    run_frame(new_frame(width, 16, 3));
+
+    // short line lost mid-frame
+    frame = new_frame(width, 16, 3);
+    drop_line(frame, 5, EXP_SHORT);
+    run_frame(frame);
+    run_frame(new_frame(width, 16, 3));
+
+    // short line lost in the tail, caught by the watchdog before the next line
+    beat_gap_pct = 0;
+    frame        = new_frame(width, 16, 5, 1, 0, 1, 150);
+    frame.period = 100;
+    drop_line(frame, 13, EXP_SHORT);
+    run_frame(frame, 0);
+    frame        = new_frame(width, 16, 5, 1, 0, 1, 150);
+    frame.period = 100;
+    run_frame(frame, 0);
+    beat_gap_pct = 10;
+
+    // line starts exactly LINE_GAP_MAX + 1 apart pass, LINE_GAP_MAX + 2 apart fail
+    beat_gap_pct = 0;
+    frame        = new_frame(width, 8, 3, 0, 0, 1, 99);
+    frame.period = 100;
+    run_frame(frame, 0);
+    frame        = new_frame(width, 8, 3, 0, 0, 1, 98);
+    frame.period = 100;
+    run_frame(frame, 0);
+    beat_gap_pct      = 10;
+
+    // line gap mid-frame
+    frame             = new_frame(width, 12, 2, 1, 0, 1, 300);
+    frame.pause_after = 9;
+    frame.pause       = 600;
+    run_frame(frame);
+    run_frame(new_frame(width, 12, 2, 1, 0, 1, 300));
+
+    // single-exposure frame with a short line among the long ones
+    frame = new_frame(width, 12, 3, 0);
+    frame.lines.insert(7, '{0, EXP_SHORT, FAULT_NONE, 0, 6, 1});
+    run_frame(frame);
+    run_frame(new_frame(width, 12, 3));
+
+    // start of frame during the fill of a bad frame
+    wait_drained();
+    frame = new_frame(width, 16, 2);
+    fault_line(frame, 10, EXP_LONG, FAULT_TRUNC, 3);
+    while (frame.lines.size() > find_line(frame, 10, EXP_LONG) + 1) void'(frame.lines.pop_back());
+    sink_ready_pct = 20;
+    run_frame(frame);
+    run_frame(new_frame(width, 10, 2), 0);
+    sink_ready_pct = 90;
+
+    // disabled frame: accepted, no sram access
+    wait_drained();
+    sram_accesses_before = sram_accesses();
+    run_frame(new_frame(width, 12, 4, 1, 0, 0));
+    wait_drained();
+    if (sram_accesses() != sram_accesses_before)
+      fail($sformatf("disabled frame made %0d sram accesses", sram_accesses() - sram_accesses_before
+           ));
+    run_frame(new_frame(width, 12, 4));
+
+    // a truncated short line that forced linear mode discards still makes the frame bad
+    frame = new_frame(width, 12, 4, 1, 1);
+    fault_line(frame, 2, EXP_SHORT, FAULT_TRUNC, 4);
+    run_frame(frame);
+    run_frame(new_frame(width, 12, 4));
+  endtask
+
+  task automatic test_overflow();
+    frame_c first;
+    frame_c dropped;
+    frame_c next;
+    frame_c full;
+    beat_gap_pct   = 0;
+    sink_ready_pct = 100;
+    back_ready_pct = 100;
+    wait_for_head  = 1'b0;
+
+    // a frame that has not reached the head is dropped whole by the next start of frame
+    sink_pause     = 1'b1;
+    first          = new_frame(64, 8, 2);
+    run_frame(first, 0);
+    dropped = new_frame(64, 8, 2);
+    run_frame(dropped, 0);
+    next = new_frame(64, 8, 2);
+    run_frame(next, 0);
+    dropped.exp_bad = 1;
+    exp_min[EV_OVERFLOW]++;
+    exp_max[EV_OVERFLOW]++;
+    exp_min[EV_BAD]++;
+    exp_max[EV_BAD]++;
+    close_pending(1'b0, 0);
+    idle(200);
+    sink_pause = 1'b0;
+    wait_drained();
+    if (dropped.seen_at_head) fail("dropped frame reached the head");
+
+    // credits stalled at 32-line stagger: the buffer runs out of slots
+    sink_pause  = 1'b1;
+    full        = new_frame(64, 48, 32);
+    full.period = 40;
+    configure(full);
+    send_lines(full, 0);
+    exp_min[EV_OVERFLOW]++;
+    exp_max[EV_OVERFLOW]++;
+    exp_min[EV_BAD]++;
+    exp_max[EV_BAD]++;
+    exp_min[EV_START]++;
+    exp_max[EV_START]++;
+    full.exp_bad = 1;
+    idle(500);
+    sink_pause = 1'b0;
+    wait_drained();
+    wait_for_head = 1'b1;
+    run_frame(new_frame(64, 48, 32));
+  endtask
+
+  task automatic test_ecc();
+    frame_c frame;
+    beat_gap_pct   = 5;
+    sink_ready_pct = 95;
+    back_ready_pct = 100;
+    frame          = new_frame(128, 12, 3);
+    fork
+      run_frame(frame);
+      begin
+        repeat (600) @(posedge clk);
+        inject.stg_single <= 1'b1;
+      end
+    join
+    frame = new_frame(128, 12, 3);
+    fork
+      run_frame(frame);
+      begin
+        repeat (600) @(posedge clk);
+        inject.stg_double <= 1'b1;
+      end
+    join
+    exp_min[EV_SEC]++;
+    exp_max[EV_SEC]++;
+    exp_min[EV_DED]++;
+    exp_max[EV_DED]++;
+  endtask
+
+  task automatic test_stagger_change();
+    beat_gap_pct   = 10;
+    sink_ready_pct = 95;
+    back_ready_pct = 100;
+    run_frame(new_frame(96, 40, 32), 4);
+    run_frame(new_frame(96, 8, 1), 4);
+    run_frame(new_frame(96, 24, 17), 4);
+    run_frame(new_frame(96, 40, 32), 4);
+  endtask
+
+  task automatic test_linear();
+    frame_c frame;
+    int     words;
+    beat_gap_pct   = 5;
+    sink_ready_pct = 95;
+    back_ready_pct = 100;
+
+    // single exposure at stagger 1 and 32, then forced linear with both exposures sent
+    run_frame(new_frame(64, 6, 1, 0));
+    run_frame(new_frame(64, 40, 32, 0));
+    close_pending(1'b0, 0);
+    wait_drained();
+    frame = new_frame(64, 10, 4, 1, 1);
+    words = 64 / 8;
+    sram_accesses_before = sram_accesses();
+    run_frame(frame);
+    close_pending(1'b0, 0);
+    wait_drained();
+    if (sram_accesses() - sram_accesses_before != 2 * 10 * words)
+      fail($sformatf(
+           "forced linear frame made %0d sram accesses, expected %0d",
+           sram_accesses() - sram_accesses_before,
+           2 * 10 * words
+           ));
+    sram_accesses_before = sram_accesses();
+    run_frame(new_frame(64, 10, 4));
+    close_pending(1'b0, 0);
+    wait_drained();
+    if (sram_accesses() - sram_accesses_before != 4 * 10 * words)
+      fail($sformatf(
+           "frame made %0d sram accesses, expected %0d",
+           sram_accesses() - sram_accesses_before,
+           4 * 10 * words
+           ));
+  endtask
+
+  // Next frame starts one line time after the last line, well inside the drain of the one
+  // before, and changes width and stagger each time. Two frames never need more than the 35
+  // slots between them.
+  task automatic test_blanking();
+    beat_gap_pct   = 0;
+    sink_ready_pct = 70;
+    back_ready_pct = 90;
+    run_frame(new_frame(128, 8, 6), 0);
+    run_frame(new_frame(64, 8, 3), 0);
+    run_frame(new_frame(160, 8, 1), 0);
+    run_frame(new_frame(64, 8, 5, 0), 0);
+    run_frame(new_frame(96, 8, 7, 1, 1), 0);
+    run_frame(new_frame(32, 8, 2), 0);
+  endtask
+
+  // core reset in the middle of a frame and again in the middle of a drain; every later frame
+  // must be exact
+  task automatic core_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    s_axis_tvalid = 1'b0;
+    repeat (4) @(posedge clk);
+    if (s_axis_tready) fail("TREADY high in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    if (pending_frame != null) pending_frame.exp_bad = 2;
+    if (head_frame != null) head_frame.exp_bad = 2;
+    pending_frame = null;
+    head_finish();
+    // events are only counted from here on
+    foreach (got_events[kind]) begin
+      got_events[kind] = 0;
+      exp_min[kind]    = 0;
+      exp_max[kind]    = 0;
+    end
+    credits_model = CREDITS;
+  endtask
+
+  task automatic test_reset();
+    frame_c frame;
+    beat_gap_pct   = 10;
+    sink_ready_pct = 90;
+    back_ready_pct = 100;
+    frame          = new_frame(64, 16, 5);
+    while (frame.lines.size() > 17) void'(frame.lines.pop_back());
+    run_frame(frame);
+    core_reset();
+    run_frame(new_frame(64, 12, 4));
+    run_frame(new_frame(64, 12, 4));
+    close_pending(1'b0, 0);
+    sink_pause = 1'b1;
+    repeat (400) @(posedge clk);
+    core_reset();
+    sink_pause = 1'b0;
+    run_frame(new_frame(96, 10, 3));
+    run_frame(new_frame(64, 12, 4, 0));
+  endtask
+
+  task automatic test_throughput();
+    frame_c frame;
+    longint line_time;
+    longint input_start;
+    longint input_end;
+    beat_gap_pct   = 0;
+    sink_ready_pct = 95;
+    back_ready_pct = 100;
+    line_time      = 4259;
+    measure        = 1'b1;
+    for (int index = 0; index < 2; index++) begin
+      frame        = new_frame(3840, 40, 32);
+      frame.period = int'(line_time);
+      input_start  = cycle;
+      run_frame(frame, 0);
+      input_end = cycle;
+      close_pending(1'b0, 0);
+      wait_drained();
+      $display("throughput frame %0d: input %0d clocks, head done %0d clocks after the last line",
+               index, input_end - input_start, last_issue_cycle - input_end);
+      if (last_issue_cycle - input_end > 4 * line_time)
+        fail("head finished more than four line times after the input");
+    end
+    measure = 1'b0;
+    $display("issue rate: worst row %0.3f columns per clock over %0d rows", worst_row_rate,
+             rows_measured);
+    $display("longest stall inside a row: %0d clocks, data stalls with a credit free: %0d",
+             longest_stall, data_stalls);
+    $display("sram port use: %0.3f overall, %0.3f in the busiest window of %0d clocks",
+             real'(port_accesses) / real'(port_cycles), worst_port_use, USE_WINDOW);
+    if (worst_port_use > 0.75) fail("sram port use above 0.75");
+    if (data_stalls != 0) fail("head stalled inside a row with a credit free");
+    if (worst_row_rate < 0.9) fail("row issue rate below 0.9 with the sink ready 95%");
+  endtask
+
+  // run
+  initial begin
+    int seed;
+    errors         = 0;
+    cycle          = 0;
+    head_id        = -1;
+    frame_set_id   = -1;
+    bus_frame_id   = -1;
+    beat_gap_pct   = 0;
+    sink_ready_pct = 100;
+    back_ready_pct = 100;
+    sink_pause     = 1'b0;
+    measure        = 1'b0;
+    wait_for_head  = 1'b1;
+    foreach (got_events[index]) begin
+      got_events[index] = 0;
+      exp_min[index]    = 0;
+      exp_max[index]    = 0;
+    end
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    trace = $test$plusargs("trace");
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3_000_000;
+    cfg_pending   = '0;
+    cfg_frame     = '0;
+    stopped       = 1'b0;
+    inject        = '0;
+    s_axis_tvalid = 1'b0;
+    s_axis_tdata  = '0;
+    s_axis_tuser  = '0;
+    s_axis_tlast  = 1'b0;
+    credit_return = 1'b0;
+    back_ready    = 1'b1;
+    frame_done    = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    case (test_name)
+      "random": test_random(40);
+      "errors": test_errors();
+      "overflow": test_overflow();
+      "ecc": test_ecc();
+      "stagger_change": test_stagger_change();
+      "linear": test_linear();
+      "blanking": test_blanking();
+      "throughput": test_throughput();
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    finish_frames();
+
+    // end of test checks
+    foreach (frames[index]) begin
+      if (frames[index].enable && frames[index].exp_bad == 0 && !frames[index].head_good)
+        fail($sformatf("good frame %0d was not issued complete", index));
+    end
+    for (int kind = 0; kind < EV_COUNT; kind++) begin
+      event_e kind_name;
+      kind_name = event_e'(kind);
+      $display("event %s %0d (expected %0d to %0d)", kind_name.name(), got_events[kind],
+               exp_min[kind], exp_max[kind]);
+      if (got_events[kind] < exp_min[kind] || got_events[kind] > exp_max[kind])
+        fail($sformatf(
+             "event %s counted %0d, expected %0d to %0d",
+             kind_name.name(),
+             got_events[kind],
+             exp_min[kind],
+             exp_max[kind]
+             ));
+    end
+    if (test_name == "ecc" && err_words != 1)
+      fail($sformatf("%0d words flagged uncorrectable, expected 1", err_words));
+    if (test_name == "ecc" && err_issues != 8)
+      fail($sformatf("%0d issues flagged uncorrectable, expected 8", err_issues));
+    if (dut.u_stagger.u_port.u_ram.sleep_access_count != 0) fail("sram accessed while asleep");
+    if (!dut.u_stagger.u_slots.all_free) fail("slots still held after the drain");
+    if (issue_count == 0) fail("nothing was issued");
+    $display("test %s: %0d frames, %0d issues, %0d output pixels, %0d cycles", test_name,
+             frames.size(), issue_count, popped, cycle);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
