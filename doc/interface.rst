@@ -212,7 +212,9 @@ Bad frames
 When a frame becomes bad, the output row in progress is completed with fill pixels and no further
 rows of that frame are sent. A fill pixel has a zero value (zero code) with ERROR set, and in the
 front variant BYPASS set as well. If the frame becomes bad before its first output row has started,
-nothing of it is sent. Because the pipeline runs up to ``STAGGER + 2`` lines behind the input, the
+nothing of it is sent. A bad frame that stops between rows, or before its first row, sends no fill
+and ends inside the block once its last pixel has left: such a frame raises no FRAME_DONE and is
+not counted as done, and the stream shows no end-of-frame marker for it. Because the pipeline runs up to ``STAGGER + 2`` lines behind the input, the
 row at which a bad frame stops depends on timing. Every complete row sent before the fill is exact.
 
 Data path arithmetic
@@ -448,7 +450,7 @@ time. Reset values apply on ``presetn``.
    * - 0x024
      - HEIGHT
      - pending
-     - [11:0] rows, 3 to 4095 (2160)
+     - [11:0] rows, 3 to 4094 (2160)
    * - 0x028
      - STAGGER
      - pending
@@ -585,7 +587,7 @@ frame therefore runs on the configuration committed at its own start of frame. W
 frame set keeps its value and the frame reuses it.
 
 The commit clamps values: ``RATIO`` below 0x0080 becomes 0x0080 and above 0x8000 becomes 0x8000,
-``WIDTH`` is limited to 8 to 3840 with bits [2:0] cleared (clearing them is a clamp too), ``HEIGHT`` to 3 to 4095, ``STAGGER`` to
+``WIDTH`` is limited to 8 to 3840 with bits [2:0] cleared (clearing them is a clamp too), ``HEIGHT`` to 3 to 4094, ``STAGGER`` to
 1 to 32 and then to the clamped ``HEIGHT - 1``. ``REF_BASE`` and ``REF_STRIDE`` enter the
 configuration set as byte values, with their low eight bits zero. Each clamp raises ``CFG_ERR``. The pending registers read back
 what software wrote.
@@ -635,6 +637,15 @@ Events and interrupt
      - GAP_ERR
      -
      -
+
+Events are raised as follows. TRUNC_LINE and LONG_LINE are raised for every such line of an
+enabled frame, also after the frame has become bad. ORDER_ERR and GAP_ERR are raised for a frame's
+first fault only. SOF_ERR is raised for every extra row and every early start of frame. OVERFLOW is
+raised when a frame that has not yet started in the pipeline is dropped. A frame committed with
+``ENABLE`` 0 raises nothing, but its start of frame still applies the early-start and drop rules to
+the frame before it. The line that starts with the start-of-frame beat is long row 0 whatever
+``TUSER[1]`` says. A line that starts in the clock in which the line-gap limit expires raises no gap
+error.
 
 ``EVENT`` bits are set by events and cleared by writing 1. FRAME_START is raised on every commit,
 also under ``SHADOW.HOLD``. CFG_ERR is raised one clock after the commit that clamped. When a write of 1 and a new event meet

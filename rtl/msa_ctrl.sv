@@ -87,6 +87,7 @@ module msa_ctrl
   localparam logic [MSA_COL_W-1:0] WIDTH_MIN = MSA_COL_W'(MSA_MIN_WIDTH);
   localparam logic [MSA_COL_W-1:0] WIDTH_MAX = MSA_COL_W'(MSA_MAX_WIDTH);
   localparam logic [MSA_ROW_W-1:0] HEIGHT_MIN = MSA_ROW_W'(MSA_MIN_HEIGHT);
+  localparam logic [MSA_ROW_W-1:0] HEIGHT_MAX = MSA_ROW_W'(MSA_MAX_HEIGHT);
   localparam logic [5:0] STAGGER_MIN = 6'd1;
   localparam logic [5:0] STAGGER_MAX = 6'(MSA_MAX_STAGGER);
   localparam int unsigned WIDTH_ALIGN_W = 3;
@@ -543,6 +544,7 @@ module msa_ctrl
     else clamped.width = {pending_q.width[MSA_COL_W-1:WIDTH_ALIGN_W], WIDTH_ALIGN_W'(0)};
 
     if (pending_q.height < HEIGHT_MIN) clamped.height = HEIGHT_MIN;
+    else if (pending_q.height > HEIGHT_MAX) clamped.height = HEIGHT_MAX;
 
     if (pending_q.stagger < STAGGER_MIN) stagger_range = STAGGER_MIN;
     else if (pending_q.stagger > STAGGER_MAX) stagger_range = STAGGER_MAX;

@@ -2,7 +2,7 @@ package msa_pkg;
 
   // frame geometry
   localparam int unsigned MSA_MAX_WIDTH = 3840;
-  localparam int unsigned MSA_MAX_HEIGHT = 4095;
+  localparam int unsigned MSA_MAX_HEIGHT = 4094;
   localparam int unsigned MSA_MIN_WIDTH = 8;
   localparam int unsigned MSA_MIN_HEIGHT = 3;
   localparam int unsigned MSA_MAX_STAGGER = 32;

@@ -137,7 +137,7 @@
 #define MSA_HEIGHT_MASK           0x00000FFFu
 #define MSA_HEIGHT_RESET          2160u
 #define MSA_HEIGHT_MIN            3u
-#define MSA_HEIGHT_MAX            4095u
+#define MSA_HEIGHT_MAX            4094u
 #define MSA_STAGGER_SHIFT         0u
 #define MSA_STAGGER_MASK          0x0000003Fu
 #define MSA_STAGGER_RESET         32u

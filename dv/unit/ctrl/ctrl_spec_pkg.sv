@@ -173,6 +173,7 @@ package ctrl_spec_pkg;
     if (c.width != raw.width) clamps++;
     height = raw.height;
     if (height < 3) height = 3;
+    if (height > 4094) height = 4094;
     c.height = 12'(height);
     if (c.height != raw.height) clamps++;
     stagger = raw.stagger;

@@ -717,7 +717,7 @@ module tb;
     for (int bit_index = 0; bit_index < MSA_NUM_EVENTS; bit_index++) expected.push_back(bit_index);
     expected.push_back(MSA_NUM_COUNTERS);
     for (int index = 0; index < MSA_NUM_COUNTERS; index++) expected.push_back(index);
-    expected = {expected, 32'h1A00, 32'h0080, 32'h8000, 8, 3840, 3, 4095, 1, 32, 32'h3F};
+    expected = {expected, 32'h1A00, 32'h0080, 32'h8000, 8, 3840, 3, 4094, 1, 32, 32'h3F};
     expect_equal(ctrl_header_named(), expected.size(), "header constant count");
     for (int index = 0; index < expected.size() && index < ctrl_header_named(); index++) begin
       expect_equal(ctrl_header_named_value(index), expected[index], $sformatf(
@@ -945,7 +945,8 @@ module tb;
     commit_expect(MSA_REG_WIDTH, 4095, 3840, 1, "WIDTH 4095");
     commit_expect(MSA_REG_WIDTH, 3841, 3840, 1, "WIDTH 3841");
     commit_expect(MSA_REG_WIDTH, 3840, 3840, 0, "WIDTH 3840");
-    commit_expect(MSA_REG_HEIGHT, 4095, 4095, 0, "HEIGHT 4095");
+    commit_expect(MSA_REG_HEIGHT, 4095, 4094, 1, "HEIGHT 4095");
+    commit_expect(MSA_REG_HEIGHT, 4094, 4094, 0, "HEIGHT 4094");
     commit_expect(MSA_REG_HEIGHT, 3, 3, 1, "HEIGHT 3 with STAGGER 32");
     expect_equal(cfg_frame.stagger, 2, "STAGGER limited to HEIGHT - 1");
     commit_expect(MSA_REG_HEIGHT, 0, 3, 2, "HEIGHT 0 with STAGGER 32");
