@@ -252,35 +252,52 @@ module msa_lbuf
     );
   end
 
-  // Read flags are qualified with the stage valid here, so that a short clock stopped after
-  // a read cannot leave a count standing.
+  // The flags arrive with the held words and are qualified with the stage valid here, so that
+  // a short clock stopped after a read cannot leave a count standing.
   logic [1:0][1:0] read_corrected;
   logic [1:0][1:0] read_uncorrectable;
 
   always_comb begin
     for (int unsigned exposure = 0; exposure < 2; exposure++) begin
       read_corrected[exposure]     = {sec_top[exposure], sec_mid[exposure]} &
-          {2{active[exposure][READ]}};
+          {2{active[exposure][SELECT]}};
       read_uncorrectable[exposure] = {ded_top[exposure], ded_mid[exposure]} &
-          {2{active[exposure][READ]}};
+          {2{active[exposure][SELECT]}};
     end
   end
 
-  // the flags are registered before they are counted, to keep the count off the SRAM read path
-  logic [1:0][1:0] read_corrected_q;
-  logic [1:0][1:0] read_uncorrectable_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_corrected_q     <= '0;
-      read_uncorrectable_q <= '0;
-      events               <= '0;
+      events <= '0;
     end else begin
-      read_corrected_q     <= read_corrected;
-      read_uncorrectable_q <= read_uncorrectable;
-      events.lbuf_sec      <= 4'($countones(read_corrected_q));
-      events.lbuf_ded      <= 4'($countones(read_uncorrectable_q));
+      events.lbuf_sec <= 4'($countones(read_corrected));
+      events.lbuf_ded <= 4'($countones(read_uncorrectable));
     end
+  end
+
+  // The window registers sit on the ungated clock, so that the short taps can be cleared in
+  // linear mode while the short half is stopped. The clear is loaded at the first linear column
+  // and held after it.
+  msa_tap3_t [1:0] taps_q;
+  logic            taps_err_q;
+  logic            short_cleared_q;
+  logic            taps_linear;
+  logic            short_taps_load;
+
+  assign taps_linear = position_q[TAPS].meta.linear;
+  assign short_taps_load = active[SHORT][TAPS] || (active[LONG][TAPS] && !short_cleared_q);
+
+  always_ff @(posedge clk) begin
+    if (active[LONG][TAPS]) begin
+      taps_q[LONG] <= taps[LONG];
+      taps_err_q   <= taps_err[LONG] || (taps_err[SHORT] && !taps_linear);
+    end
+    if (short_taps_load) taps_q[SHORT] <= taps_linear ? '0 : taps[SHORT];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) short_cleared_q <= 1'b0;
+    else if (active[LONG][TAPS]) short_cleared_q <= taps_linear;
   end
 
   // output
@@ -288,9 +305,9 @@ module msa_lbuf
 
   always_comb begin
     win.meta       = position_q[LATENCY].meta;
-    win.meta.err   = taps_err[LONG] || (taps_err[SHORT] && !position_q[LATENCY].meta.linear);
-    win.taps_long  = taps[LONG];
-    win.taps_short = position_q[LATENCY].meta.linear ? '0 : taps[SHORT];
+    win.meta.err   = taps_err_q;
+    win.taps_long  = taps_q[LONG];
+    win.taps_short = taps_q[SHORT];
   end
 
 `ifndef SYNTHESIS
@@ -337,6 +354,10 @@ module msa_lbuf
   a_inject_acks_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
     inject_ack_single || inject_ack_double |=> !inject_ack_single && !inject_ack_double);
+
+  a_short_taps_clear_in_linear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    win_valid && win.meta.linear |-> win.taps_short == '0);
 
   a_short_idle_in_linear :
   assert property (@(posedge clk) disable iff (!rst_n)

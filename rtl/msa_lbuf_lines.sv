@@ -22,13 +22,11 @@ module msa_lbuf_lines
     input logic                        inject_single,
     input logic                        inject_double,
 
-    // read stage, one clock later
-    output logic sec_mid,
-    output logic sec_top,
-    output logic ded_mid,
-    output logic ded_top,
-
-    // words held for the window, two clocks after the access
+    // words held for the window and their flags, two clocks after the access
+    output logic          sec_mid,
+    output logic          sec_top,
+    output logic          ded_mid,
+    output logic          ded_top,
     output msa_ecc_data_t word_mid,
     output msa_ecc_data_t word_top,
     output logic          word_mid_err,
@@ -96,28 +94,43 @@ module msa_lbuf_lines
     if (read_mid || read_top) line_q <= line;
   end
 
-  // correction
-  logic           [WORD_W-1:0] rdata_mid;
-  logic           [WORD_W-1:0] rdata_top;
-  msa_ecc_data_t               fixed_mid;
-  msa_ecc_data_t               fixed_top;
-  logic                        single_mid;
-  logic                        single_top;
-  logic                        double_mid;
-  logic                        double_top;
-  msa_ecc_check_t              syndrome_mid;
-  msa_ecc_check_t              syndrome_top;
+  // Each word read is held as it leaves the memory and corrected from the held copy, to keep
+  // the SECDED decode off the macro output.
+  logic [WORD_W-1:0] held_mid;
+  logic [WORD_W-1:0] held_top;
+  logic              held_mid_new;
+  logic              held_top_new;
 
-  assign rdata_mid = ram_rdata[line_q^LINE_W'(2)];
-  assign rdata_top = ram_rdata[line_q];
+  always_ff @(posedge clk) begin
+    if (read_mid_q) held_mid <= ram_rdata[line_q^LINE_W'(2)];
+    if (read_top_q) held_top <= ram_rdata[line_q];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_mid_new <= 1'b0;
+      held_top_new <= 1'b0;
+    end else begin
+      held_mid_new <= read_mid_q;
+      held_top_new <= read_top_q;
+    end
+  end
+
+  // correction
+  logic           single_mid;
+  logic           single_top;
+  logic           double_mid;
+  logic           double_top;
+  msa_ecc_check_t syndrome_mid;
+  msa_ecc_check_t syndrome_top;
 
   msa_secded_dec u_dec_mid (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_valid(read_mid_q),
-      .data    (rdata_mid[MSA_ECC_DATA_W-1:0]),
-      .check   (rdata_mid[WORD_W-1:MSA_ECC_DATA_W]),
-      .data_out(fixed_mid),
+      .in_valid(held_mid_new),
+      .data    (held_mid[MSA_ECC_DATA_W-1:0]),
+      .check   (held_mid[WORD_W-1:MSA_ECC_DATA_W]),
+      .data_out(word_mid),
       .single  (single_mid),
       .double  (double_mid),
       .syndrome(syndrome_mid)
@@ -126,32 +139,23 @@ module msa_lbuf_lines
   msa_secded_dec u_dec_top (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_valid(read_top_q),
-      .data    (rdata_top[MSA_ECC_DATA_W-1:0]),
-      .check   (rdata_top[WORD_W-1:MSA_ECC_DATA_W]),
-      .data_out(fixed_top),
+      .in_valid(held_top_new),
+      .data    (held_top[MSA_ECC_DATA_W-1:0]),
+      .check   (held_top[WORD_W-1:MSA_ECC_DATA_W]),
+      .data_out(word_top),
       .single  (single_top),
       .double  (double_top),
       .syndrome(syndrome_top)
   );
 
-  // a poisoned word was counted by the stagger buffer and is not counted again
-  assign sec_mid = read_mid_q && single_mid;
-  assign sec_top = read_top_q && single_top;
-  assign ded_mid = read_mid_q && double_mid && syndrome_mid != MSA_ECC_POISON;
-  assign ded_top = read_top_q && double_top && syndrome_top != MSA_ECC_POISON;
+  assign word_mid_err = double_mid;
+  assign word_top_err = double_top;
 
-  // held words
-  always_ff @(posedge clk) begin
-    if (read_mid_q) begin
-      word_mid     <= fixed_mid;
-      word_mid_err <= double_mid;
-    end
-    if (read_top_q) begin
-      word_top     <= fixed_top;
-      word_top_err <= double_top;
-    end
-  end
+  // flags are raised once a word, and a poisoned word is left to the stagger buffer's count
+  assign sec_mid = held_mid_new && single_mid;
+  assign sec_top = held_top_new && single_top;
+  assign ded_mid = held_mid_new && double_mid && syndrome_mid != MSA_ECC_POISON;
+  assign ded_top = held_top_new && double_top && syndrome_top != MSA_ECC_POISON;
 
 `ifndef SYNTHESIS
   a_one_read_per_line :

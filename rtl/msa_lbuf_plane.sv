@@ -26,10 +26,12 @@ module msa_lbuf_plane
     input  logic [ADDR_W-1:0] addr,
     input  logic              inject_single,
     input  logic              inject_double,
-    output logic              sec_mid,
-    output logic              sec_top,
-    output logic              ded_mid,
-    output logic              ded_top,
+
+    // flags of the held words, two clocks after the access
+    output logic sec_mid,
+    output logic sec_top,
+    output logic ded_mid,
+    output logic ded_top,
 
     // window
     input  logic                                              load_codes,

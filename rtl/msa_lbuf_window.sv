@@ -27,7 +27,7 @@ module msa_lbuf_window
     input logic                                          stage5_valid,
     input logic                                          stage6_valid,
 
-    // horizontal taps
+    // horizontal taps, registered by the caller
     input  logic              load_taps,
     input  msa_lbuf_col_src_e left_src,
     input  msa_lbuf_col_src_e right_src,
@@ -107,12 +107,12 @@ module msa_lbuf_window
     if (stage6_valid) err_newest <= err_stage6;
   end
 
-  // column shift, index 0 is the newest column, held in the decoder output
+  // column shift, index 0 is the newest column, still in the decoders' last stage
   msa_lin_t [COLUMNS-1:1][ROWS-1:0] column_lin;
   logic [COLUMNS-1:1][ROWS-1:0] column_err;
 
   always_ff @(posedge clk) begin
-    if (stage6_valid) begin
+    if (load_taps) begin
       column_lin <= {column_lin[COLUMNS-2:1], lin};
       column_err <= {column_err[COLUMNS-2:1], err_newest};
     end
@@ -139,22 +139,15 @@ module msa_lbuf_window
     endcase
   end
 
-  msa_tap3_t taps_q;
-  logic taps_err_q;
-
-  always_ff @(posedge clk) begin
-    if (load_taps) begin
-      for (int unsigned row = 0; row < ROWS; row++) begin
-        taps_q[row][0] <= left_lin[row];
-        taps_q[row][1] <= column_lin[CENTRE_COLUMN][row];
-        taps_q[row][2] <= right_lin[row];
-      end
-      taps_err_q <= |{left_err, column_err[CENTRE_COLUMN], right_err};
+  always_comb begin
+    for (int unsigned row = 0; row < ROWS; row++) begin
+      taps[row][0] = left_lin[row];
+      taps[row][1] = column_lin[CENTRE_COLUMN][row];
+      taps[row][2] = right_lin[row];
     end
   end
 
-  assign taps = taps_q;
-  assign taps_err = taps_err_q;
+  assign taps_err = |{left_err, column_err[CENTRE_COLUMN], right_err};
 
 `ifndef SYNTHESIS
   logic [2:0] decode_valid_q;

@@ -50,19 +50,19 @@ module msa_pwl_enc
     end
   end
 
+  // Below the first segment the value itself stands in for the start value, so that the
+  // difference comes out zero and the subtract needs no select after it.
   logic [VALUE_W-1:0] s2_value;
   logic [VALUE_W-1:0] s2_start_value;
   logic [CODE_W-1:0] s2_start_code;
   logic [SHIFT_W-1:0] s2_shift;
-  logic s2_found;
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       s2_value       <= s1_value;
-      s2_start_value <= pwl_table[s1_segment].start_value;
+      s2_start_value <= |s1_hit ? pwl_table[s1_segment].start_value : s1_value;
       s2_start_code  <= pwl_table[s1_segment].start_code;
       s2_shift       <= pwl_table[s1_segment].shift;
-      s2_found       <= |s1_hit;
     end
   end
 
@@ -73,7 +73,7 @@ module msa_pwl_enc
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      s3_diff       <= s2_found ? s2_value - s2_start_value : '0;
+      s3_diff       <= s2_value - s2_start_value;
       s3_start_code <= s2_start_code;
       s3_shift      <= s2_shift;
     end
