@@ -730,7 +730,8 @@ Statistics window
 
 The two banks swap at frame end. The finished bank can be read from the next start of frame until
 the following frame end, and a read may add wait states. A read that is waiting when the banks swap
-returns the bank it started on. The running bank starts every frame from zero. Offsets from 0x1A04
+returns the bank it started on. The running bank starts every frame from zero. A bad frame that ends without
+FRAME_DONE (see `Bad frames`_) leaves the banks as they were, and its partial counts are dropped. Offsets from 0x1A04
 to 0x1FFC end with ``PSLVERR``. A read in blanking, or while the core is
 in reset, ends with ``PSLVERR`` and zero data, including a read already waiting. Writes end with
 ``PSLVERR``.

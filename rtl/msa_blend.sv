@@ -21,79 +21,89 @@ module msa_blend
     output logic        busy
 );
 
-  localparam int unsigned LATENCY = 5;
+  localparam int unsigned LATENCY = 7;
 
   localparam int unsigned CONF_FRAC_W = 6;
   localparam int unsigned LEAN_PRODUCT_W = MSA_WEIGHT_W + MSA_CONF_W;
   localparam int unsigned WEIGHT_FRAC_W = 8;
-  localparam int unsigned HALF_W = MSA_OUT_W / 2;
-  localparam int unsigned LONG_PRODUCT_W = MSA_WEIGHT_W + MSA_LIN_W;
-  localparam int unsigned HALF_PRODUCT_W = MSA_WEIGHT_W + HALF_W;
-  localparam int unsigned LOW_SUM_W = LONG_PRODUCT_W;
-  localparam int unsigned LOW_KEPT_W = LOW_SUM_W - WEIGHT_FRAC_W;
-  localparam int unsigned VALUE_HIGH_W = MSA_OUT_W - (HALF_W - WEIGHT_FRAC_W);
-  localparam int unsigned HIGH_SUM_W = HALF_PRODUCT_W;
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned NIBBLE_W = 4;
+  localparam int unsigned LONG_NIBBLES = MSA_LIN_W / NIBBLE_W;
+  localparam int unsigned SHORT_NIBBLES = MSA_OUT_W / NIBBLE_W;
+  localparam int unsigned PIECE_W = MSA_WEIGHT_W + NIBBLE_W;
+  localparam int unsigned BYTE_SUM_W = MSA_WEIGHT_W + BYTE_W + 1;
+  localparam int unsigned TOP_PRODUCT_W = MSA_WEIGHT_W + BYTE_W;
+  localparam int unsigned LOW_KEPT_W = BYTE_SUM_W - WEIGHT_FRAC_W;
+  localparam int unsigned MID_SUM_W = BYTE_SUM_W + 1;
+  localparam int unsigned TOP_W = MSA_OUT_W - BYTE_W;
   localparam int unsigned SIDE_WEIGHT_W = 4;
   localparam msa_weight_t FULL_WEIGHT = msa_weight_t'(256);
-  localparam logic [LOW_SUM_W-1:0] ROUND_HALF = LOW_SUM_W'(128);
+  localparam logic [BYTE_SUM_W-1:0] ROUND_HALF = BYTE_SUM_W'(128);
 
   typedef logic [LEAN_PRODUCT_W-1:0] lean_product_t;
-  typedef logic [LONG_PRODUCT_W-1:0] long_product_t;
-  typedef logic [HALF_PRODUCT_W-1:0] half_product_t;
-  typedef logic [HALF_W-1:0] half_t;
+  typedef logic [PIECE_W-1:0] piece_t;
+  typedef logic [TOP_PRODUCT_W-1:0] top_product_t;
+  typedef logic [BYTE_SUM_W-1:0] byte_sum_t;
+  typedef logic [MID_SUM_W-1:0] mid_sum_t;
+  typedef logic [TOP_W-1:0] top_t;
 
-  // A weight of 256 has no other bit set, so it selects a shift and the multiplier stays 8 bits
-  // wide on the weight side.
-  function automatic long_product_t weigh_long(input msa_weight_t weight, input msa_lin_t value);
-    long_product_t product;
-    if (weight[MSA_WEIGHT_W-1]) product = long_product_t'(value) << WEIGHT_FRAC_W;
-    else product = weight[WEIGHT_FRAC_W-1:0] * value;
-    return product;
+  // two weighted nibbles of one byte
+  function automatic byte_sum_t byte_pieces(input piece_t low, input piece_t high);
+    return byte_sum_t'(low) + (byte_sum_t'(high) << NIBBLE_W);
   endfunction
 
-  function automatic half_product_t weigh_half(input msa_weight_t weight, input half_t value);
-    half_product_t product;
-    if (weight[MSA_WEIGHT_W-1]) product = half_product_t'(value) << WEIGHT_FRAC_W;
-    else product = weight[WEIGHT_FRAC_W-1:0] * value;
-    return product;
-  endfunction
+  logic          [      LATENCY-1:0] valid_q;
 
-  logic          [   LATENCY-1:0] valid_q;
+  // stage 1: lean direction and operand
+  msa_conf_t                         confidence;
+  logic                              lean_up;
+  msa_weight_t                       lean_operand;
 
-  // stage 1: lean product
-  msa_conf_t                      confidence;
-  logic                           lean_up;
-  msa_weight_t                    lean_operand;
+  logic                              s1_lean_up;
+  msa_weight_t                       s1_lean_operand;
+  msa_conf_t                         s1_confidence;
+  msa_weight_t                       s1_clip_weight;
+  logic                              s1_clipped;
+  msa_lin_t                          s1_long;
+  msa_out_t                          s1_short_norm;
+  msa_meta_t                         s1_meta;
 
-  logic                           s1_lean_up;
-  lean_product_t                  s1_lean_product;
-  msa_weight_t                    s1_clip_weight;
-  logic                           s1_clipped;
-  logic                           s1_motion;
-  msa_lin_t                       s1_long;
-  msa_out_t                       s1_short_norm;
-  msa_meta_t                      s1_meta;
+  // stage 2: lean product
+  logic                              s2_lean_up;
+  lean_product_t                     s2_lean_product;
+  msa_weight_t                       s2_clip_weight;
+  logic                              s2_clipped;
+  logic                              s2_motion;
+  msa_lin_t                          s2_long;
+  msa_out_t                          s2_short_norm;
+  msa_meta_t                         s2_meta;
 
-  // stage 2: short weight
-  msa_weight_t                    s2_weight_short;
-  msa_weight_t                    s2_weight_long;
-  logic          [           7:0] s2_side;
-  msa_lin_t                       s2_long;
-  msa_out_t                       s2_short_norm;
-  msa_meta_t                      s2_meta;
+  // stage 3: weights
+  msa_weight_t                       s3_weight_short;
+  msa_weight_t                       s3_weight_long;
+  logic          [              7:0] s3_side;
+  msa_lin_t                          s3_long;
+  msa_out_t                          s3_short_norm;
+  msa_meta_t                         s3_meta;
 
-  // stage 3: products
-  long_product_t                  s3_long_product;
-  half_product_t                  s3_short_low_product;
-  half_product_t                  s3_short_high_product;
-  logic          [           7:0] s3_side;
-  msa_meta_t                      s3_meta;
+  // stage 4: weight times each nibble of the pixels
+  piece_t        [ LONG_NIBBLES-1:0] s4_long_pieces;
+  piece_t        [SHORT_NIBBLES-1:0] s4_short_pieces;
+  logic          [              7:0] s4_side;
+  msa_meta_t                         s4_meta;
 
-  // stage 4: low sum
-  logic          [LOW_KEPT_W-1:0] s4_low_sum;
-  half_product_t                  s4_short_high_product;
-  logic          [           7:0] s4_side;
-  msa_meta_t                      s4_meta;
+  // stage 5: byte sums
+  logic          [   LOW_KEPT_W-1:0] s5_low_kept;
+  byte_sum_t                         s5_mid_sum;
+  top_product_t                      s5_top_product;
+  logic          [              7:0] s5_side;
+  msa_meta_t                         s5_meta;
+
+  // stage 6: low and middle bytes joined
+  mid_sum_t                          s6_mid_sum;
+  top_product_t                      s6_top_product;
+  logic          [              7:0] s6_side;
+  msa_meta_t                         s6_meta;
 
   // valid pipe
   always_ff @(posedge clk or negedge rst_n) begin
@@ -119,10 +129,10 @@ module msa_blend
   always_ff @(posedge clk) begin
     if (in_valid) begin
       s1_lean_up <= lean_up;
-      s1_lean_product <= lean_operand * confidence;
+      s1_lean_operand <= lean_operand;
+      s1_confidence <= confidence;
       s1_clip_weight <= sat.clip_weight;
       s1_clipped <= sat.clipped;
-      s1_motion <= (confidence != '0);
       s1_long <= sat.long_px;
       s1_short_norm <= sat.short_norm;
       s1_meta <= sat.meta;
@@ -130,43 +140,13 @@ module msa_blend
   end
 
   // stage 2
-  msa_weight_t lean_step;
-  msa_weight_t weight_short;
-  msa_weight_t weight_long;
-  logic [7:0] side;
-
-  always_comb begin
-    lean_step = msa_weight_t'(s1_lean_product >> CONF_FRAC_W);
-    if (s1_meta.fill || s1_meta.linear) begin
-      weight_short = '0;
-    end else if (s1_clipped) begin
-      weight_short = FULL_WEIGHT;
-    end else if (s1_lean_up) begin
-      weight_short = s1_clip_weight + lean_step;
-    end else begin
-      weight_short = s1_clip_weight - lean_step;
-    end
-
-    // fill pixels take zero from both products
-    weight_long = s1_meta.fill ? '0 : FULL_WEIGHT - weight_short;
-
-    side = '0;
-    if (s1_meta.fill) begin
-      side[MSA_SIDE_ERROR] = 1'b1;
-    end else begin
-      side[SIDE_WEIGHT_W-1:0] = weight_short[MSA_WEIGHT_W-1] ? '1 :
-          weight_short[SIDE_WEIGHT_W+SIDE_WEIGHT_W-1:SIDE_WEIGHT_W];
-      side[MSA_SIDE_CLIPPED] = s1_clipped;
-      side[MSA_SIDE_MOTION] = s1_motion;
-      side[MSA_SIDE_ERROR] = s1_meta.err;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      s2_weight_short <= weight_short;
-      s2_weight_long <= weight_long;
-      s2_side <= side;
+      s2_lean_up <= s1_lean_up;
+      s2_lean_product <= s1_lean_operand * s1_confidence;
+      s2_clip_weight <= s1_clip_weight;
+      s2_clipped <= s1_clipped;
+      s2_motion <= (s1_confidence != '0);
       s2_long <= s1_long;
       s2_short_norm <= s1_short_norm;
       s2_meta <= s1_meta;
@@ -174,44 +154,105 @@ module msa_blend
   end
 
   // stage 3
-  // the short product is taken as two 12-bit halves of the normalized short
+  msa_weight_t lean_step;
+  msa_weight_t weight_short;
+  msa_weight_t weight_long;
+  logic [7:0] side;
+
+  always_comb begin
+    lean_step = msa_weight_t'(s2_lean_product >> CONF_FRAC_W);
+    if (s2_meta.fill || s2_meta.linear) begin
+      weight_short = '0;
+    end else if (s2_clipped) begin
+      weight_short = FULL_WEIGHT;
+    end else if (s2_lean_up) begin
+      weight_short = s2_clip_weight + lean_step;
+    end else begin
+      weight_short = s2_clip_weight - lean_step;
+    end
+
+    // fill pixels take zero from both products
+    weight_long = s2_meta.fill ? '0 : FULL_WEIGHT - weight_short;
+
+    side = '0;
+    if (s2_meta.fill) begin
+      side[MSA_SIDE_ERROR] = 1'b1;
+    end else begin
+      side[SIDE_WEIGHT_W-1:0] = weight_short[MSA_WEIGHT_W-1] ? '1 :
+          weight_short[SIDE_WEIGHT_W+SIDE_WEIGHT_W-1:SIDE_WEIGHT_W];
+      side[MSA_SIDE_CLIPPED] = s2_clipped;
+      side[MSA_SIDE_MOTION] = s2_motion;
+      side[MSA_SIDE_ERROR] = s2_meta.err;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      s3_long_product <= weigh_long(s2_weight_long, s2_long);
-      s3_short_low_product <= weigh_half(s2_weight_short, s2_short_norm[HALF_W-1:0]);
-      s3_short_high_product <= weigh_half(s2_weight_short, s2_short_norm[MSA_OUT_W-1:HALF_W]);
-      s3_side <= s2_side;
+      s3_weight_short <= weight_short;
+      s3_weight_long <= weight_long;
+      s3_side <= side;
+      s3_long <= s2_long;
+      s3_short_norm <= s2_short_norm;
       s3_meta <= s2_meta;
     end
   end
 
   // stage 4
-  logic [LOW_KEPT_W-1:0] low_sum;
-
-  assign low_sum = LOW_KEPT_W'((s3_long_product + LOW_SUM_W'(s3_short_low_product) + ROUND_HALF) >>
-                               WEIGHT_FRAC_W);
-
+  // Both products are taken as the weight times each nibble of the pixel, so that every multiplier
+  // is 9 x 4 and the sums after it stay short. A weight of 256 is an ordinary multiplier value here.
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      s4_low_sum <= low_sum;
-      s4_short_high_product <= s3_short_high_product;
+      for (int index = 0; index < LONG_NIBBLES; index++) begin
+        s4_long_pieces[index] <= s3_weight_long * s3_long[index*NIBBLE_W+:NIBBLE_W];
+      end
+      for (int index = 0; index < SHORT_NIBBLES; index++) begin
+        s4_short_pieces[index] <= s3_weight_short * s3_short_norm[index*NIBBLE_W+:NIBBLE_W];
+      end
       s4_side <= s3_side;
       s4_meta <= s3_meta;
     end
   end
 
-  // stage 5: high sum
-  // The merged value never exceeds max(L, Sn), so the top bits of the sum are dropped.
-  half_product_t high_sum;
-
-  assign high_sum = s4_short_high_product +
-      HIGH_SUM_W'(s4_low_sum[LOW_KEPT_W-1:HALF_W-WEIGHT_FRAC_W]);
-
+  // stage 5
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      merged.value <= {high_sum[VALUE_HIGH_W-1:0], s4_low_sum[HALF_W-WEIGHT_FRAC_W-1:0]};
-      merged.side  <= s4_side;
-      merged.meta  <= s4_meta;
+      s5_low_kept <= LOW_KEPT_W'((byte_pieces(
+          s4_long_pieces[0], s4_long_pieces[1]
+      ) + byte_pieces(
+          s4_short_pieces[0], s4_short_pieces[1]
+      ) + ROUND_HALF) >> WEIGHT_FRAC_W);
+      s5_mid_sum <= byte_pieces(
+          s4_long_pieces[2], s4_long_pieces[3]
+      ) + byte_pieces(
+          s4_short_pieces[2], s4_short_pieces[3]
+      );
+      s5_top_product <= top_product_t'(byte_pieces(s4_short_pieces[4], s4_short_pieces[5]));
+      s5_side <= s4_side;
+      s5_meta <= s4_meta;
+    end
+  end
+
+  // stage 6
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      s6_mid_sum <= mid_sum_t'(s5_low_kept) + mid_sum_t'(s5_mid_sum);
+      s6_top_product <= s5_top_product;
+      s6_side <= s5_side;
+      s6_meta <= s5_meta;
+    end
+  end
+
+  // stage 7: top byte
+  // The merged value never exceeds max(L, Sn), so the top bits of the sum are dropped.
+  top_t top_sum;
+
+  assign top_sum = top_t'(s6_mid_sum >> BYTE_W) + top_t'(s6_top_product);
+
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      merged.value <= {top_sum, s6_mid_sum[BYTE_W-1:0]};
+      merged.side  <= s6_side;
+      merged.meta  <= s6_meta;
     end
   end
 
@@ -225,11 +266,12 @@ module msa_blend
   else $error("msa_blend: clip weight and clipped flag inconsistent");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    valid_q[1] |-> (s2_weight_short <= FULL_WEIGHT) && (s2_meta.fill || (s2_weight_short + s2_weight_long == FULL_WEIGHT)))
+    valid_q[2] |-> (s3_weight_short <= FULL_WEIGHT) &&
+        (s3_meta.fill || (s3_weight_short + s3_weight_long == FULL_WEIGHT)))
   else $error("msa_blend: weights do not sum to 256");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    valid_q[3] |-> (high_sum >> VALUE_HIGH_W) == '0)
+    valid_q[5] |-> ((MSA_OUT_W + 1)'(s6_mid_sum >> BYTE_W) + (MSA_OUT_W + 1)'(s6_top_product)) >> TOP_W == '0)
   else $error("msa_blend: merged value overflows 24 bits");
 
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(merged))

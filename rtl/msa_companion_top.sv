@@ -30,10 +30,10 @@ module msa_companion_top
     output logic irq
 );
 
-  // The head takes a credit one clock before its issue, and the pixel reaches the FIFO 28 clocks
-  // after the issue (8 line buffer, 10 motion with sat beside it, 5 blend, 5 encoder).
+  // The head takes a credit one clock before its issue, and the pixel reaches the FIFO 33 clocks
+  // after the issue (8 line buffer, 13 motion with sat beside it, 7 blend, 5 encoder).
   localparam int unsigned ENC_LATENCY = 5;
-  localparam int unsigned HEAD_TO_FIFO = 29;
+  localparam int unsigned HEAD_TO_FIFO = 34;
   localparam int unsigned FIFO_MARGIN = 16;
   localparam int unsigned OUT_DEPTH = HEAD_TO_FIFO + FIFO_MARGIN;
   localparam int unsigned FLAGS_W = 4;

@@ -40,9 +40,9 @@ module msa_core
     input  logic        back_ready
 );
 
-  // the motion detector takes 10 clocks and sat 5, so sat results wait 5 clocks for it
-  localparam int unsigned SAT_LATENCY = 5;
-  localparam int unsigned MOTION_LATENCY = 10;
+  // the motion detector takes 13 clocks and sat 7, so sat results wait 6 clocks for it
+  localparam int unsigned SAT_LATENCY = 7;
+  localparam int unsigned MOTION_LATENCY = 13;
   localparam int unsigned SAT_DELAY = MOTION_LATENCY - SAT_LATENCY;
 
   // control
@@ -74,6 +74,8 @@ module msa_core
   logic                                   motion_clk;
   logic                                   stats_clk;
   logic                                   stats_busy;
+  logic                                   head_active_q;
+  logic                                   head_end;
 
   // rx to stagger
   logic                                   sof_pending;
@@ -169,7 +171,7 @@ module msa_core
     gate_en.merge      = run_en.merge & (win_valid | sat_busy | (|sat_delay_valid) | blend_busy);
     gate_en.motion     = run_en.motion & (win_valid | motion_busy);
     gate_en.out        = run_en.out & (out_valid | out_busy);
-    gate_en.stats      = run_en.stats & (sat_valid | stats_busy | frame_done);
+    gate_en.stats      = run_en.stats & (sat_valid | stats_busy | frame_done | head_end);
   end
 
   msa_clk_gate u_rx_gate (
@@ -361,6 +363,14 @@ module msa_core
   );
 
   // statistics
+  // The head's frame ends when it goes idle, also for a bad frame that ended without frame_done.
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) head_active_q <= 1'b0;
+    else head_active_q <= status.head_active;
+  end
+
+  assign head_end = head_active_q & ~status.head_active;
+
   // A bad frame in the pipeline shows as its fill pixels, which mark the running bank invalid.
   msa_stats u_stats (
       .clk       (stats_clk),
@@ -370,6 +380,7 @@ module msa_core
       .sat       (sat),
       .short_px  (sat.short_px),
       .frame_done(frame_done),
+      .frame_end (head_end),
       .frame_bad (sat_valid & sat.meta.fill),
       .sleep     (sleep),
       .stats_req (stats_req),

@@ -38,9 +38,9 @@ module msa_front_top
     output logic irq
 );
 
-  // The head takes a credit one clock before its issue, and the pixel reaches the FIFO 23 clocks
-  // after the issue (8 line buffer, 10 motion with sat beside it, 5 blend).
-  localparam int unsigned HEAD_TO_FIFO = 24;
+  // The head takes a credit one clock before its issue, and the pixel reaches the FIFO 28 clocks
+  // after the issue (8 line buffer, 13 motion with sat beside it, 7 blend).
+  localparam int unsigned HEAD_TO_FIFO = 29;
   localparam int unsigned FIFO_MARGIN = 16;
   localparam int unsigned OUT_DEPTH = HEAD_TO_FIFO + FIFO_MARGIN;
 

@@ -18,47 +18,61 @@ module msa_motion
     output logic        busy
 );
 
-  localparam int unsigned LATENCY = 10;
+  localparam int unsigned LATENCY = 13;
 
   localparam int unsigned TAPS = 3;
   localparam int unsigned ROW_SUM_W = MSA_LIN_W + 2;
   localparam int unsigned KERNEL_SUM_W = MSA_LIN_W + 4;
   localparam int unsigned KERNEL_SHIFT = 4;
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned NIBBLE_W = 4;
+  localparam int unsigned PIECE_W = BYTE_W + NIBBLE_W;
   localparam int unsigned RATIO_W = 16;
   localparam int unsigned RATIO_FRAC_W = 7;
+  localparam int unsigned MEAN_BYTES = MSA_LIN_W / BYTE_W;
+  localparam int unsigned SCALE_PIECES = MEAN_BYTES * BYTE_W / NIBBLE_W;
+  localparam int unsigned RATIO_NIBBLES = RATIO_W / NIBBLE_W;
+  localparam int unsigned NORM_ROW_W = BYTE_W + RATIO_W;
   localparam int unsigned NORM_PRODUCT_W = MSA_LIN_W + RATIO_W;
   localparam int unsigned DIFF_W = MSA_OUT_W;
   localparam int unsigned MOT_A_W = 24;
   localparam int unsigned MOT_A_FRAC_W = 8;
-  localparam int unsigned HALF_W = MOT_A_W / 2;
-  localparam int unsigned HALF_PRODUCT_W = HALF_W + MSA_LIN_W;
-  localparam int unsigned SCALE_PRODUCT_W = MOT_A_W + MSA_LIN_W;
-  localparam int unsigned SCALE_W = SCALE_PRODUCT_W - MOT_A_FRAC_W;
+  localparam int unsigned MOT_A_BYTES = MOT_A_W / BYTE_W;
+  localparam int unsigned SCALE_ROW_W = BYTE_W + MSA_LIN_W;
+  localparam int unsigned SCALE_PAIR_W = SCALE_ROW_W + BYTE_W;
   localparam int unsigned MOT_B_W = 32;
   localparam int unsigned NOISE_W = MOT_B_W + 1;
+  localparam int unsigned NOISE_LOW_W = 16;
+  localparam int unsigned NOISE_HIGH_W = MOT_B_W - NOISE_LOW_W;
+  localparam int unsigned NOISE_TOP_W = NOISE_W - NOISE_LOW_W;
   localparam int unsigned LOG_DIFF_W = $clog2(DIFF_W) + 4;
   localparam int unsigned LOG_NOISE_W = $clog2(NOISE_W) + 4;
   localparam int unsigned OFFSET_W = 12;
   localparam int unsigned GAIN_W = 8;
+  localparam int unsigned SHIFT_W = 4;
   localparam int unsigned EXCESS_W = OFFSET_W + 1;
   localparam int unsigned SCALED_W = EXCESS_W + GAIN_W + 1;
+  localparam int unsigned SCALED_PIECE_W = EXCESS_W + NIBBLE_W + 1;
   localparam int signed CONF_MAX = (1 << MSA_CONF_W) - 1;
   localparam logic [RATIO_W-1:0] RATIO_MIN = 16'h0080;
   localparam logic [RATIO_W-1:0] RATIO_MAX = 16'h8000;
 
   typedef logic [ROW_SUM_W-1:0] row_sum_t;
   typedef logic [KERNEL_SUM_W-1:0] kernel_sum_t;
+  typedef logic [PIECE_W-1:0] piece_t;
+  typedef logic [NORM_ROW_W-1:0] norm_row_t;
   typedef logic [NORM_PRODUCT_W-1:0] norm_product_t;
   typedef logic [DIFF_W-1:0] diff_t;
   typedef logic [MOT_A_W-1:0] mot_a_t;
-  typedef logic [HALF_PRODUCT_W-1:0] half_product_t;
-  typedef logic [SCALE_PRODUCT_W-1:0] scale_product_t;
-  typedef logic [SCALE_W-1:0] scale_t;
+  typedef logic [SCALE_ROW_W-1:0] scale_row_t;
+  typedef logic [SCALE_PAIR_W-1:0] scale_pair_t;
   typedef logic [MOT_B_W-1:0] mot_b_t;
   typedef logic [NOISE_W-1:0] noise_t;
+  typedef logic [NOISE_TOP_W-1:0] noise_top_t;
   typedef logic [LOG_DIFF_W-1:0] log_diff_t;
   typedef logic [LOG_NOISE_W-1:0] log_noise_t;
   typedef logic signed [EXCESS_W-1:0] excess_t;
+  typedef logic signed [SCALED_PIECE_W-1:0] scaled_piece_t;
   typedef logic signed [SCALED_W-1:0] scaled_t;
 
   // a + 2b + c along one row of taps
@@ -74,66 +88,95 @@ module msa_motion
     return msa_lin_t'(sum >> KERNEL_SHIFT);
   endfunction
 
-  logic          [LATENCY-1:0] valid_q;
+  logic          [     LATENCY-1:0]                    valid_q;
+
+  // local copies of the pipeline set
+  logic          [     RATIO_W-1:0]                    ratio_q;
+  logic signed   [    OFFSET_W-1:0]                    offset_q;
+  logic          [      GAIN_W-1:0]                    gain_q;
+  logic          [     SHIFT_W-1:0]                    shift_q;
+  logic                                                motion_en_q;
 
   // stage 1: row sums, noise slope of the channel
-  row_sum_t      [   TAPS-1:0] s1_rows_long;
-  row_sum_t      [   TAPS-1:0] s1_rows_short;
-  mot_a_t                      s1_mot_a;
-  msa_meta_t                   s1_meta;
+  row_sum_t      [        TAPS-1:0]                    s1_rows_long;
+  row_sum_t      [        TAPS-1:0]                    s1_rows_short;
+  mot_a_t                                              s1_mot_a;
+  msa_meta_t                                           s1_meta;
 
   // stage 2: local means
-  msa_lin_t                    s2_mean_long;
-  msa_lin_t                    s2_mean_short;
-  mot_a_t                      s2_mot_a;
-  logic          [RATIO_W-1:0] s2_ratio;
-  msa_meta_t                   s2_meta;
+  msa_lin_t                                            s2_mean_long;
+  msa_lin_t                                            s2_mean_short;
+  mot_a_t                                              s2_mot_a;
+  msa_meta_t                                           s2_meta;
 
-  // stage 3: short times ratio, slope times mean in two halves
-  norm_product_t               s3_norm_product;
-  half_product_t               s3_scale_low;
-  half_product_t               s3_scale_high;
-  msa_lin_t                    s3_mean_long;
-  msa_meta_t                   s3_meta;
+  // stage 3: short mean times ratio and long mean times slope, in byte times nibble pieces
+  piece_t        [  MEAN_BYTES-1:0][RATIO_NIBBLES-1:0] s3_norm_pieces;
+  piece_t        [ MOT_A_BYTES-1:0][ SCALE_PIECES-1:0] s3_scale_pieces;
+  msa_lin_t                                            s3_mean_long;
+  msa_meta_t                                           s3_meta;
 
-  // stage 4: normalized short mean, slope term
-  diff_t                       s4_mean_norm;
-  scale_t                      s4_scale;
-  mot_b_t                      s4_mot_b;
-  msa_lin_t                    s4_mean_long;
-  msa_meta_t                   s4_meta;
+  // stage 4: pieces summed by rows
+  norm_row_t     [  MEAN_BYTES-1:0]                    s4_norm_rows;
+  scale_row_t    [ MOT_A_BYTES-1:0]                    s4_scale_rows;
+  msa_lin_t                                            s4_mean_long;
+  msa_meta_t                                           s4_meta;
 
-  // stage 5: difference and noise variance
-  diff_t                       s5_diff;
-  logic                        s5_diff_zero;
-  noise_t                      s5_noise;
-  msa_lin_t                    s5_mean_long;
-  msa_meta_t                   s5_meta;
+  // stage 5: normalized short mean, lower slope rows joined
+  diff_t                                               s5_mean_norm;
+  scale_pair_t                                         s5_scale_pair;
+  scale_row_t                                          s5_scale_top;
+  mot_b_t                                              s5_mot_b;
+  msa_lin_t                                            s5_mean_long;
+  msa_meta_t                                           s5_meta;
 
-  // stages 6 and 7: logarithms, in the two detectors
-  log_diff_t                   log_diff;
-  log_noise_t                  log_noise;
-  logic                        log_diff_valid;
-  logic                        log_noise_valid;
-  logic                        s6_diff_zero;
-  msa_lin_t                    s6_mean_long;
-  msa_meta_t                   s6_meta;
-  logic                        s7_diff_zero;
-  msa_lin_t                    s7_mean_long;
-  msa_meta_t                   s7_meta;
+  // stage 6: both differences, lower half of the noise variance
+  diff_t                                               s6_diff_up;
+  logic                                                s6_diff_borrow;
+  diff_t                                               s6_diff_down;
+  logic                                                s6_diff_zero;
+  logic          [ NOISE_LOW_W+1:0]                    s6_noise_low;
+  noise_top_t                                          s6_scale_high;
+  logic          [NOISE_HIGH_W-1:0]                    s6_mot_b_high;
+  msa_lin_t                                            s6_mean_long;
+  msa_meta_t                                           s6_meta;
 
-  // stage 8: log ratio less the offset
-  excess_t                     s8_excess;
-  logic signed   [   GAIN_W:0] s8_gain;
-  logic                        s8_diff_zero;
-  msa_lin_t                    s8_mean_long;
-  msa_meta_t                   s8_meta;
+  // stage 7: absolute difference and noise variance
+  diff_t                                               s7_diff;
+  logic                                                s7_diff_zero;
+  noise_t                                              s7_noise;
+  msa_lin_t                                            s7_mean_long;
+  msa_meta_t                                           s7_meta;
 
-  // stage 9: gain
-  scaled_t                     s9_scaled;
-  logic                        s9_diff_zero;
-  msa_lin_t                    s9_mean_long;
-  msa_meta_t                   s9_meta;
+  // stages 8 and 9: logarithms, in the two detectors
+  log_diff_t                                           log_diff;
+  log_noise_t                                          log_noise;
+  logic                                                log_diff_valid;
+  logic                                                log_noise_valid;
+  logic                                                s8_diff_zero;
+  msa_lin_t                                            s8_mean_long;
+  msa_meta_t                                           s8_meta;
+  logic                                                s9_diff_zero;
+  msa_lin_t                                            s9_mean_long;
+  msa_meta_t                                           s9_meta;
+
+  // stage 10: log ratio less the offset
+  excess_t                                             s10_excess;
+  logic                                                s10_diff_zero;
+  msa_lin_t                                            s10_mean_long;
+  msa_meta_t                                           s10_meta;
+
+  // stage 11: gain in two nibbles
+  scaled_piece_t                                       s11_scaled_low;
+  scaled_piece_t                                       s11_scaled_high;
+  logic                                                s11_diff_zero;
+  msa_lin_t                                            s11_mean_long;
+  msa_meta_t                                           s11_meta;
+
+  // stage 12: gain
+  scaled_t                                             s12_scaled;
+  logic                                                s12_diff_zero;
+  msa_lin_t                                            s12_mean_long;
+  msa_meta_t                                           s12_meta;
 
   // valid pipe
   always_ff @(posedge clk or negedge rst_n) begin
@@ -146,6 +189,19 @@ module msa_motion
 
   assign out_valid = valid_q[LATENCY-1];
   assign busy = |valid_q;
+
+  // local copies
+  // The pipeline set changes only while the unit is empty, so a copy taken with each input pixel
+  // holds the frame's value for every later stage, and the multipliers start at flops of this unit.
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      ratio_q <= cfg_pipe.ratio;
+      offset_q <= cfg_pipe.mot_gain.offset;
+      gain_q <= cfg_pipe.mot_gain.gain;
+      shift_q <= cfg_pipe.mot_gain.shift;
+      motion_en_q <= cfg_pipe.motion_en;
+    end
+  end
 
   // stage 1
   always_ff @(posedge clk) begin
@@ -160,75 +216,131 @@ module msa_motion
   end
 
   // stage 2
-  // The ratio and the gain are registered beside the pixel so that every multiplier starts at a flop
-  // of this unit rather than at the wide pipeline set.
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       s2_mean_long <= weigh_rows(s1_rows_long);
       s2_mean_short <= weigh_rows(s1_rows_short);
       s2_mot_a <= s1_mot_a;
-      s2_ratio <= cfg_pipe.ratio;
       s2_meta <= s1_meta;
     end
   end
 
   // stage 3
+  // Both products are taken as byte times nibble pieces, summed by rows of one byte and then
+  // joined, one step a stage, so that no carry chain in a stage is longer than 24 bits. The nibbles
+  // come from the ratio and the slope, which reach fewer multipliers than a nibble of a mean would.
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      s3_norm_product <= s2_mean_short * s2_ratio;
-      s3_scale_low <= s2_mot_a[HALF_W-1:0] * s2_mean_long;
-      s3_scale_high <= s2_mot_a[MOT_A_W-1:HALF_W] * s2_mean_long;
+      for (int row = 0; row < MEAN_BYTES; row++) begin
+        for (int column = 0; column < RATIO_NIBBLES; column++) begin
+          s3_norm_pieces[row][column] <= s2_mean_short[row*BYTE_W+:BYTE_W] *
+              ratio_q[column*NIBBLE_W+:NIBBLE_W];
+        end
+      end
+      for (int row = 0; row < MOT_A_BYTES; row++) begin
+        for (int column = 0; column < SCALE_PIECES; column++) begin
+          s3_scale_pieces[row][column] <= s2_mean_long[(column/2)*BYTE_W+:BYTE_W] *
+              s2_mot_a[row*BYTE_W+(column%2)*NIBBLE_W+:NIBBLE_W];
+        end
+      end
       s3_mean_long <= s2_mean_long;
       s3_meta <= s2_meta;
     end
   end
 
   // stage 4
-  norm_product_t  norm_rounded;
-  scale_product_t scale_product;
+  norm_row_t  [ MEAN_BYTES-1:0] norm_rows;
+  scale_row_t [MOT_A_BYTES-1:0] scale_rows;
 
-  // The ratio is clamped to 256 at commit, so the rounded short mean fits in 24 bits.
-  assign norm_rounded = s3_norm_product + norm_product_t'(1 << (RATIO_FRAC_W - 1));
-  assign scale_product = (scale_product_t'(s3_scale_high) << HALF_W) +
-      scale_product_t'(s3_scale_low);
+  always_comb begin
+    for (int row = 0; row < MEAN_BYTES; row++) begin
+      norm_rows[row] = (row == 0) ? norm_row_t'(1 << (RATIO_FRAC_W - 1)) : '0;
+      for (int column = 0; column < RATIO_NIBBLES; column++) begin
+        norm_rows[row] = norm_rows[row] +
+            (norm_row_t'(s3_norm_pieces[row][column]) << (column * NIBBLE_W));
+      end
+    end
+    for (int row = 0; row < MOT_A_BYTES; row++) begin
+      scale_rows[row] = '0;
+      for (int column = 0; column < SCALE_PIECES; column++) begin
+        scale_rows[row] = scale_rows[row] +
+            (scale_row_t'(s3_scale_pieces[row][column]) << (column * NIBBLE_W));
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      s4_mean_norm <= diff_t'(norm_rounded >> RATIO_FRAC_W);
-      s4_scale <= scale_t'(scale_product >> MOT_A_FRAC_W);
-      s4_mot_b <= cfg_pipe.mot_b[s3_meta.channel];
+      s4_norm_rows <= norm_rows;
+      s4_scale_rows <= scale_rows;
       s4_mean_long <= s3_mean_long;
       s4_meta <= s3_meta;
     end
   end
 
   // stage 5
-  diff_t mean_long_wide;
-  diff_t diff_up;
-  diff_t diff_down;
+  // The ratio is clamped to 256 at commit, so the rounded short mean fits in 24 bits.
+  norm_product_t norm_rounded;
 
-  assign mean_long_wide = diff_t'(s4_mean_long);
-  assign diff_up = s4_mean_norm - mean_long_wide;
-  assign diff_down = mean_long_wide - s4_mean_norm;
+  assign norm_rounded = norm_product_t'(s4_norm_rows[0]) +
+      (norm_product_t'(s4_norm_rows[1]) << BYTE_W);
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      s5_diff <= (s4_mean_norm >= mean_long_wide) ? diff_up : diff_down;
-      s5_diff_zero <= (s4_mean_norm == mean_long_wide);
-      s5_noise <= noise_t'(s4_scale) + noise_t'(s4_mot_b);
+      s5_mean_norm <= diff_t'(norm_rounded >> RATIO_FRAC_W);
+      s5_scale_pair <= scale_pair_t'(s4_scale_rows[0]) + (scale_pair_t'(s4_scale_rows[1]) << BYTE_W);
+      s5_scale_top <= s4_scale_rows[2];
+      s5_mot_b <= cfg_pipe.mot_b[s4_meta.channel];
       s5_mean_long <= s4_mean_long;
       s5_meta <= s4_meta;
     end
   end
 
-  // stages 6 and 7
+  // stage 6
+  // The slope term is the pair above shifted down by the slope's fraction, plus the top row one
+  // byte up. The noise sum is split at bit 16 and the carry of the lower half is registered.
+  diff_t mean_long_wide;
+
+  assign mean_long_wide = diff_t'(s5_mean_long);
+
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      {s6_diff_borrow, s6_diff_up} <= {1'b0, s5_mean_norm} - {1'b0, mean_long_wide};
+      s6_diff_down <= mean_long_wide - s5_mean_norm;
+      s6_diff_zero <= (s5_mean_norm == mean_long_wide);
+      s6_noise_low <= (NOISE_LOW_W + 2)'(s5_scale_pair[MOT_A_FRAC_W+:NOISE_LOW_W]) +
+          (NOISE_LOW_W + 2)'({s5_scale_top[BYTE_W-1:0], BYTE_W'(0)}) +
+          (NOISE_LOW_W + 2)'(s5_mot_b[NOISE_LOW_W-1:0]);
+      s6_scale_high <= noise_top_t'(s5_scale_pair >> (MOT_A_FRAC_W + NOISE_LOW_W)) +
+          noise_top_t'(s5_scale_top >> BYTE_W);
+      s6_mot_b_high <= s5_mot_b[MOT_B_W-1:NOISE_LOW_W];
+      s6_mean_long <= s5_mean_long;
+      s6_meta <= s5_meta;
+    end
+  end
+
+  // stage 7
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      s7_diff <= s6_diff_borrow ? s6_diff_down : s6_diff_up;
+      s7_diff_zero <= s6_diff_zero;
+      s7_noise <= {
+        s6_scale_high + noise_top_t'(s6_mot_b_high) + noise_top_t'(s6_noise_low[NOISE_LOW_W+:2]),
+        s6_noise_low[NOISE_LOW_W-1:0]
+      };
+      s7_mean_long <= s6_mean_long;
+      s7_meta <= s6_meta;
+    end
+  end
+
+  // stages 8 and 9
   msa_log2q4 #(
       .WIDTH(DIFF_W)
   ) u_log_diff (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (valid_q[4]),
-      .value    (s5_diff),
+      .in_valid (valid_q[6]),
+      .value    (s7_diff),
       .out_valid(log_diff_valid),
       .log      (log_diff)
   );
@@ -238,58 +350,67 @@ module msa_motion
   ) u_log_noise (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (valid_q[4]),
-      .value    (s5_noise),
+      .in_valid (valid_q[6]),
+      .value    (s7_noise),
       .out_valid(log_noise_valid),
       .log      (log_noise)
   );
 
   always_ff @(posedge clk) begin
-    if (valid_q[4]) begin
-      s6_diff_zero <= s5_diff_zero;
-      s6_mean_long <= s5_mean_long;
-      s6_meta <= s5_meta;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[5]) begin
-      s7_diff_zero <= s6_diff_zero;
-      s7_mean_long <= s6_mean_long;
-      s7_meta <= s6_meta;
-    end
-  end
-
-  // stage 8
-  always_ff @(posedge clk) begin
     if (valid_q[6]) begin
-      s8_excess <= (excess_t'(log_diff) <<< 1) - excess_t'(log_noise) -
-          excess_t'(cfg_pipe.mot_gain.offset);
-      s8_gain <= {1'b0, cfg_pipe.mot_gain.gain};
       s8_diff_zero <= s7_diff_zero;
       s8_mean_long <= s7_mean_long;
       s8_meta <= s7_meta;
     end
   end
 
-  // stage 9
   always_ff @(posedge clk) begin
     if (valid_q[7]) begin
-      s9_scaled <= s8_excess * s8_gain;
       s9_diff_zero <= s8_diff_zero;
       s9_mean_long <= s8_mean_long;
       s9_meta <= s8_meta;
     end
   end
 
-  // stage 10: shift, limit and the cases without motion
+  // stage 10
+  always_ff @(posedge clk) begin
+    if (valid_q[8]) begin
+      s10_excess <= (excess_t'(log_diff) <<< 1) - excess_t'(log_noise) - excess_t'(offset_q);
+      s10_diff_zero <= s9_diff_zero;
+      s10_mean_long <= s9_mean_long;
+      s10_meta <= s9_meta;
+    end
+  end
+
+  // stage 11
+  always_ff @(posedge clk) begin
+    if (valid_q[9]) begin
+      s11_scaled_low <= s10_excess * $signed({1'b0, gain_q[NIBBLE_W-1:0]});
+      s11_scaled_high <= s10_excess * $signed({1'b0, gain_q[GAIN_W-1:NIBBLE_W]});
+      s11_diff_zero <= s10_diff_zero;
+      s11_mean_long <= s10_mean_long;
+      s11_meta <= s10_meta;
+    end
+  end
+
+  // stage 12
+  always_ff @(posedge clk) begin
+    if (valid_q[10]) begin
+      s12_scaled <= scaled_t'(s11_scaled_low) + (scaled_t'(s11_scaled_high) <<< NIBBLE_W);
+      s12_diff_zero <= s11_diff_zero;
+      s12_mean_long <= s11_mean_long;
+      s12_meta <= s11_meta;
+    end
+  end
+
+  // stage 13: shift, limit and the cases without motion
   scaled_t   shifted;
   msa_conf_t confidence;
   logic      no_motion;
 
   always_comb begin
-    shifted   = s9_scaled >>> cfg_pipe.mot_gain.shift;
-    no_motion = s9_diff_zero | ~cfg_pipe.motion_en | s9_meta.linear | s9_meta.fill;
+    shifted   = s12_scaled >>> shift_q;
+    no_motion = s12_diff_zero | ~motion_en_q | s12_meta.linear | s12_meta.fill;
     if (no_motion || shifted < 0) begin
       confidence = '0;
     end else if (shifted > scaled_t'(CONF_MAX)) begin
@@ -302,8 +423,8 @@ module msa_motion
   always_ff @(posedge clk) begin
     if (valid_q[LATENCY-2]) begin
       motion.confidence <= confidence;
-      motion.mean_long <= s9_mean_long;
-      meta <= s9_meta;
+      motion.mean_long <= s12_mean_long;
+      meta <= s12_meta;
     end
   end
 
@@ -312,8 +433,8 @@ module msa_motion
   else $error("msa_motion: valid pipe unknown");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    (log_diff_valid == valid_q[6]) &&
-    (log_noise_valid == valid_q[6]))
+    (log_diff_valid == valid_q[8]) &&
+    (log_noise_valid == valid_q[8]))
   else $error("msa_motion: logarithm latency differs from the stage count");
 
   assert property (@(posedge clk) disable iff (!rst_n)

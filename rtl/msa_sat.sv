@@ -17,68 +17,128 @@ module msa_sat
     output logic        busy
 );
 
-  localparam int unsigned LATENCY = 5;
+  localparam int unsigned LATENCY = 7;
 
   localparam int unsigned RATIO_W = 16;
   localparam int unsigned RATIO_FRAC_W = 7;
   localparam int unsigned GAIN_W = 16;
-  localparam int unsigned SPLIT_W = 8;
-  localparam int unsigned PARTIAL_W = MSA_LIN_W + SPLIT_W;
+  localparam int unsigned SHIFT_W = 5;
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned NIBBLE_W = 4;
+  localparam int unsigned BYTES = MSA_LIN_W / BYTE_W;
+  localparam int unsigned NIBBLES = RATIO_W / NIBBLE_W;
+  localparam int unsigned PIECE_W = BYTE_W + NIBBLE_W;
+  localparam int unsigned ROW_W = BYTE_W + RATIO_W;
   localparam int unsigned PRODUCT_W = MSA_LIN_W + RATIO_W;
   localparam int unsigned TAP_ROWS = 3;
   localparam int unsigned CENTRE = 1;
   localparam msa_weight_t FULL_WEIGHT = msa_weight_t'(256);
-  localparam logic [PRODUCT_W-1:0] NORM_HALF = 1 << (RATIO_FRAC_W - 1);
+  localparam logic [ROW_W-1:0] NORM_HALF = ROW_W'(1 << (RATIO_FRAC_W - 1));
 
-  typedef logic [PARTIAL_W-1:0] partial_t;
+  typedef logic [PIECE_W-1:0] piece_t;
+  typedef piece_t [BYTES-1:0][NIBBLES-1:0] pieces_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef row_t [BYTES-1:0] rows_t;
   typedef logic [PRODUCT_W-1:0] product_t;
 
-  function automatic msa_lin_t max_of_two(input msa_lin_t a, input msa_lin_t b);
-    return (a > b) ? a : b;
+  // all three compares side by side, so that the maximum takes one compare and one choice
+  function automatic msa_lin_t max_of_three(input msa_lin_t a, input msa_lin_t b,
+                                            input msa_lin_t c);
+    logic a_over_b;
+    logic a_over_c;
+    logic b_over_c;
+    a_over_b = a > b;
+    a_over_c = a > c;
+    b_over_c = b > c;
+    if (a_over_b && a_over_c) return a;
+    else if (!a_over_b && b_over_c) return b;
+    else return c;
   endfunction
 
-  // both products are taken as two 16 x 8 halves, and each sum stands alone in the next stage
-  function automatic product_t join_halves(input partial_t low, input partial_t high);
-    return product_t'(low) + (product_t'(high) << SPLIT_W);
+  // Both 16 x 16 products are taken as byte times nibble pieces, summed by rows of one byte and
+  // then joined, one step a stage, so that no carry chain in a stage is longer than 24 bits.
+  function automatic pieces_t multiply_pieces(input msa_lin_t value, input logic [15:0] factor);
+    pieces_t pieces;
+    for (int row = 0; row < BYTES; row++) begin
+      for (int column = 0; column < NIBBLES; column++) begin
+        pieces[row][column] = value[row*BYTE_W+:BYTE_W] * factor[column*NIBBLE_W+:NIBBLE_W];
+      end
+    end
+    return pieces;
+  endfunction
+
+  function automatic rows_t sum_rows(input pieces_t pieces, input row_t round);
+    rows_t rows;
+    for (int row = 0; row < BYTES; row++) begin
+      rows[row] = (row == 0) ? round : '0;
+      for (int column = 0; column < NIBBLES; column++) begin
+        rows[row] = rows[row] + (row_t'(pieces[row][column]) << (column * NIBBLE_W));
+      end
+    end
+    return rows;
+  endfunction
+
+  function automatic product_t join_rows(input rows_t rows);
+    return product_t'(rows[0]) + (product_t'(rows[1]) << BYTE_W);
   endfunction
 
   logic      [ LATENCY-1:0] valid_q;
 
-  // stage 1: row maxima, short times ratio
+  // local copies of the pipeline set
+  logic      [ RATIO_W-1:0] ratio_q;
+  msa_lin_t                 clip_lo_q;
+  msa_lin_t                 clip_hi_q;
+  logic      [  GAIN_W-1:0] clip_gain_q;
+  logic      [ SHIFT_W-1:0] clip_shift_q;
+
+  // stage 1: row maxima
   msa_lin_t  [TAP_ROWS-1:0] s1_row_max;
-  partial_t                 s1_norm_low;
-  partial_t                 s1_norm_high;
   msa_lin_t                 s1_long;
   msa_lin_t                 s1_short;
   msa_meta_t                s1_meta;
 
-  // stage 2: window maximum against the thresholds, normalized short
-  logic                     s2_at_high;
-  logic                     s2_at_low;
-  msa_lin_t                 s2_excess;
-  msa_out_t                 s2_short_norm;
+  // stage 2: window maximum, short times ratio in pieces
+  msa_lin_t                 s2_window_max;
+  pieces_t                  s2_norm_pieces;
   msa_lin_t                 s2_long;
   msa_lin_t                 s2_short;
   msa_meta_t                s2_meta;
 
-  // stage 3: ramp product halves
+  // stage 3: thresholds, norm rows
   logic                     s3_at_high;
   logic                     s3_at_low;
-  partial_t                 s3_ramp_low;
-  partial_t                 s3_ramp_high;
-  msa_out_t                 s3_short_norm;
+  msa_lin_t                 s3_excess;
+  rows_t                    s3_norm_rows;
   msa_lin_t                 s3_long;
   msa_lin_t                 s3_short;
   msa_meta_t                s3_meta;
 
-  // stage 4: ramp product
+  // stage 4: ramp pieces, normalized short
   logic                     s4_at_high;
   logic                     s4_at_low;
-  product_t                 s4_ramp_product;
+  pieces_t                  s4_ramp_pieces;
   msa_out_t                 s4_short_norm;
   msa_lin_t                 s4_long;
   msa_lin_t                 s4_short;
   msa_meta_t                s4_meta;
+
+  // stage 5: ramp rows
+  logic                     s5_at_high;
+  logic                     s5_at_low;
+  rows_t                    s5_ramp_rows;
+  msa_out_t                 s5_short_norm;
+  msa_lin_t                 s5_long;
+  msa_lin_t                 s5_short;
+  msa_meta_t                s5_meta;
+
+  // stage 6: ramp product
+  logic                     s6_at_high;
+  logic                     s6_at_low;
+  product_t                 s6_ramp_product;
+  msa_out_t                 s6_short_norm;
+  msa_lin_t                 s6_long;
+  msa_lin_t                 s6_short;
+  msa_meta_t                s6_meta;
 
   // valid pipe
   always_ff @(posedge clk or negedge rst_n) begin
@@ -92,36 +152,38 @@ module msa_sat
   assign out_valid = valid_q[LATENCY-1];
   assign busy = |valid_q;
 
+  // local copies
+  // The pipeline set changes only while the unit is empty, so a copy taken with each input pixel
+  // holds the frame's value for every later stage. The multipliers then start at flops of this
+  // unit instead of the control block's wide register.
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      ratio_q <= cfg_pipe.ratio;
+      clip_lo_q <= cfg_pipe.clip_lo;
+      clip_hi_q <= cfg_pipe.clip_hi;
+      clip_gain_q <= cfg_pipe.clip_gain;
+      clip_shift_q <= cfg_pipe.clip_shift;
+    end
+  end
+
   // stage 1
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int row = 0; row < TAP_ROWS; row++) begin
-        s1_row_max[row] <= max_of_two(max_of_two(win.taps_long[row][0], win.taps_long[row][1]),
-                                      win.taps_long[row][2]);
+        s1_row_max[row] <=
+            max_of_three(win.taps_long[row][0], win.taps_long[row][1], win.taps_long[row][2]);
       end
-      s1_norm_low <= win.taps_short[CENTRE][CENTRE] * cfg_pipe.ratio[SPLIT_W-1:0];
-      s1_norm_high <= win.taps_short[CENTRE][CENTRE] * cfg_pipe.ratio[RATIO_W-1:SPLIT_W];
-      s1_long <= win.taps_long[CENTRE][CENTRE];
+      s1_long  <= win.taps_long[CENTRE][CENTRE];
       s1_short <= win.taps_short[CENTRE][CENTRE];
-      s1_meta <= win.meta;
+      s1_meta  <= win.meta;
     end
   end
 
   // stage 2
-  msa_lin_t window_max;
-  product_t norm_product;
-
-  always_comb begin
-    window_max   = max_of_two(max_of_two(s1_row_max[0], s1_row_max[1]), s1_row_max[2]);
-    norm_product = join_halves(s1_norm_low, s1_norm_high) + NORM_HALF;
-  end
-
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      s2_at_high <= (window_max >= cfg_pipe.clip_hi);
-      s2_at_low <= (window_max <= cfg_pipe.clip_lo);
-      s2_excess <= window_max - cfg_pipe.clip_lo;
-      s2_short_norm <= msa_out_t'(norm_product >> RATIO_FRAC_W);
+      s2_window_max <= max_of_three(s1_row_max[0], s1_row_max[1], s1_row_max[2]);
+      s2_norm_pieces <= multiply_pieces(s1_short, ratio_q);
       s2_long <= s1_long;
       s2_short <= s1_short;
       s2_meta <= s1_meta;
@@ -131,11 +193,10 @@ module msa_sat
   // stage 3
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      s3_at_high <= s2_at_high;
-      s3_at_low <= s2_at_low;
-      s3_ramp_low <= s2_excess * cfg_pipe.clip_gain[SPLIT_W-1:0];
-      s3_ramp_high <= s2_excess * cfg_pipe.clip_gain[GAIN_W-1:SPLIT_W];
-      s3_short_norm <= s2_short_norm;
+      s3_at_high <= (s2_window_max >= clip_hi_q);
+      s3_at_low <= (s2_window_max <= clip_lo_q);
+      s3_excess <= s2_window_max - clip_lo_q;
+      s3_norm_rows <= sum_rows(s2_norm_pieces, NORM_HALF);
       s3_long <= s2_long;
       s3_short <= s2_short;
       s3_meta <= s2_meta;
@@ -147,23 +208,49 @@ module msa_sat
     if (valid_q[2]) begin
       s4_at_high <= s3_at_high;
       s4_at_low <= s3_at_low;
-      s4_ramp_product <= join_halves(s3_ramp_low, s3_ramp_high);
-      s4_short_norm <= s3_short_norm;
+      s4_ramp_pieces <= multiply_pieces(s3_excess, clip_gain_q);
+      s4_short_norm <= msa_out_t'(join_rows(s3_norm_rows) >> RATIO_FRAC_W);
       s4_long <= s3_long;
       s4_short <= s3_short;
       s4_meta <= s3_meta;
     end
   end
 
-  // stage 5: shift and limit
+  // stage 5
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      s5_at_high <= s4_at_high;
+      s5_at_low <= s4_at_low;
+      s5_ramp_rows <= sum_rows(s4_ramp_pieces, '0);
+      s5_short_norm <= s4_short_norm;
+      s5_long <= s4_long;
+      s5_short <= s4_short;
+      s5_meta <= s4_meta;
+    end
+  end
+
+  // stage 6
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      s6_at_high <= s5_at_high;
+      s6_at_low <= s5_at_low;
+      s6_ramp_product <= join_rows(s5_ramp_rows);
+      s6_short_norm <= s5_short_norm;
+      s6_long <= s5_long;
+      s6_short <= s5_short;
+      s6_meta <= s5_meta;
+    end
+  end
+
+  // stage 7: shift and limit
   product_t    ramp_shifted;
   msa_weight_t clip_weight;
 
   always_comb begin
-    ramp_shifted = s4_ramp_product >> cfg_pipe.clip_shift;
-    if (s4_at_high) begin
+    ramp_shifted = s6_ramp_product >> clip_shift_q;
+    if (s6_at_high) begin
       clip_weight = FULL_WEIGHT;
-    end else if (s4_at_low) begin
+    end else if (s6_at_low) begin
       clip_weight = '0;
     end else if (ramp_shifted >= PRODUCT_W'(FULL_WEIGHT)) begin
       clip_weight = FULL_WEIGHT;
@@ -173,11 +260,11 @@ module msa_sat
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[3]) begin
-      sat.meta <= s4_meta;
-      sat.long_px <= s4_long;
-      sat.short_px <= s4_short;
-      sat.short_norm <= s4_short_norm;
+    if (valid_q[5]) begin
+      sat.meta <= s6_meta;
+      sat.long_px <= s6_long;
+      sat.short_px <= s6_short;
+      sat.short_norm <= s6_short_norm;
       sat.clip_weight <= clip_weight;
       sat.clipped <= (clip_weight == FULL_WEIGHT);
     end
@@ -187,6 +274,11 @@ module msa_sat
   // assertions
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(valid_q))
   else $error("msa_sat: valid pipe unknown");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    |valid_q[LATENCY-2:0] |-> {ratio_q, clip_lo_q, clip_hi_q, clip_gain_q, clip_shift_q} ==
+        {cfg_pipe.ratio, cfg_pipe.clip_lo, cfg_pipe.clip_hi, cfg_pipe.clip_gain, cfg_pipe.clip_shift})
+  else $error("msa_sat: pipeline set changed with pixels in flight");
 
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> sat.clip_weight <= FULL_WEIGHT)
   else $error("msa_sat: clip weight above 256");

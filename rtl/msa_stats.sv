@@ -17,6 +17,7 @@ module msa_stats
     /* verilator lint_on UNUSEDSIGNAL */
     input  msa_lin_t   short_px,
     input  logic       frame_done,
+    input  logic       frame_end,
     input  logic       frame_bad,
     input  logic       sleep,
     input  stats_req_t stats_req,
@@ -76,6 +77,7 @@ module msa_stats
   logic                                         bad_q;
   logic                                         frame_open_q;
   logic                                         swap;
+  logic                                         discard;
 
   // zone position
   logic                                         first_col;
@@ -144,6 +146,10 @@ module msa_stats
   assign finished = ~running_q;
   assign swap = frame_done & cfg_pipe.stats_en;
 
+  // A bad frame that stops between rows ends at the head without frame_done. Its partial counts
+  // are dropped by clearing the running bank, and the finished bank stays readable.
+  assign discard = frame_end & frame_open_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q    <= 1'b0;
@@ -156,10 +162,12 @@ module msa_stats
         good_q[running_q]  <= ~(bad_q | frame_bad);
         good_q[~running_q] <= 1'b0;
         bad_q              <= 1'b0;
+      end else if (discard) begin
+        bad_q <= 1'b0;
       end else if (frame_bad && cfg_pipe.stats_en) begin
         bad_q <= 1'b1;
       end
-      if (frame_done) begin
+      if (frame_done || discard) begin
         frame_open_q <= 1'b0;
       end else if (counted) begin
         frame_open_q <= 1'b1;
@@ -286,8 +294,8 @@ module msa_stats
         .hit_valid (array_hit[array]),
         .hit_bank  (b_bank),
         .hit_bin   (array_bin[array][INDEX_W-1:0]),
-        .clear     (swap),
-        .clear_bank(finished),
+        .clear     (swap | discard),
+        .clear_bank(swap ? finished : running_q),
         .read_valid(array_read[array]),
         .read_bank (finished),
         .read_bin  (window_addr_q[INDEX_W+1:2]),
@@ -427,7 +435,7 @@ module msa_stats
 
   a_known_inputs :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {in_valid, frame_done, frame_bad, sleep, stats_req.valid}
+      {in_valid, frame_done, frame_end, frame_bad, sleep, stats_req.valid}
   ))
   else $error("msa_stats: unknown control input");
 

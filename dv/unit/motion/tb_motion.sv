@@ -1,7 +1,7 @@
 module tb_motion;
   import msa_pkg::*;
 
-  localparam int unsigned LATENCY = 10;
+  localparam int unsigned LATENCY = 13;
   localparam int unsigned WATCHDOG_CYCLES = 600_000;
   localparam int unsigned RANDOM_VECTORS = 60_000;
   localparam int unsigned VECTORS_PER_CONFIG = 300;

@@ -1,7 +1,7 @@
 module tb_sat;
   import msa_pkg::*;
 
-  localparam int unsigned LATENCY = 5;
+  localparam int unsigned LATENCY = 7;
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam int unsigned RANDOM_VECTORS = 40_000;
   localparam int unsigned VECTORS_PER_CONFIG = 400;

@@ -27,6 +27,7 @@ module tb_stats;
   msa_sat_t       sat;
   msa_lin_t       short_px;
   logic           frame_done;
+  logic           frame_end;
   logic           frame_bad;
   logic           sleep;
   msa_stats_req_t stats_req;
@@ -53,6 +54,7 @@ module tb_stats;
       .sat       (sat),
       .short_px  (short_px),
       .frame_done(frame_done),
+      .frame_end (frame_end),
       .frame_bad (frame_bad),
       .sleep     (sleep),
       .stats_req (stats_req),
@@ -68,6 +70,7 @@ module tb_stats;
   int unsigned bad_percent;
   int unsigned blank_percent;
   int unsigned early_done_percent;
+  int unsigned abort_percent;
   int unsigned disable_percent;
   int unsigned gap_percent;
   int unsigned wide_percent;
@@ -312,6 +315,7 @@ module tb_stats;
     bit          linear;
     bit          enabled;
     bit          early_done;
+    bit          aborted;
     bit          blank;
     msa_lin_t    flat_long;
     msa_lin_t    flat_short;
@@ -334,6 +338,7 @@ module tb_stats;
     bad = $urandom_range(1, 100) <= bad_percent;
     enabled = !($urandom_range(1, 100) <= disable_percent);
     early_done = $urandom_range(1, 100) <= early_done_percent;
+    aborted = $urandom_range(1, 100) <= abort_percent;
     blank = $urandom_range(1, 100) <= blank_percent;
     bad_level = $urandom_range(0, 1);
     bad_at_done = $urandom_range(1, 100) <= bad_at_done_percent;
@@ -449,18 +454,28 @@ module tb_stats;
         end
       join_none
     end
+    // the head ends such a frame only after its last pixel has passed every stage
+    if (aborted) idle_cycles(UPDATE_DRAIN);
     @(negedge clk);
-    frame_done = 1'b1;
-    if (bad_at_done) frame_bad = 1'b1;
-    if (enabled && frame_bad) running_bad = 1'b1;
-    if (enabled) begin
-      finished_hist  = running_hist;
-      finished_zone  = running_zone;
-      finished_valid = !running_bad;
+    if (aborted) begin
+      // a bad frame that ends at the head without frame_done: its counts are dropped and the
+      // finished bank stays as it was
+      frame_end = 1'b1;
       clear_running();
+    end else begin
+      frame_done = 1'b1;
+      if (bad_at_done) frame_bad = 1'b1;
+      if (enabled && frame_bad) running_bad = 1'b1;
+      if (enabled) begin
+        finished_hist  = running_hist;
+        finished_zone  = running_zone;
+        finished_valid = !running_bad;
+        clear_running();
+      end
     end
     @(negedge clk);
     frame_done = 1'b0;
+    frame_end = 1'b0;
     frame_bad  = 1'b0;
     quiet_reader();
     sweep_index = 0;
@@ -559,6 +574,7 @@ module tb_stats;
     if (!$value$plusargs("bad_percent=%d", bad_percent)) bad_percent = 20;
     if (!$value$plusargs("blank_percent=%d", blank_percent)) blank_percent = 60;
     if (!$value$plusargs("early_done_percent=%d", early_done_percent)) early_done_percent = 20;
+    if (!$value$plusargs("abort_percent=%d", abort_percent)) abort_percent = 0;
     if (!$value$plusargs("disable_percent=%d", disable_percent)) disable_percent = 10;
     if (!$value$plusargs("gap_percent=%d", gap_percent)) gap_percent = 10;
     if (!$value$plusargs("wide_percent=%d", wide_percent)) wide_percent = 5;
@@ -591,6 +607,7 @@ module tb_stats;
     sat = '0;
     short_px = '0;
     frame_done = 1'b0;
+    frame_end = 1'b0;
     frame_bad = 1'b0;
     sleep = 1'b1;
     stats_req = '0;
