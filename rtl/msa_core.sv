@@ -95,6 +95,7 @@ module msa_core
   logic             [MSA_WORD_DATA_W-1:0] word_data;
   msa_events_t                            rx_events;
   logic                                   rx_busy;
+  logic                                   stagger_wake;
 
   // head
   logic                                   issue_valid;
@@ -163,15 +164,16 @@ module msa_core
   // clock gates
   always_comb begin
     gate_en            = '0;
-    gate_en.rx         = run_en.rx & (s_axis_tvalid | rx_busy);
-    gate_en.stagger    = run_en.stagger & (rx_busy | stagger_busy | credit_return | frame_done);
+    // the input watch stays clocked while stopped, so that a lost beat is seen
+    gate_en.rx         = (run_en.rx | stopped) & (s_axis_tvalid | rx_busy);
+    gate_en.stagger    = run_en.stagger & (stagger_wake | stagger_busy | credit_return | frame_done);
     gate_en.lbuf_long  = run_en.lbuf_long & (issue_valid | lbuf_busy_long);
     // the short half of the line buffers is gated inside msa_lbuf, this copy is for observation
     gate_en.lbuf_short = run_en.lbuf_short & ((issue_valid & ~issue.linear) | lbuf_busy_short);
     gate_en.merge      = run_en.merge & (win_valid | sat_busy | (|sat_delay_valid) | blend_busy);
     gate_en.motion     = run_en.motion & (win_valid | motion_busy);
     gate_en.out        = run_en.out & (out_valid | out_busy);
-    gate_en.stats      = run_en.stats & (sat_valid | stats_busy | frame_done | head_end);
+    gate_en.stats      = run_en.stats & (sat_valid | stats_busy | frame_done);
   end
 
   msa_clk_gate u_rx_gate (
@@ -252,6 +254,7 @@ module msa_core
       .word_valid   (word_valid),
       .word_data    (word_data),
       .events       (rx_events),
+      .stagger_wake (stagger_wake),
       .busy         (rx_busy)
   );
 

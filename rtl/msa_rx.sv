@@ -30,6 +30,7 @@ module msa_rx
     output logic                                line_fault,
     output logic                                word_valid,
     output logic          [MSA_WORD_DATA_W-1:0] word_data,
+    output logic                                stagger_wake,
     output msa_events_t                         events,
     output logic                                busy
 );
@@ -48,18 +49,22 @@ module msa_rx
   logic                              beat_last_q;
 
   logic                              frame_on_q;
+  logic                              outside_q;
+  logic                              stray_seen_q;
   logic                              discard_q;
   logic                              in_line_q;
   beat_idx_t                         beat_idx_q;
-  beat_idx_t                         last_idx_q;
+  beat_idx_t                         penult_idx_q;
   logic          [MSA_IN_DATA_W-1:0] half_q;
 
+  logic                              lost;
   logic                              take_sof;
+  logic                              orphan;
+  logic                              stray;
   logic                              frame_on;
   logic                              beat_in_line;
   logic                              first_beat;
   beat_idx_t                         beat_idx;
-  beat_idx_t                         last_idx;
   logic                              at_last;
   logic                              truncated;
   logic                              too_long;
@@ -75,6 +80,7 @@ module msa_rx
   assign s_axis_tready = ready_q & ~stopped;
   assign accept        = s_axis_tvalid & s_axis_tready;
   assign commit        = accept & s_axis_tuser[0];
+  assign lost          = s_axis_tvalid & ~s_axis_tready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) beat_valid_q <= 1'b0;
@@ -93,13 +99,15 @@ module msa_rx
   // line tracking
   // The frame set is read here, one clock after the commit edge, so the beat that commits a
   // frame already sees its own configuration and the pending set is never needed.
+  // Widths are at least two beats, so the first beat of a line is never its last and the
+  // length check compares the previous index with the last but one.
   assign take_sof     = beat_valid_q & beat_sof_q;
-  assign frame_on     = take_sof ? cfg_frame.enable : frame_on_q;
+  assign orphan       = beat_valid_q & ~beat_sof_q & outside_q;
+  assign frame_on     = take_sof ? cfg_frame.enable : frame_on_q & ~outside_q;
   assign beat_in_line = beat_valid_q & frame_on & (take_sof | ~discard_q);
   assign first_beat   = take_sof | ~in_line_q;
   assign beat_idx     = first_beat ? '0 : beat_idx_q + 1'b1;
-  assign last_idx     = take_sof ? beat_idx_t'((cfg_frame.width >> 2) - 1'b1) : last_idx_q;
-  assign at_last      = beat_idx == last_idx;
+  assign at_last      = ~first_beat & (beat_idx_q == penult_idx_q);
   assign truncated    = beat_in_line & beat_last_q & ~at_last;
   assign too_long     = beat_in_line & at_last & ~beat_last_q;
   assign good_end     = beat_in_line & at_last & beat_last_q;
@@ -107,14 +115,14 @@ module msa_rx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_on_q <= 1'b0;
-      discard_q  <= 1'b0;
-      in_line_q  <= 1'b0;
-      beat_idx_q <= '0;
-      last_idx_q <= '0;
+      frame_on_q   <= 1'b0;
+      discard_q    <= 1'b0;
+      in_line_q    <= 1'b0;
+      beat_idx_q   <= '0;
+      penult_idx_q <= '0;
     end else if (beat_valid_q) begin
       frame_on_q <= frame_on;
-      if (take_sof) last_idx_q <= last_idx;
+      if (take_sof) penult_idx_q <= beat_idx_t'((cfg_frame.width >> 2) - MSA_COL_W'(2));
 
       if (beat_in_line) begin
         beat_idx_q <= beat_idx;
@@ -126,6 +134,26 @@ module msa_rx
       end else if (discard_q && beat_last_q) begin
         discard_q <= 1'b0;
       end
+    end
+  end
+
+  // beats outside a frame
+  // After a core reset, and after a beat is lost while stopped, every beat up to the next start
+  // of frame is discarded. The first lost or discarded beat of each such stretch is reported.
+  assign stray = (lost | orphan) & ~stray_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outside_q    <= 1'b1;
+      stray_seen_q <= 1'b0;
+    end else if (lost) begin
+      outside_q    <= 1'b1;
+      stray_seen_q <= 1'b1;
+    end else if (take_sof) begin
+      outside_q    <= 1'b0;
+      stray_seen_q <= 1'b0;
+    end else if (orphan) begin
+      stray_seen_q <= 1'b1;
     end
   end
 
@@ -142,6 +170,7 @@ module msa_rx
   logic word_valid_q;
   logic trunc_q;
   logic long_q;
+  logic stray_q;
   logic commit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -154,6 +183,7 @@ module msa_rx
       word_valid_q  <= 1'b0;
       trunc_q       <= 1'b0;
       long_q        <= 1'b0;
+      stray_q       <= 1'b0;
       commit_q      <= 1'b0;
     end else begin
       frame_start_q <= take_sof;
@@ -164,6 +194,7 @@ module msa_rx
       word_valid_q  <= pack_word;
       trunc_q       <= truncated;
       long_q        <= too_long;
+      stray_q       <= stray;
       commit_q      <= commit;
     end
   end
@@ -183,8 +214,9 @@ module msa_rx
     if (beat_in_line && first_beat) line_exposure <= take_sof ? MSA_EXP_LONG : beat_exposure_q;
   end
 
+  // word_valid qualifies the word, so the load ignores the length checks
   always_ff @(posedge clk) begin
-    if (pack_word) word_data <= {beat_data_q, half_q};
+    if (beat_in_line && beat_idx[0]) word_data <= {beat_data_q, half_q};
   end
 
   assign frame_start = frame_start_q;
@@ -195,15 +227,25 @@ module msa_rx
   assign word_valid  = word_valid_q;
   assign sof_pending = take_sof | frame_start_q;
 
+  // Short lines of a forced linear frame need the stagger buffer only for their faults, or for
+  // the line-gap watchdog, which keeps its own clock running.
+  logic line_dropped;
+
+  assign line_dropped = frame_linear & (line_exposure == MSA_EXP_SHORT);
+  assign stagger_wake = frame_start_q | line_abort_q |
+      ((line_start_q | line_end_q | word_valid_q) & ~line_dropped);
+
   always_comb begin
     events             = '0;
     events.frame_start = commit_q;
     events.trunc_line  = trunc_q;
     events.long_line   = long_q;
+    events.sof_err     = stray_q;
+    events.frame_bad   = stray_q;
   end
 
   assign busy = ~ready_q | beat_valid_q | frame_start_q | line_start_q | line_end_q |
-      line_abort_q | word_valid_q | commit_q;
+      line_abort_q | word_valid_q | stray_q | commit_q;
 
   // the frame set is taken one clock after the commit, so the pending set is not read, and only
   // the input fields of the frame set are
@@ -228,5 +270,11 @@ module msa_rx
 
   a_no_accept_in_reset :
   assert property (@(posedge clk) !ready_q |-> !s_axis_tready);
+
+  a_orphan_not_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) orphan |-> !beat_in_line);
+
+  a_stray_once :
+  assert property (@(posedge clk) disable iff (!rst_n) stray_q |-> !stray);
 
 endmodule

@@ -203,6 +203,7 @@ module msa_stagger
   slot_t free_long_slot;
   slot_t free_short_slot;
   logic  all_free;
+  logic  slots_busy;
 
   msa_stagger_slots #(
       .SLOTS(SLOTS),
@@ -236,7 +237,8 @@ module msa_stagger
       .short_avail    (short_avail),
       .long_front     (long_front),
       .short_front    (short_front),
-      .all_free       (all_free)
+      .all_free       (all_free),
+      .busy           (slots_busy)
   );
 
   // sram port
@@ -329,7 +331,7 @@ module msa_stagger
       .back_ready     (back_ready),
       .frame_done     (frame_done),
       .credits_full   (credits_full),
-      .idle           (head_idle)
+      .idle_next      (head_idle)
   );
 
   // events
@@ -362,7 +364,7 @@ module msa_stagger
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sleep_q <= 1'b1;
-    else sleep_q <= head_idle & ~frame_take & ~storing & ~wr_active_q & port_idle & ~new_frame;
+    else sleep_q <= head_idle & ~storing & ~wr_active_q & port_idle & ~new_frame;
   end
 
   assign sleep = sleep_q;
@@ -375,7 +377,7 @@ module msa_stagger
     status.linear       = head_active & linear_q[head_tag];
   end
 
-  assign busy = ~sleep_q | (events_q != '0) | gap_running | ~credits_full;
+  assign busy = ~sleep_q | (events_q != '0) | gap_running | ~credits_full | slots_busy;
 
   // the frame parameters come from msa_rx, aligned with its line events
   logic unused_cfg;

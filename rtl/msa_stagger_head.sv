@@ -50,7 +50,7 @@ module msa_stagger_head
     input  logic                                back_ready,
     input  logic                                frame_done,
     output logic                                credits_full,
-    output logic                                idle
+    output logic                                idle_next
 );
 
   localparam int unsigned ROW_W = MSA_ROW_W + 1;
@@ -408,7 +408,13 @@ module msa_stagger_head
   assign credits_full = credits_q == CREDIT_W'(CREDITS);
   assign active = state_q != HEAD_IDLE;
   assign head_tag = tag_q;
-  assign idle = state_q == HEAD_IDLE & req_state_q == REQ_IDLE & ~rdq_valid_q & ~issue_valid_q;
+
+  // The head reports idle for the next clock, so that the buffer sleeps from the frame_done
+  // clock on. No state but HEAD_RUN and HEAD_FILL issues or reads, and a stored frame that
+  // waits for the head keeps the clock running until it is taken.
+  assign idle_next = req_state_q == REQ_IDLE & ~rdq_valid_q & ~frame_ready &
+      ((state_q == HEAD_IDLE) | (state_q == HEAD_WAIT & frame_done) |
+       (state_q == HEAD_END & credits_full & drain_q == '0));
 
   // assertions
   a_credit_bound :
@@ -443,6 +449,9 @@ module msa_stagger_head
 
   a_issue_needs_credit :
   assert property (@(posedge clk) disable iff (!rst_n) go && out_pixel |-> credits_q != '0);
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_next |-> !go && !load);
 
   a_fill_only_after_output :
   assert property (@(posedge clk) disable iff (!rst_n) go_fill |-> row_q >= row_t'(2));

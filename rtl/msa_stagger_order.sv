@@ -2,7 +2,10 @@ module msa_stagger_order
   import msa_pkg::*;
 (
     input  logic                 clk,
+    // lint_off: the assertions read the reset in disable iff
+    /* verilator lint_off SYNCASYNCNET */
     input  logic                 rst_n,
+    /* verilator lint_on SYNCASYNCNET */
     input  logic                 frame_start,
     input  logic                 frame_enable,
     input  logic                 frame_linear,
@@ -39,7 +42,10 @@ module msa_stagger_order
   logic         [ 5:0] stagger_q;
   logic         [19:0] gap_max_q;
 
-  logic                forced_linear;
+  logic                reached_q;
+  logic                expect_long_q;
+  logic                enter_ok_q;
+
   logic                frame_linear_now;
   logic                reached;
   logic                is_long;
@@ -68,22 +74,63 @@ module msa_stagger_order
   end
 
   // expected exposure
-  assign forced_linear = linear_force_q;
-  assign frame_linear_now = forced_linear | auto_linear_q;
-  assign reached = long_count_q >= height_q && (frame_linear_now || short_count_q >= height_q);
-  assign is_long = line_exposure == MSA_EXP_LONG;
-  assign forced_short = forced_linear & ~is_long;
+  // The order state is registered from the next counts, so a line start sees it without the
+  // count comparisons in its path.
+  function automatic logic reached_of(msa_row_idx_t long_count, msa_row_idx_t short_count,
+                                      msa_row_idx_t height, logic linear_now);
+    return long_count >= height && (linear_now || short_count >= height);
+  endfunction
 
-  always_comb begin
-    if (frame_linear_now) expect_long = 1'b1;
-    else if (long_count_q < msa_row_idx_t'(stagger_q)) expect_long = 1'b1;
-    else if (long_count_q < height_q)
-      expect_long = short_count_q + msa_row_idx_t'(stagger_q) != long_count_q;
-    else expect_long = 1'b0;
+  function automatic logic expect_long_of(msa_row_idx_t long_count, msa_row_idx_t short_count,
+                                          msa_row_idx_t height, logic [5:0] stagger,
+                                          logic linear_now);
+    if (linear_now) return 1'b1;
+    if (long_count < msa_row_idx_t'(stagger)) return 1'b1;
+    if (long_count < height) return short_count + msa_row_idx_t'(stagger) != long_count;
+    return 1'b0;
+  endfunction
+
+  function automatic logic enter_ok_of(msa_row_idx_t long_count, msa_row_idx_t short_count,
+                                       logic [5:0] stagger, logic linear_now,
+                                       logic expect_long_now);
+    return ~linear_now & ~expect_long_now & long_count == msa_row_idx_t'(stagger) &
+        short_count == '0;
+  endfunction
+
+  msa_row_idx_t long_next;
+  msa_row_idx_t short_next;
+  msa_row_idx_t height_next;
+  logic   [5:0] stagger_next;
+  logic         linear_next;
+  logic         expect_long_next;
+
+  assign height_next = frame_start ? frame_height : height_q;
+  assign stagger_next = frame_start ? frame_stagger : stagger_q;
+  assign linear_next = frame_start ? frame_linear : linear_force_q | auto_linear_q | linear_enter;
+  assign expect_long_next = expect_long_of(
+      long_next, short_next, height_next, stagger_next, linear_next
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reached_q     <= 1'b1;
+      expect_long_q <= 1'b0;
+      enter_ok_q    <= 1'b1;
+    end else begin
+      reached_q     <= reached_of(long_next, short_next, height_next, linear_next);
+      expect_long_q <= expect_long_next;
+      enter_ok_q    <= enter_ok_of(
+          long_next, short_next, stagger_next, linear_next, expect_long_next
+      );
+    end
   end
 
-  assign enter_linear = ~frame_linear_now & is_long & ~expect_long &
-      long_count_q == msa_row_idx_t'(stagger_q) & short_count_q == '0;
+  assign frame_linear_now = linear_force_q | auto_linear_q;
+  assign reached = reached_q;
+  assign expect_long = expect_long_q;
+  assign is_long = line_exposure == MSA_EXP_LONG;
+  assign forced_short = linear_force_q & ~is_long;
+  assign enter_linear = is_long & enter_ok_q;
   assign legal = (is_long == expect_long) | enter_linear;
 
   // line classification
@@ -95,6 +142,18 @@ module msa_stagger_order
   assign line_store = frame_start ? frame_enable : counted & legal;
   assign early_sof = frame_start & active_q & ~(reached & ~open_q);
 
+  always_comb begin
+    long_next  = long_count_q;
+    short_next = short_count_q;
+    if (frame_start) begin
+      long_next  = msa_row_idx_t'(1);
+      short_next = '0;
+    end else if (active_q && counted) begin
+      if (is_long && long_count_q != COUNT_MAX) long_next = long_count_q + 1'b1;
+      if (!is_long && short_count_q != COUNT_MAX) short_next = short_count_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q      <= 1'b0;
@@ -102,20 +161,18 @@ module msa_stagger_order
       short_count_q <= '0;
       auto_linear_q <= 1'b0;
       open_q        <= 1'b0;
-    end else if (frame_start) begin
-      active_q      <= frame_enable;
-      long_count_q  <= msa_row_idx_t'(1);
-      short_count_q <= '0;
-      auto_linear_q <= 1'b0;
-      open_q        <= frame_enable & ~line_close;
-    end else if (active_q) begin
-      if (counted) begin
-        if (is_long && long_count_q != COUNT_MAX) long_count_q <= long_count_q + 1'b1;
-        if (!is_long && short_count_q != COUNT_MAX) short_count_q <= short_count_q + 1'b1;
+    end else begin
+      long_count_q  <= long_next;
+      short_count_q <= short_next;
+      if (frame_start) begin
+        active_q      <= frame_enable;
+        auto_linear_q <= 1'b0;
+        open_q        <= frame_enable & ~line_close;
+      end else if (active_q) begin
+        if (linear_enter) auto_linear_q <= 1'b1;
+        if (counted) open_q <= ~line_close;
+        else if (line_close) open_q <= 1'b0;
       end
-      if (linear_enter) auto_linear_q <= 1'b1;
-      if (counted) open_q <= ~line_close;
-      else if (line_close) open_q <= 1'b0;
     end
   end
 
@@ -141,6 +198,14 @@ module msa_stagger_order
   assign linear   = frame_linear_now;
 
   // assertions
+  logic [2:0] order_now;
+
+  assign order_now = {
+    reached_of(long_count_q, short_count_q, height_q, frame_linear_now),
+    expect_long_of(long_count_q, short_count_q, height_q, stagger_q, frame_linear_now),
+    enter_ok_of(long_count_q, short_count_q, stagger_q, frame_linear_now, expect_long_q)
+  };
+
   a_stagger_below_height :
   assert property (@(posedge clk) disable iff (!rst_n)
       active_q |-> msa_row_idx_t'(stagger_q) < height_q);
@@ -152,6 +217,10 @@ module msa_stagger_order
 
   a_linear_once :
   assert property (@(posedge clk) disable iff (!rst_n) linear_enter |-> !auto_linear_q);
+
+  a_order_state_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {reached_q, expect_long_q, enter_ok_q} == order_now);
 
   a_gap_fires_once :
   assert property (@(posedge clk) disable iff (!rst_n) gap_err |=> !gap_err);

@@ -37,7 +37,8 @@ module msa_stagger_slots
     output logic                       short_avail,
     output logic          [SLOT_W-1:0] long_front,
     output logic          [SLOT_W-1:0] short_front,
-    output logic                       all_free
+    output logic                       all_free,
+    output logic                       busy
 );
 
   localparam int unsigned QDEPTH = SLOTS + 1;
@@ -68,7 +69,9 @@ module msa_stagger_slots
 
   // candidates
   // The lowest and the highest free slot are both kept, because a start of frame can cut a
-  // line one clock after it took a slot and then allocates again in the next clock.
+  // line one clock after it took a slot and then allocates again in the next clock. They are
+  // one clock behind the ownership mask, so the unit stays busy for one clock after each change
+  // and resets to the empty buffer's values.
   slot_t                   low_next;
   slot_t                   high_next;
   logic                    any_free;
@@ -101,12 +104,12 @@ module msa_stagger_slots
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_q      <= 1'b0;
-      low_valid_q  <= 1'b0;
-      high_valid_q <= 1'b0;
+      low_valid_q  <= 1'b1;
+      high_valid_q <= SLOTS > 1;
       low_q        <= '0;
-      high_q       <= '0;
+      high_q       <= slot_t'(SLOTS - 1);
       low_base_q   <= '0;
-      high_base_q  <= '0;
+      high_base_q  <= slot_base(slot_t'(SLOTS - 1));
     end else begin
       alloc_q      <= alloc;
       low_valid_q  <= any_free;
@@ -145,6 +148,15 @@ module msa_stagger_slots
   end
 
   assign all_free = in_use_q == '0;
+
+  logic changed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) changed_q <= 1'b0;
+    else changed_q <= alloc | free_line | free_long | free_short | free_frame;
+  end
+
+  assign busy = changed_q;
 
   // line queues, long first
   qptr_t rd_q      [NUM_QUEUES];
@@ -188,6 +200,10 @@ module msa_stagger_slots
   assign short_front = entry_q[1][rd_q[1]];
 
   // assertions
+  a_candidates_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !changed_q |-> low_valid_q == any_free && (!any_free || low_q == low_next));
+
   a_alloc_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> cand_valid && !in_use_q[cand_slot]);
 
@@ -212,6 +228,11 @@ module msa_stagger_slots
   )) + 32'(occupancy(
       wr_q[1], rd_q[1]
   )) <= SLOTS);
+
+  a_pointers_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(rd_q[0]) < QDEPTH && 32'(wr_q[0]) < QDEPTH && 32'(rd_q[1]) < QDEPTH &&
+      32'(wr_q[1]) < QDEPTH);
 
   a_pushed_slot_in_use :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> in_use_q[push_slot]);

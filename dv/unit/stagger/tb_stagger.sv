@@ -45,13 +45,36 @@ module stagger_dut
   logic                                line_fault;
   logic                                word_valid;
   logic          [MSA_WORD_DATA_W-1:0] word_data;
+  logic                                stagger_wake;
   msa_events_t                         rx_events;
   msa_events_t                         stagger_events;
   logic                                rx_busy;
   logic                                stagger_busy;
+  logic                                rx_en;
+  logic                                stagger_en;
+  logic                                rx_clk;
+  logic                                stagger_clk;
+
+  // clock gates with the enables of the core, the intake watching the stream while stopped
+  assign rx_en      = s_axis_tvalid | rx_busy;
+  assign stagger_en = ~stopped & (stagger_wake | stagger_busy | credit_return | frame_done);
+
+  msa_clk_gate u_rx_gate (
+      .clk    (clk),
+      .en     (rx_en),
+      .test_en(1'b0),
+      .gclk   (rx_clk)
+  );
+
+  msa_clk_gate u_stagger_gate (
+      .clk    (clk),
+      .en     (stagger_en),
+      .test_en(1'b0),
+      .gclk   (stagger_clk)
+  );
 
   msa_rx u_rx (
-      .clk          (clk),
+      .clk          (rx_clk),
       .rst_n        (rst_n),
       .cfg_frame    (cfg_frame),
       .cfg_pending  (cfg_pending),
@@ -77,6 +100,7 @@ module stagger_dut
       .line_fault   (line_fault),
       .word_valid   (word_valid),
       .word_data    (word_data),
+      .stagger_wake (stagger_wake),
       .events       (rx_events),
       .busy         (rx_busy)
   );
@@ -84,7 +108,7 @@ module stagger_dut
   msa_stagger #(
       .CREDITS(CREDITS)
   ) u_stagger (
-      .clk              (clk),
+      .clk              (stagger_clk),
       .rst_n            (rst_n),
       .cfg_frame        (cfg_frame),
       .sof_pending      (sof_pending),
@@ -119,6 +143,9 @@ module stagger_dut
 
   assign events = rx_events | stagger_events;
   assign busy   = rx_busy | stagger_busy;
+
+  a_events_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) (rx_events & stagger_events) == '0);
 
 endmodule
 
@@ -353,9 +380,43 @@ module tb;
     if (rst_n && sleep && (issue_valid || status.head_active)) fail("head active while asleep");
   end
 
-  // the sensor is never stalled
+  // the sensor is never stalled, and only the tests of lost beats offer one while TREADY is low
+  bit allow_lost;
+  int lost_beats;
+
   always @(posedge clk) begin
-    if (rst_n && s_axis_tvalid && !s_axis_tready) fail("beat offered while TREADY is low");
+    if (rst_n && s_axis_tvalid && !s_axis_tready) begin
+      if (allow_lost) lost_beats++;
+      else fail("beat offered while TREADY is low");
+    end
+  end
+
+  // beats outside a frame never reach the stagger buffer as lines
+  bit no_lines;
+  int stray_lines;
+
+  always @(posedge clk) begin
+    if (rst_n && no_lines && (dut.line_start || dut.frame_start)) stray_lines++;
+  end
+
+  // Blanking runs from the frame_done clock to the accepted start of frame. The enable read at
+  // an edge is the one that decides whether the stagger buffer is clocked there.
+  bit power_watch;
+  bit blank_q;
+  int blank_clocks;
+  int blank_enables;
+
+  always @(posedge clk) begin
+    if (!rst_n || !power_watch) begin
+      blank_q <= 1'b0;
+    end else begin
+      if (blank_q) begin
+        blank_clocks++;
+        if (dut.stagger_en) blank_enables++;
+      end
+      if (frame_done) blank_q <= 1'b1;
+      if (commit) blank_q <= 1'b0;
+    end
   end
 
   // back end: fixed latency, output fifo of CREDITS entries, sink with backpressure
@@ -1251,6 +1312,139 @@ module tb;
     run_frame(new_frame(64, 12, 4, 0));
   endtask
 
+  // The stop comes at frame end, and the next frame starts while stopped. The wake comes in its
+  // second line, so the intake sees the rest of that line and the later lines with no start of
+  // frame. They are discarded with one SOF_ERR and one FRAME_BAD, and the next frame is exact.
+  task automatic test_stray_stop();
+    frame_c lost_frame;
+    beat_gap_pct   = 0;
+    sink_ready_pct = 95;
+    back_ready_pct = 100;
+    run_frame(new_frame(64, 12, 4), 0);
+    close_pending(1'b0, 0);
+    wait_drained();
+    sram_accesses_before = sram_accesses();
+    @(negedge clk);
+    stopped    = 1'b1;
+    allow_lost = 1'b1;
+    no_lines   = 1'b1;
+    lost_frame = new_frame(64, 12, 4);
+    lost_frame.period = 100;
+    lost_frame.exp_bad = 1;
+    configure(lost_frame);
+    fork
+      send_lines(lost_frame, 0);
+      begin
+        while (lost_beats < 20) @(posedge clk);
+        @(negedge clk);
+        stopped = 1'b0;
+      end
+    join
+    idle(8);
+    allow_lost = 1'b0;
+    no_lines   = 1'b0;
+    exp_min[EV_SOF]++;
+    exp_max[EV_SOF]++;
+    exp_min[EV_BAD]++;
+    exp_max[EV_BAD]++;
+    if (lost_beats < 20) fail($sformatf("only %0d beats were lost while stopped", lost_beats));
+    if (stray_lines != 0) fail($sformatf("%0d lines outside a frame reached the buffer", stray_lines));
+    if (sram_accesses() != sram_accesses_before)
+      fail($sformatf("beats outside a frame made %0d sram accesses",
+                     sram_accesses() - sram_accesses_before));
+    run_frame(new_frame(64, 12, 4), 0);
+    run_frame(new_frame(64, 10, 3), 0);
+  endtask
+
+  // A core reset in the middle of a frame while the sensor goes on sending it. The rest of the
+  // frame is discarded with one SOF_ERR and one FRAME_BAD, and the next frames are exact.
+  task automatic test_stray_reset();
+    frame_c cut;
+    beat_gap_pct   = 0;
+    sink_ready_pct = 95;
+    back_ready_pct = 100;
+    run_frame(new_frame(64, 12, 4), 0);
+    cut        = new_frame(64, 16, 4);
+    cut.period = 100;
+    fork
+      run_frame(cut, 0);
+      begin
+        while (cut.start_times.size() < 7) @(posedge clk);
+        repeat (5) @(posedge clk);
+        allow_lost = 1'b1;
+        @(negedge clk);
+        rst_n = 1'b0;
+        repeat (4) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b1;
+        if (head_frame != null) head_frame.exp_bad = 2;
+        head_finish();
+        foreach (got_events[kind]) begin
+          got_events[kind] = 0;
+          exp_min[kind]    = 0;
+          exp_max[kind]    = 0;
+        end
+        credits_model = CREDITS;
+        no_lines      = 1'b1;
+        sram_accesses_before = sram_accesses();
+      end
+    join
+    idle(8);
+    // the start of frame of the cut frame was counted before the reset
+    exp_min[EV_START]--;
+    exp_max[EV_START]--;
+    cut.exp_bad   = 2;
+    pending_frame = null;
+    allow_lost    = 1'b0;
+    no_lines      = 1'b0;
+    exp_min[EV_SOF]++;
+    exp_max[EV_SOF]++;
+    exp_min[EV_BAD]++;
+    exp_max[EV_BAD]++;
+    if (stray_lines != 0) fail($sformatf("%0d lines outside a frame reached the buffer", stray_lines));
+    if (sram_accesses() != sram_accesses_before)
+      fail($sformatf("beats outside a frame made %0d sram accesses",
+                     sram_accesses() - sram_accesses_before));
+    run_frame(new_frame(64, 12, 4), 0);
+    run_frame(new_frame(96, 10, 3), 0);
+  endtask
+
+  // Frames separated by blanking: staggered, forced linear with short lines after the output
+  // has ended, single exposure, and forced linear at stagger 1 with a line gap that holds only
+  // because the discarded short lines restart the watchdog. The stagger buffer must not be
+  // clocked in blanking.
+  task automatic test_power();
+    frame_c frame;
+    beat_gap_pct   = 0;
+    sink_ready_pct = 95;
+    back_ready_pct = 100;
+    power_watch    = 1'b1;
+    for (int kind = 0; kind < 4; kind++) begin
+      unique case (kind)
+        0: frame = new_frame(64, 12, 4);
+        1: frame = new_frame(64, 12, 6, 1, 1);
+        2: frame = new_frame(64, 12, 4, 0);
+        default: begin
+          frame = new_frame(64, 10, 1, 1, 1, 1, 150);
+          foreach (frame.lines[index]) begin
+            frame.lines[index].slot = index;
+            frame.lines[index].half = 0;
+          end
+        end
+      endcase
+      frame.period = 100;
+      run_frame(frame, 0);
+      close_pending(1'b0, 0);
+      wait_drained();
+      idle(300);
+    end
+    power_watch = 1'b0;
+    $display("blanking: %0d clocks, stagger buffer enabled in %0d", blank_clocks, blank_enables);
+    if (blank_clocks < 4 * 300) fail("blanking was not observed after every frame");
+    if (blank_enables != 0)
+      fail($sformatf("stagger buffer clocked in %0d clocks of blanking", blank_enables));
+  endtask
+
   task automatic test_throughput();
     frame_c frame;
     longint line_time;
@@ -1300,6 +1494,13 @@ module tb;
     sink_pause     = 1'b0;
     measure        = 1'b0;
     wait_for_head  = 1'b1;
+    allow_lost     = 1'b0;
+    lost_beats     = 0;
+    no_lines       = 1'b0;
+    stray_lines    = 0;
+    power_watch    = 1'b0;
+    blank_clocks   = 0;
+    blank_enables  = 0;
     foreach (got_events[index]) begin
       got_events[index] = 0;
       exp_min[index]    = 0;
@@ -1333,6 +1534,9 @@ module tb;
       "blanking": test_blanking();
       "throughput": test_throughput();
       "reset": test_reset();
+      "stray_stop": test_stray_stop();
+      "stray_reset": test_stray_reset();
+      "power": test_power();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_frames();
