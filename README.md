@@ -36,6 +36,8 @@ SystemVerilog for the ASAP7 reference flow.
   returns the long value exactly where the short weight is zero.
 - APB4 registers with a pending set committed at start of frame, a pipeline set that travels with
   its frame, saturating error counters, ECC error injection and a level interrupt.
+- Per-exposure 256-bin log histograms and clipped-pixel counts in an 8 x 8 zone grid, double
+  buffered and read through an APB window.
 - AMBA Q-channel for quiescence between frames.
 - A clock gate per unit, and enables on every pipeline register.
 
@@ -76,13 +78,23 @@ Python 3 with NumPy generates the scenes. The tools used are listed in tools/REA
 | throughput, 3840-wide rows, STAGGER 32, sink ready 95% | one pixel per clock on every active line, no input loss | 1.0000 pixel per ready clock, 0 beats lost, both variants | `make test TESTS='top_*_throughput'` |
 | merge accuracy, noise-free static scenes | within 1 LSB or 2^-12 relative for 99.9% of pixels | 100% of 121,856 pixels | `make test TESTS=top_front_accuracy` |
 | power, stopped units in linear frames | zero enables and SRAM accesses | zero | `make test TESTS='top_*_power'` |
-| power, blanking | zero enables and SRAM accesses | see known issues | `make test TESTS='top_*_power'` |
+| power, blanking | zero enables and SRAM accesses | zero | `make test TESTS='top_*_power'` |
+| synthesis at 575 MHz, ASAP7 slow corner, ideal clock | no negative slack | front +5.6 ps (99,572 cells, 51 SRAM macros), companion +60.4 ps (102,255 cells) | `make synth` |
 
 ## Known issues
 
 - The temporal filter (`msa_tnr`) and the reference DMA (`msa_refdma`) are not built. The front
   variant marks every pixel BYPASS and its AXI4 master drives no valid. Review findings 2, 3, 6, 7,
   12, 13 and 15 are therefore not yet covered by tests, and the denoising and reference-traffic
-  targets are not measured.
-- The statistics unit (`msa_stats`) is not built. Window reads end with PSLVERR.
-- No formal proof, coverage measurement or layout has been run yet.
+  targets are not measured. Their mutant shares are not drawn.
+- No formal proof (pairing, reserved tracker entry), no line and branch coverage in Verilator, no
+  layout (`make pnr`) and no equivalence check have been run. The top-level testbench compiles in
+  Verilator's front end, but has not been run there.
+- The synthesis figures are ideal-clock slacks of synthesis alone. The margins are thin (front
+  +5.6 ps, on the APB read path to the port), and the layout will decide.
+- The unit tests of `msa_ctrl`, `msa_rx` and `msa_stagger` were written by their designers; the
+  top-level tests, written from the specification alone, are the independent check of both.
+- A static noisy scene with motion detection on at ratios 16 and 256 (the ratio-scaled noise
+  model, design review row 19) has no test yet.
+- The reset synchronizers have no reset of their own, so the synchronized resets are unknown for
+  the first three clocks after power-up. The testbenches switch assertions on only after that.
