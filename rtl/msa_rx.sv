@@ -237,7 +237,6 @@ module msa_rx
 
   always_comb begin
     events             = '0;
-    events.frame_start = commit_q;
     events.trunc_line  = trunc_q;
     events.long_line   = long_q;
     events.sof_err     = stray_q;

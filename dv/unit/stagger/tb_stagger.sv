@@ -351,7 +351,9 @@ module tb;
       got_events[EV_BAD] += int'(events.frame_bad);
       got_events[EV_SEC] += int'(events.stg_sec[0]) + int'(events.stg_sec[1]);
       got_events[EV_DED] += int'(events.stg_ded[0]) + int'(events.stg_ded[1]);
-      got_events[EV_START] += int'(events.frame_start);
+      // msa_ctrl raises FRAME_START from the commit pulse
+      got_events[EV_START] += int'(commit);
+      if (events.frame_start) fail("the intake raised FRAME_START, which belongs to the commit");
     end
   end
 
