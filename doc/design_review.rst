@@ -170,5 +170,6 @@ A second reading of the plan found the cases below, each of which held for the p
      - serious
      - ``MOT_A`` and ``MOT_B`` hold ``(1 + R) a`` and ``(1 + R^2) b``, sized for R = 256, and
        software rewrites them with the ratio (interface "Motion confidence").
-     - ``motion_*`` covers the arithmetic at the register maxima. A static noisy scene at ratios
-       16 and 256 with motion on is not yet covered.
+     - ``top_*_motion_noise_*`` (a static noisy scene at ratios 1, 16 and 256 reads as still with
+       the scaled registers and as moving with the plain ones), ``top_*_motion_edge``,
+       ``motion_*``.

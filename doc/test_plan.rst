@@ -56,6 +56,11 @@ Corner cases
        ``ctrl_*``
    * - Q-channel: accept, late wake, deny mid-frame, APB wake, deny during APB
      - ``top_*_q_*``
+   * - registers: reset values, access, strobes, PSLVERR, commit, clamps, interrupt, statistics
+       window
+     - ``top_*_regs_*`` (an independent register model), ``ctrl_*``
+   * - motion against the ratio-scaled noise model, and a moving edge
+     - ``top_*_motion_noise_*``, ``top_*_motion_edge``
 
 Targets
 =======
@@ -103,7 +108,3 @@ test when its unit lands.
      - Q-channel test with the AXI memory model at 1,000-cycle latency
    * - a reference table change between frames: next frame bypassed, no reads, then filtering
      - top-level test changing REF_SEG between frames
-   * - motion confidence on a static noisy scene at ratios 16 and 256 with the ratio-scaled noise
-       model: static pixels read as no motion
-     - top-level test on the noisy scenes with ``MOT_A`` and ``MOT_B`` set by the rule of interface
-       "Motion confidence"

@@ -178,9 +178,12 @@ module tb;
     end
     if (!presetn && apb_reset_edges >= 3 && apb_req.psel && apb_req.penable && apb_rsp.pready === 1'b1)
       tb_error("APB transfer completed while presetn is asserted");
-    if (aresetn && core_reset_edges == 0 && qacceptn === 1'b0 && qreqn === 1'b0 && s_tready === 1'b1)
+    if (powered_up && aresetn && core_reset_edges == 0 && qacceptn === 1'b0 && qreqn === 1'b0 &&
+        s_tready === 1'b1)
       tb_error("TREADY high while the Q-channel is stopped");
-    if (qacceptn === 1'b0 && qdeny === 1'b1) tb_error("QACCEPTn low and QDENY high together");
+    // before the first reset the outputs are undefined
+    if (powered_up && qacceptn === 1'b0 && qdeny === 1'b1)
+      tb_error("QACCEPTn low and QDENY high together");
   end
 
   // qactive follows a sensor beat or an APB select within one clock

@@ -1345,6 +1345,13 @@ task automatic run_test(string name);
     "throughput": test_throughput();
     "accuracy": test_accuracy();
     "power": test_power();
+    "regs_reset", "regs_access", "regs_decode", "regs_stats", "regs_commit", "regs_commit_edge", "regs_clamp",
+    "regs_clamp_height", "regs_irq": run_regs_test(name);
+    "motion_noise": test_motion_noise();
+    "motion_edge": test_motion_edge();
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
+
+`include "tb_top_regs.svh"
+`include "tb_top_motion.svh"

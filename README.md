@@ -92,9 +92,9 @@ Python 3 with NumPy generates the scenes. The tools used are listed in tools/REA
   Verilator's front end, but has not been run there.
 - The synthesis figures are ideal-clock slacks of synthesis alone. The margins are thin (front
   +5.6 ps, on the APB read path to the port), and the layout will decide.
-- The unit tests of `msa_ctrl`, `msa_rx` and `msa_stagger` were written by their designers; the
-  top-level tests, written from the specification alone, are the independent check of both.
-- A static noisy scene with motion detection on at ratios 16 and 256 (the ratio-scaled noise
-  model, design review row 19) has no test yet.
+- The unit tests of `msa_ctrl`, `msa_rx` and `msa_stagger` were written by their designers. The
+  top-level tests, written from the specification alone, are the independent check of these units.
+- Counter saturation at 0xFFFF and a counter access in the clock of an increment are checked only
+  in the control unit test, not at the top level.
 - The reset synchronizers have no reset of their own, so the synchronized resets are unknown for
   the first three clocks after power-up. The testbenches switch assertions on only after that.
