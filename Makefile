@@ -57,13 +57,14 @@ scenes:
 	  { echo "scene generation failed (log $(BUILD)/scenes.log)"; exit 1; }
 
 ci:
-	@rm -f $(BUILD)/{lint,test,elab}/results.txt
+	@rm -f $(BUILD)/{lint,test,elab,mutants}/results.txt
 	@$(MAKE) --no-print-directory lint KEEP_GOING=1
 	@$(MAKE) --no-print-directory test KEEP_GOING=1
 	@$(MAKE) --no-print-directory elab KEEP_GOING=1
+	@$(MAKE) --no-print-directory mutants KEEP_GOING=1
 	@echo "== total"
-	@$(call tally,$(BUILD)/lint/results.txt $(BUILD)/test/results.txt $(BUILD)/elab/results.txt) \
-	  | tee $(BUILD)/summary.txt
+	@$(call tally,$(BUILD)/lint/results.txt $(BUILD)/test/results.txt $(BUILD)/elab/results.txt \
+	  $(BUILD)/mutants/results.txt) | tee $(BUILD)/summary.txt
 
 lint:
 	@rm -rf $(BUILD)/lint && mkdir -p $(BUILD)/lint
@@ -96,9 +97,10 @@ synth:
 	  $(call synth_summary,$(BUILD)/synth/$(t).log);)
 	@$(call tally,$(BUILD)/synth/results.txt)
 
-# outside CI: the one-line faults of dv/mutants/mutants.tsv against their unit tests
+# the one-line faults of dv/mutants/mutants.tsv against their unit tests, one check each
 mutants:
-	@bash dv/mutants/run.sh
+	@echo "== mutants"
+	@JOBS=$(JOBS) bash dv/mutants/run.sh $(if $(KEEP_GOING),|| true)
 
 versions:
 	@$(tool_versions)

@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
 # dv/mutants/draw.sh UNIT...
-# Draws the share of one-line faults of each unit named and adds them to mutants.tsv. A unit is
-# drawn once, after its unit tests pass; rows already in the table are never redrawn.
+# Draws each named unit's share of the one-line faults into mutants.tsv once its unit tests pass.
+# A unit that lost rows is topped up to its share. Lines already in the table are never drawn again.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 helper="python3 dv/mutants/mutate.py"
+work=build/mutants/draw
 
 # share of the 30 faults: unit, control lines, data lines
 declare -A shares=(
@@ -25,9 +26,28 @@ random_source() {
   echo "$file"
 }
 
+# the intake is tested inside the stagger buffer testbench
+declare -A test_prefixes=([msa_rx]=stagger)
+
 unit_tests() {
-  local short=${1#msa_}
+  local short=${test_prefixes[$1]:-${1#msa_}}
   python3 tools/run_tests.py --list | grep -E "^${short}(_|$)" || true
+}
+
+rows_of() {
+  awk -F'\t' -v unit="$1" -v kind="$2" '$1 ~ /^M[0-9]+$/ && $2 == unit && $8 == kind { n++ } END { print n + 0 }' "$table"
+}
+
+# Candidates whose text is the old text of a row in the same file are dropped, because rows are
+# matched by text once their line has moved.
+fresh_candidates() {
+  $helper candidates "$@" | while IFS=$'\t' read -r file line kind; do
+    text=$(sed -n "${line}p" "$file")
+    if ! FILE=$file TEXT=$text awk -F'\t' \
+      '$1 ~ /^M[0-9]+$/ && $3 == ENVIRON["FILE"] && $5 == ENVIRON["TEXT"] { found = 1 } END { exit !found }' "$table"; then
+      printf '%s\t%s\t%s\n' "$file" "$line" "$kind"
+    fi
+  done
 }
 
 if [[ ! -f $table ]]; then
@@ -40,27 +60,43 @@ fi
 
 for unit in "$@"; do
   [[ -n ${shares[$unit]:-} ]] || { echo "$unit has no share of the mutants"; exit 1; }
-  if awk -F'\t' -v unit="$unit" '$2 == unit { found = 1 } END { exit !found }' "$table"; then
-    echo "$unit is already drawn"
+  read -r control data <<< "${shares[$unit]}"
+  control=$((control - $(rows_of "$unit" control)))
+  data=$((data - $(rows_of "$unit" data)))
+  if ((control <= 0 && data <= 0)); then
+    echo "$unit already has its share"
     continue
   fi
+
   mapfile -t files < <(ls rtl/"$unit".sv rtl/"$unit"_*.sv 2> /dev/null || true)
   ((${#files[@]})) || { echo "$unit has no RTL"; exit 1; }
   tests=$(unit_tests "$unit" | paste -sd, -)
   [[ -n $tests ]] || { echo "$unit has no unit test"; exit 1; }
-  make --no-print-directory test TESTS="${tests//,/ }" > /dev/null ||
-    { echo "the unit tests of $unit ($tests) do not pass"; exit 1; }
+  rm -rf "${work:?}/$unit"
+  python3 tools/run_tests.py --out "$work/$unit" --jobs "${JOBS:-$(nproc)}" ${tests//,/ } > /dev/null ||
+    { echo "the unit tests of $unit ($tests) do not pass (results in $work/$unit)"; exit 1; }
 
-  read -r control data <<< "${shares[$unit]}"
-  candidates=$($helper candidates "${files[@]}")
-  next=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table")
+  candidates=$(fresh_candidates "${files[@]}")
+
+  # ids of rows that left the table stay on comment lines, so that numbering carries on past them
+  next=$(awk -F'\t' '
+    $1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n }
+    /^# left M[0-9]+:/ { n = substr($0, 9) + 0; if (n > max) max = n }
+    END { print max + 1 }' "$table")
   for kind in control data; do
     count=${!kind}
-    ((count)) || continue
-    source=$(random_source "$unit-$kind")
-    picks=$(grep -P "\t$kind\$" <<< "$candidates" | shuf -n "$count" --random-source="$source")
+    ((count > 0)) || continue
+
+    # keyed by unit and kind, and also by the first new id where rows of the kind remain
+    key="$unit-$kind"
+    if (($(rows_of "$unit" "$kind"))); then
+      key="$key-$(printf 'M%02d' "$next")"
+    fi
+    source=$(random_source "$key")
+    picks=$(grep -P "\t$kind\$" <<< "$candidates" | shuf -n "$count" --random-source="$source" || true)
     rm -f "$source"
     (($(grep -c . <<< "$picks") == count)) || { echo "$unit has too few $kind lines"; exit 1; }
+
     while IFS=$'\t' read -r file line _; do
       id=$(printf 'M%02d' "$next")
       source=$(random_source "$id")

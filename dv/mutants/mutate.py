@@ -4,7 +4,7 @@
   mutate.py candidates FILE...          lines that some operator can change, with their class
   mutate.py operators FILE LINE         operators that apply to one line, in the fixed order
   mutate.py apply FILE LINE OPERATOR    the line as the operator changes it
-  mutate.py patch FILE LINE OLD NEW     replace the line, which must still read OLD
+  mutate.py patch FILE LINE OLD NEW     replace the line, which must still read OLD (or, moved, stand once)
 """
 
 import re
@@ -227,8 +227,12 @@ def main(argv):
     elif len(argv) == 5 and argv[0] == "patch":
         path, number, old, new = argv[1], int(argv[2]), argv[3], argv[4]
         lines = open(path).read().split("\n")
+        # a line that moved is found by its text, as long as it stands once in the file
         if number > len(lines) or lines[number - 1] != old:
-            raise SystemExit(f"{path}:{number} no longer reads the drawn line")
+            places = [index + 1 for index, text in enumerate(lines) if text == old]
+            if len(places) != 1:
+                raise SystemExit(f"{path}:{number} no longer reads the drawn line")
+            number = places[0]
         lines[number - 1] = new
         open(path, "w").write("\n".join(lines))
     else:

@@ -424,6 +424,16 @@ module tb_motion;
     drain();
   endtask
 
+  // a new set arrives with the first pixel after the unit has drained, with no idle clock between
+  task automatic config_without_gap(input int unsigned count);
+    for (int unsigned change = 0; change < count; change++) begin
+      drain();
+      cfg = random_config();
+      repeat ($urandom_range(1, 12)) send(scene_window(cfg));
+    end
+    drain();
+  endtask
+
   // reset in the middle of traffic drops the pixels in flight, and the next clock takes a pixel
   task automatic reset_in_traffic();
     repeat ($urandom_range(3, 8)) send(scene_window(cfg));
@@ -517,6 +527,7 @@ module tb_motion;
     set_config(random_config());
     reset_in_traffic();
     random_vectors(RANDOM_VECTORS);
+    config_without_gap(40);
 
     $display("sent %0d, checked %0d, lost in reset %0d, errors %0d", sent, checked, lost_in_reset,
              errors);
