@@ -58,8 +58,9 @@ and the review of the architecture with the test of each finding is
 
 ## Running
 
-The test command is `make ci`, which runs `make lint`, `make test` and `make elab` and ends with a
-line `N passed, N failed`. `.ci/run` installs what is missing and calls it.
+The test command is `make ci`, which runs `make lint`, `make test`, `make elab` and `make mutants`
+and ends with a line `N passed, N failed`. Known failures are listed in `dv/known_failures.txt` with
+their reasons; they run, are named on the line before the totals, and do not fail the run. `.ci/run` installs what is missing and calls it.
 
 | target | what it does |
 | --- | --- |
@@ -67,7 +68,7 @@ line `N passed, N failed`. `.ci/run` installs what is missing and calls it.
 | `make test` | every test line of `dv/**/*.tests` in the simulator, in parallel; `make test TESTS=NAME` runs one |
 | `make elab` | synthesis elaboration of each top, failing on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make synth` | synthesis of each top at the ASAP7 slow corner against `syn/msa.sdc` (not in CI) |
-| `make mutants` | runs the planted faults of `dv/mutants/mutants.tsv` (not in CI) |
+| `make mutants` | runs the deliberate test bugs of `dv/mutants/mutants.tsv` against their unit tests, one check each ([dv/mutants/README.rst](dv/mutants/README.rst)) |
 
 Python 3 with NumPy generates the scenes. The tools used are listed in tools/README.rst.
 
@@ -79,6 +80,7 @@ Python 3 with NumPy generates the scenes. The tools used are listed in tools/REA
 | merge accuracy, noise-free static scenes | within 1 LSB or 2^-12 relative for 99.9% of pixels | 100% of 121,856 pixels | `make test TESTS=top_front_accuracy` |
 | power, stopped units in linear frames | zero enables and SRAM accesses | zero | `make test TESTS='top_*_power'` |
 | power, blanking | zero enables and SRAM accesses | zero | `make test TESTS='top_*_power'` |
+| planted faults | every fault killed, at most two waived | 25 drawn: 20 killed, 2 proved equivalent, 2 waived, 1 under study (M24) | `make mutants` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock | no negative slack | front +5.6 ps (99,572 cells, 51 SRAM macros), companion +60.4 ps (102,255 cells) | `make synth` |
 
 ## Known issues
@@ -86,7 +88,9 @@ Python 3 with NumPy generates the scenes. The tools used are listed in tools/REA
 - The temporal filter (`msa_tnr`) and the reference DMA (`msa_refdma`) are not built. The front
   variant marks every pixel BYPASS and its AXI4 master drives no valid. Review findings 2, 3, 6, 7,
   12, 13 and 15 are therefore not yet covered by tests, and the denoising and reference-traffic
-  targets are not measured. Their mutant shares are not drawn.
+  targets are not measured. Their five planted faults are not drawn.
+- Planted fault M24 survives and is believed equivalent (the frame set changes only after a
+  commit), but no proof of it has passed, and the two waivers allowed are taken by M03 and M22.
 - No formal proof (pairing, reserved tracker entry), no line and branch coverage in Verilator, no
   layout (`make pnr`) and no equivalence check have been run. The top-level testbench compiles in
   Verilator's front end, but has not been run there.
