@@ -1,4 +1,6 @@
-module msa_ram_1r1w #(
+module msa_ram_1r1w
+  import msa_ram_pkg::*;
+#(
     parameter  int unsigned WIDTH  = 8,
     parameter  int unsigned DEPTH  = 16,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -13,8 +15,7 @@ module msa_ram_1r1w #(
     input  logic [ WIDTH-1:0] wdata
 );
 
-  localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam bit USE_FLOPS = WIDTH * DEPTH <= FLOP_MAX_BITS;
+  localparam bit USE_FLOPS = WIDTH * DEPTH <= MSA_RAM_FLOP_MAX_BITS;
 
   // platform register-file macros, all with liberty and lef views
   typedef enum int unsigned {
@@ -24,39 +25,18 @@ module msa_ram_1r1w #(
     NUM_MACROS
   } macro_e;
 
-  typedef struct packed {
-    longint unsigned depth;
-    longint unsigned width;
-  } shape_t;
-
-  localparam shape_t MACRO_SHAPE[NUM_MACROS] = '{
+  localparam msa_ram_shape_t MACRO_SHAPE[NUM_MACROS] = '{
       '{depth: 128, width: 64},
       '{depth: 64, width: 64},
       '{depth: 32, width: 46}
   };
 
-  // fewest macros, then fewest unused bits
   function automatic macro_e pick_macro();
-    macro_e          best;
-    longint unsigned best_count;
-    longint unsigned best_waste;
-    best       = REGFILE_128X64;
-    best_count = '1;
-    best_waste = '1;
-    for (int unsigned kind = 0; kind < NUM_MACROS; kind++) begin
-      longint unsigned rows;
-      longint unsigned cols;
-      longint unsigned count;
-      longint unsigned waste;
-      rows  = (longint'(DEPTH) + MACRO_SHAPE[kind].depth - 1) / MACRO_SHAPE[kind].depth;
-      cols  = (longint'(WIDTH) + MACRO_SHAPE[kind].width - 1) / MACRO_SHAPE[kind].width;
-      count = rows * cols;
-      waste = count * MACRO_SHAPE[kind].depth * MACRO_SHAPE[kind].width - longint'(WIDTH) * DEPTH;
-      if (count < best_count || (count == best_count && waste < best_waste)) begin
-        best       = macro_e'(kind);
-        best_count = count;
-        best_waste = waste;
-      end
+    macro_e best;
+    best = REGFILE_128X64;
+    for (int unsigned kind = 1; kind < NUM_MACROS; kind++) begin
+      if (msa_ram_better(MACRO_SHAPE[kind], MACRO_SHAPE[best], 64'(WIDTH), 64'(DEPTH)))
+        best = macro_e'(kind);
     end
     return best;
   endfunction

@@ -1,4 +1,6 @@
-module msa_ram_sp #(
+module msa_ram_sp
+  import msa_ram_pkg::*;
+#(
     parameter  int unsigned WIDTH  = 8,
     parameter  int unsigned DEPTH  = 16,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -12,8 +14,7 @@ module msa_ram_sp #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam bit USE_FLOPS = WIDTH * DEPTH <= FLOP_MAX_BITS;
+  localparam bit USE_FLOPS = WIDTH * DEPTH <= MSA_RAM_FLOP_MAX_BITS;
 
   // platform single-port macros, all with liberty and lef views
   typedef enum int unsigned {
@@ -35,12 +36,7 @@ module msa_ram_sp #(
     NUM_MACROS
   } macro_e;
 
-  typedef struct packed {
-    longint unsigned depth;
-    longint unsigned width;
-  } shape_t;
-
-  localparam shape_t MACRO_SHAPE[NUM_MACROS] = '{
+  localparam msa_ram_shape_t MACRO_SHAPE[NUM_MACROS] = '{
       '{depth: 2048, width: 39},
       '{depth: 256, width: 256},
       '{depth: 64, width: 256},
@@ -58,28 +54,12 @@ module msa_ram_sp #(
       '{depth: 64, width: 22}
   };
 
-  // fewest macros, then fewest unused bits
   function automatic macro_e pick_macro();
-    macro_e          best;
-    longint unsigned best_count;
-    longint unsigned best_waste;
-    best       = RAM7_2048X39;
-    best_count = '1;
-    best_waste = '1;
-    for (int unsigned kind = 0; kind < NUM_MACROS; kind++) begin
-      longint unsigned rows;
-      longint unsigned cols;
-      longint unsigned count;
-      longint unsigned waste;
-      rows  = (longint'(DEPTH) + MACRO_SHAPE[kind].depth - 1) / MACRO_SHAPE[kind].depth;
-      cols  = (longint'(WIDTH) + MACRO_SHAPE[kind].width - 1) / MACRO_SHAPE[kind].width;
-      count = rows * cols;
-      waste = count * MACRO_SHAPE[kind].depth * MACRO_SHAPE[kind].width - longint'(WIDTH) * DEPTH;
-      if (count < best_count || (count == best_count && waste < best_waste)) begin
-        best       = macro_e'(kind);
-        best_count = count;
-        best_waste = waste;
-      end
+    macro_e best;
+    best = RAM7_2048X39;
+    for (int unsigned kind = 1; kind < NUM_MACROS; kind++) begin
+      if (msa_ram_better(MACRO_SHAPE[kind], MACRO_SHAPE[best], 64'(WIDTH), 64'(DEPTH)))
+        best = macro_e'(kind);
     end
     return best;
   endfunction

@@ -3,6 +3,7 @@ rtl/msa_ecc_pkg.sv
 rtl/msa_lbuf_pkg.sv
 rtl/msa_secded_enc.sv
 rtl/msa_secded_dec.sv
+rtl/msa_ram_pkg.sv
 rtl/msa_ram_sp.sv
 rtl/msa_clk_gate.sv
 rtl/msa_pwl_dec.sv

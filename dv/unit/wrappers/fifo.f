@@ -1,3 +1,4 @@
+rtl/msa_ram_pkg.sv
 rtl/msa_ram_1r1w.sv
 rtl/msa_fifo.sv
 dv/macros/fakeram7_128x64.sv

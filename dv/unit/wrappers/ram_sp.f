@@ -1,3 +1,4 @@
+rtl/msa_ram_pkg.sv
 rtl/msa_ram_sp.sv
 dv/macros/fakeram7_128x64.sv
 dv/macros/fakeram7_2048x39.sv
