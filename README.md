@@ -12,7 +12,8 @@ SystemVerilog for the ASAP7 reference flow.
  4 codes/beat        |            (SRAM ring, 35 lines,  (line SRAMs,    (clip map,    |          |
                      |             pairing, order check,  PWL decode,     Sn)          v          |
                      |             head, credits)         3x3 taps)  +--> msa_motion -> msa_blend |--+
-                     |                                                                           |  |
+                     |                                                  msa_stats <-- msa_sat    |  |
+                     |                                                  (histograms, zones)      |  |
  APB4 <------------->| msa_ctrl (registers, pending/frame/pipeline sets, events, Q-channel)      |  |
  Q-channel, irq <----|                                                                           |  |
                      +---------------------------------------------------------------------------+  |
