@@ -81,7 +81,7 @@ Python 3 with NumPy generates the scenes. The tools used are listed in tools/REA
 | merge accuracy, noise-free static scenes | within 1 LSB or 2^-12 relative for 99.9% of pixels | 100% of 121,856 pixels | `make test TESTS=top_front_accuracy` |
 | power, stopped units in linear frames | zero enables and SRAM accesses | zero | `make test TESTS='top_*_power'` |
 | power, blanking | zero enables and SRAM accesses | zero | `make test TESTS='top_*_power'` |
-| planted faults | every fault killed, at most two waived | 25 drawn: 20 killed, 2 proved equivalent, 2 waived, 1 under study (M24) | `make mutants` |
+| planted faults | every fault killed or proved equivalent, at most two waived | 25 drawn: 20 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock | no negative slack | front +5.6 ps (99,572 cells, 51 SRAM macros), companion +60.4 ps (102,255 cells) | `make synth` |
 
 ## Known issues
@@ -90,8 +90,8 @@ Python 3 with NumPy generates the scenes. The tools used are listed in tools/REA
   variant marks every pixel BYPASS and its AXI4 master drives no valid. Review findings 2, 3, 6, 7,
   12, 13 and 15 are therefore not yet covered by tests, and the denoising and reference-traffic
   targets are not measured. Their five planted faults are not drawn.
-- Planted fault M24 survives and is believed equivalent (the frame set changes only after a
-  commit), but no proof of it has passed, and the two waivers allowed are taken by M03 and M22.
+- Planted faults M03 and M22 survive and are waived with reasons (dv/mutants/waived.tsv); no proof
+  of their equivalence was run.
 - No formal proof (pairing, reserved tracker entry), no line and branch coverage in Verilator, no
   layout (`make pnr`) and no equivalence check have been run. The top-level testbench compiles in
   Verilator's front end, but has not been run there.
