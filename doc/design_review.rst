@@ -28,8 +28,8 @@ First review
      - Exact line order (interface "Line order"), checked line by line. The line-gap watchdog
        catches a loss in the short-only tail.
      - ``top_*_drop_long``, ``top_*_drop_short_mid``, ``top_*_drop_short_tail``,
-       ``top_*_order_faults``, and the stagger unit tests. No formal proof of the pairing yet
-       (not yet covered).
+       ``top_*_order_faults``, the stagger unit tests, and the proofs of ``make formal`` (line order
+       against a reference of the legal sequence, unbounded).
    * - 2
      - A bad frame ends while a look-ahead read is outstanding. The read returns in blanking into a
        sleeping SRAM, or a Q-channel request is accepted with reads outstanding.

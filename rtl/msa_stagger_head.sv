@@ -456,4 +456,42 @@ module msa_stagger_head
   a_fill_only_after_output :
   assert property (@(posedge clk) disable iff (!rst_n) go_fill |-> row_q >= row_t'(2));
 
+
+`ifndef SYNTHESIS
+  // pair in flight
+
+  logic              pair_open_q;
+  logic [SLOT_W-1:0] pair_long_q;
+  logic [SLOT_W-1:0] pair_short_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_open_q  <= 1'b0;
+      pair_long_q  <= '0;
+      pair_short_q <= '0;
+    end else if (pop) begin
+      pair_open_q  <= 1'b1;
+      pair_long_q  <= long_front;
+      pair_short_q <= short_front;
+    end else if (free_long || frame_take || flush) begin
+      pair_open_q <= 1'b0;
+    end
+  end
+
+  a_pair_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop |-> long_avail && (head_linear || short_avail) && pop_short == !head_linear);
+
+  a_pair_single :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !pair_open_q);
+
+  a_free_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_long |-> pair_open_q && free_long_slot == pair_long_q &&
+      free_short == !pair_linear_q && (!free_short || free_short_slot == pair_short_q));
+
+  a_read_held_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_ready |-> pair_open_q || flush);
+`endif
+
 endmodule

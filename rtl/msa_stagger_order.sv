@@ -97,12 +97,12 @@ module msa_stagger_order
         short_count == '0;
   endfunction
 
-  msa_row_idx_t long_next;
-  msa_row_idx_t short_next;
-  msa_row_idx_t height_next;
-  logic   [5:0] stagger_next;
-  logic         linear_next;
-  logic         expect_long_next;
+  msa_row_idx_t       long_next;
+  msa_row_idx_t       short_next;
+  msa_row_idx_t       height_next;
+  logic         [5:0] stagger_next;
+  logic               linear_next;
+  logic               expect_long_next;
 
   assign height_next = frame_start ? frame_height : height_q;
   assign stagger_next = frame_start ? frame_stagger : stagger_q;
@@ -117,11 +117,9 @@ module msa_stagger_order
       expect_long_q <= 1'b0;
       enter_ok_q    <= 1'b1;
     end else begin
-      reached_q     <= reached_of(long_next, short_next, height_next, linear_next);
+      reached_q <= reached_of(long_next, short_next, height_next, linear_next);
       expect_long_q <= expect_long_next;
-      enter_ok_q    <= enter_ok_of(
-          long_next, short_next, stagger_next, linear_next, expect_long_next
-      );
+      enter_ok_q <= enter_ok_of(long_next, short_next, stagger_next, linear_next, expect_long_next);
     end
   end
 
@@ -224,5 +222,74 @@ module msa_stagger_order
 
   a_gap_fires_once :
   assert property (@(posedge clk) disable iff (!rst_n) gap_err |=> !gap_err);
+
+
+`ifndef SYNTHESIS
+  // legal line sequence
+  typedef logic [MSA_ROW_W:0] seq_pos_t;
+
+  seq_pos_t seq_pos_q;
+  logic     seq_auto_q;
+  logic     seq_bad_q;
+  logic     seq_linear;
+  logic     seq_done;
+  logic     seq_counted;
+  logic     seq_enter;
+  logic     seq_long;
+  logic     seq_error;
+
+  assign seq_linear = linear_force_q | seq_auto_q;
+  assign seq_done = seq_linear ? seq_pos_q >= seq_pos_t'(height_q) : seq_pos_q >= {height_q, 1'b0};
+  assign seq_counted = next_line & ~forced_short & ~seq_done;
+  assign seq_enter = seq_counted & ~seq_linear & is_long & seq_pos_q == seq_pos_t'(stagger_q);
+  assign seq_error = seq_counted & ~seq_enter & (is_long != seq_long);
+
+  always_comb begin
+    if (seq_linear || seq_pos_q < seq_pos_t'(stagger_q)) seq_long = 1'b1;
+    else if (seq_pos_q < {height_q, 1'b0} - seq_pos_t'(stagger_q))
+      seq_long = seq_pos_q[0] != stagger_q[0];
+    else seq_long = 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_pos_q  <= '0;
+      seq_auto_q <= 1'b0;
+      seq_bad_q  <= 1'b0;
+    end else if (frame_start) begin
+      seq_pos_q  <= seq_pos_t'(1);
+      seq_auto_q <= 1'b0;
+      seq_bad_q  <= 1'b0;
+    end else if (seq_counted) begin
+      seq_pos_q <= seq_pos_q + 1'b1;
+      if (seq_enter) seq_auto_q <= 1'b1;
+      if (seq_error) seq_bad_q <= 1'b1;
+    end
+  end
+
+  a_order_err_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_q && !seq_bad_q |-> order_err == seq_error);
+
+  a_linear_enter_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_q && !seq_bad_q |-> linear_enter == seq_enter);
+
+  a_extra_row_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_q && !seq_bad_q |-> extra_row == (next_line && !forced_short && seq_done));
+
+  a_complete_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_q && !seq_bad_q |-> complete == (seq_done && !open_q));
+
+  a_early_sof_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_q && !seq_bad_q && frame_start |-> early_sof == !(seq_done && !open_q));
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !active_q |-> !order_err && !extra_row && !linear_enter && !complete);
+`endif
 
 endmodule

@@ -204,14 +204,8 @@ module msa_stagger_slots
   assert property (@(posedge clk) disable iff (!rst_n)
       !changed_q |-> low_valid_q == any_free && (!any_free || low_q == low_next));
 
-  a_alloc_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> cand_valid && !in_use_q[cand_slot]);
-
   a_no_double_free :
   assert property (@(posedge clk) disable iff (!rst_n) (free_mask & ~in_use_q) == '0);
-
-  a_alloc_not_freed :
-  assert property (@(posedge clk) disable iff (!rst_n) (alloc_mask & (free_mask | frame_mask)) == '0);
 
   a_long_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) pop && !flush_head |-> long_avail);
@@ -236,5 +230,55 @@ module msa_stagger_slots
 
   a_pushed_slot_in_use :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> in_use_q[push_slot]);
+
+
+  // a slot may be given out again in the clock it is freed, and is then owned by the new line
+`ifndef SYNTHESIS
+  // live queue entries
+  function automatic logic live_entry(qptr_t index, qptr_t rd, qptr_t wr);
+    return (rd <= wr) ? index >= rd && index < wr : index >= rd || index < wr;
+  endfunction
+
+  slot_mask_t live_mask;
+  logic       live_twice;
+
+  always_comb begin
+    live_mask  = '0;
+    live_twice = 1'b0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      for (int index = 0; index < QDEPTH; index++) begin
+        if (live_entry(qptr_t'(index), rd_q[queue], wr_q[queue])) begin
+          if (live_mask[entry_q[queue][index]]) live_twice = 1'b1;
+          live_mask[entry_q[queue][index]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_alloc_unowned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc |-> cand_valid && (!in_use_q[cand_slot] || free_mask[cand_slot] || frame_mask[cand_slot]));
+
+  a_queued_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) (live_mask & ~in_use_q) == '0);
+
+  a_queued_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !live_twice);
+
+  a_push_not_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) push && !drop_input |-> !live_mask[push_slot]);
+
+  a_long_front_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      long_avail && !pop && !flush_head && !drop_input |=> long_avail && $stable(
+      long_front
+  ));
+
+  a_short_front_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      short_avail && !(pop && pop_short) && !flush_head && !drop_input |=> short_avail && $stable(
+      short_front
+  ));
+`endif
 
 endmodule

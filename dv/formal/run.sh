@@ -1,0 +1,50 @@
+#!/usr/bin/env bash
+# Runs every proof in dv/formal and prints one PASS or FAIL line per proof.
+# RTL_DIR selects the sources (default rtl). The prover reads only immediate and single-expression
+# assertions, so the assertion section at the end of each module is left out of its copy.
+set -u
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+rtl_dir=${RTL_DIR:-$root/rtl}
+build=$root/build/formal
+
+mkdir -p "$build/rtl"
+for unit in msa_pkg msa_stagger_order msa_stagger_slots msa_stagger_head; do
+  if ! sed '/^  \/\/ assertions$/,/^endmodule/{/^endmodule/!d}' "$rtl_dir/$unit.sv" \
+      > "$build/rtl/$unit.sv"; then
+    echo "FAIL sources: $rtl_dir/$unit.sv"
+    exit 1
+  fi
+done
+
+proofs=(
+  "order prove"
+  "order cover"
+  "slots prove"
+  "slots cover"
+  "head safety"
+  "head progress"
+  "head cover"
+)
+
+passed=0
+failed=0
+cd "$here"
+for proof in "${proofs[@]}"; do
+  read -r name task <<< "$proof"
+  work=$build/${name}_$task
+  start=$(date +%s)
+  sby -f -d "$work" "$name.sby" "$task" > "$build/${name}_$task.log" 2>&1
+  elapsed=$(( $(date +%s) - start ))
+  if [ -f "$work/PASS" ]; then
+    echo "PASS $name $task (${elapsed} s)"
+    passed=$((passed + 1))
+  else
+    echo "FAIL $name $task (${elapsed} s, see build/formal/${name}_$task.log)"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,21 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 20
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang --top slots_props msa_pkg.sv msa_stagger_slots.sv slots_props.sv
+prep -top slots_props
+
+[files]
+../../build/formal/rtl/msa_pkg.sv
+../../build/formal/rtl/msa_stagger_slots.sv
+slots_props.sv

@@ -69,6 +69,7 @@ their reasons; they run, are named on the line before the totals, and do not fai
 | `make test` | every test line of `dv/**/*.tests` in the simulator, in parallel; `make test TESTS=NAME` runs one |
 | `make elab` | synthesis elaboration of each top, failing on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make synth` | synthesis of each top at the ASAP7 slow corner against `syn/msa.sdc` (not in CI) |
+| `make formal` | SymbiYosys proofs of the line order, slot ownership and pair release at small sizes ([dv/formal/README.rst](dv/formal/README.rst)), not in CI |
 | `make mutants` | runs the deliberate test bugs of `dv/mutants/mutants.tsv` against their unit tests, one check each ([dv/mutants/README.rst](dv/mutants/README.rst)) |
 
 Python 3 with NumPy generates the scenes. The tools used are listed in tools/README.rst.
@@ -92,9 +93,11 @@ Python 3 with NumPy generates the scenes. The tools used are listed in tools/REA
   targets are not measured. Their five planted faults are not drawn.
 - Planted faults M03 and M22 survive and are waived with reasons (dv/mutants/waived.tsv); no proof
   of their equivalence was run.
-- No formal proof (pairing, reserved tracker entry), no line and branch coverage in Verilator, no
-  layout (`make pnr`) and no equivalence check have been run. The top-level testbench compiles in
-  Verilator's front end, but has not been run there.
+- The formal proofs (`make formal`) are not yet part of CI, cover the pairing logic unit by unit
+  with the neighbouring logic's rules as assumptions, and bound the progress of pair release only
+  to depth 40 with 8-pixel lines. The reserved tracker entry waits for the reference DMA.
+- No line and branch coverage in Verilator, no layout (`make pnr`) and no equivalence check have
+  been run.
 - The synthesis figures are ideal-clock slacks of synthesis alone. The margins are thin (front
   +5.6 ps, on the APB read path to the port), and the layout will decide.
 - The unit tests of `msa_ctrl`, `msa_rx` and `msa_stagger` were written by their designers. The
