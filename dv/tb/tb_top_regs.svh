@@ -788,13 +788,14 @@ task automatic test_regs_commit_edge();
 endtask
 
 // commit clamps, with CFG_ERR and the clamp counter
+typedef struct {
+  logic [15:0] ratio;
+  int width;
+  int height;
+  int stagger;
+} clamp_case_t;
+
 task automatic test_regs_clamp();
-  typedef struct {
-    logic [15:0] ratio;
-    int width;
-    int height;
-    int stagger;
-  } clamp_case_t;
   clamp_case_t cases[$];
   cases.push_back('{16'h007F, 64, 8, 2});
   cases.push_back('{16'h0080, 64, 8, 2});
@@ -943,15 +944,15 @@ endtask
 
 task automatic run_regs_test(string name);
   case (name)
-    "regs_reset": test_regs_reset();
-    "regs_access": test_regs_access();
-    "regs_decode": test_regs_decode();
-    "regs_stats": test_regs_stats();
-    "regs_commit": test_regs_commit();
-    "regs_commit_edge": test_regs_commit_edge();
-    "regs_clamp": test_regs_clamp();
-    "regs_clamp_height": test_regs_clamp_height();
-    "regs_irq": test_regs_irq();
+    "regs_reset": fork test_regs_reset(); join
+    "regs_access": fork test_regs_access(); join
+    "regs_decode": fork test_regs_decode(); join
+    "regs_stats": fork test_regs_stats(); join
+    "regs_commit": fork test_regs_commit(); join
+    "regs_commit_edge": fork test_regs_commit_edge(); join
+    "regs_clamp": fork test_regs_clamp(); join
+    "regs_clamp_height": fork test_regs_clamp_height(); join
+    "regs_irq": fork test_regs_irq(); join
     default: tb_error($sformatf("no register test named %s", name));
   endcase
 endtask

@@ -1310,45 +1310,47 @@ task automatic test_power();
 endtask
 
 task automatic run_test(string name);
+  // each test runs as a process of its own, which fork-join waits for as for a call; verilator
+  // then compiles every test as a function of its own rather than one function for all of them
   case (name)
-    "basic": test_basic();
-    "random": test_random();
-    "wide": test_wide();
-    "pairing": test_pairing();
-    "clip": test_clip();
-    "static": test_static();
-    "ramp": test_ramp();
-    "ratio_edges": test_ratio_edges();
-    "stagger_change": test_stagger_change();
-    "drop_short_mid": test_drop_short_mid();
-    "drop_long": test_drop_long();
-    "drop_short_tail": test_drop_short_tail();
-    "line_length": test_line_length();
-    "no_tlast_sof": test_no_tlast_sof();
-    "sof_in_fill": test_sof_in_fill();
-    "single_exposure": test_single_exposure();
-    "linear_forced": test_linear_forced();
-    "lost_first_short": test_lost_first_short();
-    "overflow": test_overflow();
-    "order_faults": test_order_faults();
-    "ecc": test_ecc();
-    "short_blank": test_short_blank();
-    "reset_core": test_reset_core();
-    "reset_apb": test_reset_apb();
-    "reset_stats": test_reset_stats();
-    "reset_at_commit": test_reset_at_commit();
-    "q_frame_end": test_q_frame_end();
-    "q_late_wake": test_q_late_wake();
-    "q_mid_frame": test_q_mid_frame();
-    "q_apb_wake": test_q_apb_wake();
-    "q_apb_deny": test_q_apb_deny();
-    "throughput": test_throughput();
-    "accuracy": test_accuracy();
-    "power": test_power();
+    "basic": fork test_basic(); join
+    "random": fork test_random(); join
+    "wide": fork test_wide(); join
+    "pairing": fork test_pairing(); join
+    "clip": fork test_clip(); join
+    "static": fork test_static(); join
+    "ramp": fork test_ramp(); join
+    "ratio_edges": fork test_ratio_edges(); join
+    "stagger_change": fork test_stagger_change(); join
+    "drop_short_mid": fork test_drop_short_mid(); join
+    "drop_long": fork test_drop_long(); join
+    "drop_short_tail": fork test_drop_short_tail(); join
+    "line_length": fork test_line_length(); join
+    "no_tlast_sof": fork test_no_tlast_sof(); join
+    "sof_in_fill": fork test_sof_in_fill(); join
+    "single_exposure": fork test_single_exposure(); join
+    "linear_forced": fork test_linear_forced(); join
+    "lost_first_short": fork test_lost_first_short(); join
+    "overflow": fork test_overflow(); join
+    "order_faults": fork test_order_faults(); join
+    "ecc": fork test_ecc(); join
+    "short_blank": fork test_short_blank(); join
+    "reset_core": fork test_reset_core(); join
+    "reset_apb": fork test_reset_apb(); join
+    "reset_stats": fork test_reset_stats(); join
+    "reset_at_commit": fork test_reset_at_commit(); join
+    "q_frame_end": fork test_q_frame_end(); join
+    "q_late_wake": fork test_q_late_wake(); join
+    "q_mid_frame": fork test_q_mid_frame(); join
+    "q_apb_wake": fork test_q_apb_wake(); join
+    "q_apb_deny": fork test_q_apb_deny(); join
+    "throughput": fork test_throughput(); join
+    "accuracy": fork test_accuracy(); join
+    "power": fork test_power(); join
     "regs_reset", "regs_access", "regs_decode", "regs_stats", "regs_commit", "regs_commit_edge", "regs_clamp",
     "regs_clamp_height", "regs_irq": run_regs_test(name);
-    "motion_noise": test_motion_noise();
-    "motion_edge": test_motion_edge();
+    "motion_noise": fork test_motion_noise(); join
+    "motion_edge": fork test_motion_edge(); join
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
