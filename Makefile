@@ -49,7 +49,7 @@ done | awk -v keep_going="$(KEEP_GOING)" ' \
         printf "%d passed, %d failed\n", passed, failed; exit (failed > 0 && keep_going == "") }'
 endef
 
-.PHONY: ci lint test scenes elab synth mutants formal versions clean
+.PHONY: ci lint test scenes elab synth mutants formal coverage versions clean
 
 # scenes of the accuracy tests, generated at test time by a fixed-seed script
 scenes:
@@ -101,6 +101,11 @@ synth:
 mutants:
 	@echo "== mutants"
 	@JOBS=$(JOBS) bash dv/mutants/run.sh $(if $(KEEP_GOING),|| true)
+
+# outside CI: line and branch coverage of the RTL in Verilator over a few top-level tests
+coverage:
+	@echo "== coverage"
+	@bash dv/coverage/run.sh $(TESTS)
 
 # outside CI: SymbiYosys proofs of the pairing logic at small sizes
 formal:

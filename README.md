@@ -69,6 +69,7 @@ their reasons; they run, are named on the line before the totals, and do not fai
 | `make test` | every test line of `dv/**/*.tests` in the simulator, in parallel; `make test TESTS=NAME` runs one |
 | `make elab` | synthesis elaboration of each top, failing on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make synth` | synthesis of each top at the ASAP7 slow corner against `syn/msa.sdc` (not in CI) |
+| `make coverage` | line and branch coverage of the RTL in Verilator over a set of top-level tests (`TESTS=` to choose), not in CI |
 | `make formal` | SymbiYosys proofs of the line order, slot ownership and pair release at small sizes ([dv/formal/README.rst](dv/formal/README.rst)), not in CI |
 | `make mutants` | runs the deliberate test bugs of `dv/mutants/mutants.tsv` against their unit tests, one check each ([dv/mutants/README.rst](dv/mutants/README.rst)) |
 
@@ -83,6 +84,7 @@ Python 3 with NumPy generates the scenes. The tools used are listed in tools/REA
 | power, stopped units in linear frames | zero enables and SRAM accesses | zero | `make test TESTS='top_*_power'` |
 | power, blanking | zero enables and SRAM accesses | zero | `make test TESTS='top_*_power'` |
 | planted faults | every fault killed or proved equivalent, at most two waived | 25 drawn: 20 killed, 3 proved equivalent, 2 waived | `make mutants` |
+| RTL line and branch coverage in Verilator, 8 top-level tests (basic, pairing, ecc, power on both variants) | 90% each | line 90.8%, branch 87.6% | `make coverage` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock | no negative slack | front +5.6 ps (99,572 cells, 51 SRAM macros), companion +60.4 ps (102,255 cells) | `make synth` |
 
 ## Known issues
@@ -96,8 +98,9 @@ Python 3 with NumPy generates the scenes. The tools used are listed in tools/REA
 - The formal proofs (`make formal`) are not yet part of CI, cover the pairing logic unit by unit
   with the neighbouring logic's rules as assumptions, and bound the progress of pair release only
   to depth 40 with 8-pixel lines. The reserved tracker entry waits for the reference DMA.
-- No line and branch coverage in Verilator, no layout (`make pnr`) and no equivalence check have
-  been run.
+- Coverage is measured over eight top-level tests only, not the whole suite, and is not yet part
+  of CI. Branch coverage (87.6%) is below the 90% aim. No layout (`make pnr`) and no equivalence
+  check have been run.
 - The synthesis figures are ideal-clock slacks of synthesis alone. The margins are thin (front
   +5.6 ps, on the APB read path to the port), and the layout will decide.
 - The unit tests of `msa_ctrl`, `msa_rx` and `msa_stagger` were written by their designers. The
