@@ -243,48 +243,57 @@ package msa_model_pkg;
     return msa_lin_t'(value);
   endfunction
 
-  // companion output encode
-  function automatic logic [11:0] msa_model_encode12(input msa_cfg_t cfg, input msa_out_t value);
-    int     count;
+  // pwl encode: the last segment whose start value is at or below the input, rounded to nearest
+  function automatic longint msa_model_pwl_encode(input longint start_code[MSA_PWL_SEGS],
+                                                  input longint start_value[MSA_PWL_SEGS],
+                                                  input int shift[MSA_PWL_SEGS], input int count,
+                                                  input longint value, input longint code_max);
     int     segment;
     longint diff;
     longint half;
     longint code;
 
-    count = msa_model_nseg(cfg.enc_nseg);
     segment = 0;
     for (int i = 0; i < count; i++) begin
-      if (cfg.enc[i].start_value <= value) segment = i;
+      if (start_value[i] <= value) segment = i;
     end
 
-    diff = longint'(value) - longint'(cfg.enc[segment].start_value);
+    diff = value - start_value[segment];
     if (diff < 0) diff = 0;
-    half = (cfg.enc[segment].shift == 0) ? 0 : (64'd1 << (cfg.enc[segment].shift - 1));
-    code = longint'(cfg.enc[segment].start_code) + ((diff + half) >> cfg.enc[segment].shift);
-    if (code > 64'hFFF) code = 64'hFFF;
-    return 12'(code);
+    half = (shift[segment] == 0) ? 0 : (64'd1 << (shift[segment] - 1));
+    code = start_code[segment] + ((diff + half) >> shift[segment]);
+    if (code > code_max) code = code_max;
+    return code;
+  endfunction
+
+  // companion output encode
+  function automatic logic [11:0] msa_model_encode12(input msa_cfg_t cfg, input msa_out_t value);
+    longint start_code [MSA_PWL_SEGS];
+    longint start_value[MSA_PWL_SEGS];
+    int     shift      [MSA_PWL_SEGS];
+
+    for (int i = 0; i < MSA_PWL_SEGS; i++) begin
+      start_code[i]  = longint'(cfg.enc[i].start_code);
+      start_value[i] = longint'(cfg.enc[i].start_value);
+      shift[i]       = int'(cfg.enc[i].shift);
+    end
+    return 12'(msa_model_pwl_encode(start_code, start_value, shift, msa_model_nseg(cfg.enc_nseg),
+                                    longint'(value), 64'hFFF));
   endfunction
 
   // reference encode
   function automatic logic [15:0] msa_model_encode_ref(input msa_cfg_t cfg, input logic [27:0] value);
-    int     count;
-    int     segment;
-    longint diff;
-    longint half;
-    longint code;
+    longint start_code [MSA_PWL_SEGS];
+    longint start_value[MSA_PWL_SEGS];
+    int     shift      [MSA_PWL_SEGS];
 
-    count = msa_model_nseg(cfg.ref_nseg);
-    segment = 0;
-    for (int i = 0; i < count; i++) begin
-      if (cfg.refc[i].start_value <= value) segment = i;
+    for (int i = 0; i < MSA_PWL_SEGS; i++) begin
+      start_code[i]  = longint'(cfg.refc[i].start_code);
+      start_value[i] = longint'(cfg.refc[i].start_value);
+      shift[i]       = int'(cfg.refc[i].shift);
     end
-
-    diff = longint'(value) - longint'(cfg.refc[segment].start_value);
-    if (diff < 0) diff = 0;
-    half = (cfg.refc[segment].shift == 0) ? 0 : (64'd1 << (cfg.refc[segment].shift - 1));
-    code = longint'(cfg.refc[segment].start_code) + ((diff + half) >> cfg.refc[segment].shift);
-    if (code > 64'hFFFF) code = 64'hFFFF;
-    return 16'(code);
+    return 16'(msa_model_pwl_encode(start_code, start_value, shift, msa_model_nseg(cfg.ref_nseg),
+                                    longint'(value), 64'hFFFF));
   endfunction
 
   // reference decode, no black level
