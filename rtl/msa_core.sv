@@ -163,17 +163,16 @@ module msa_core
 
   // clock gates
   always_comb begin
-    gate_en            = '0;
+    gate_en           = '0;
     // the input watch stays clocked while stopped, so that a lost beat is seen
-    gate_en.rx         = (run_en.rx | stopped) & (s_axis_tvalid | rx_busy);
-    gate_en.stagger    = run_en.stagger & (stagger_wake | stagger_busy | credit_return | frame_done);
-    gate_en.lbuf_long  = run_en.lbuf_long & (issue_valid | lbuf_busy_long);
-    // the short half of the line buffers is gated inside msa_lbuf, this copy is for observation
-    gate_en.lbuf_short = run_en.lbuf_short & ((issue_valid & ~issue.linear) | lbuf_busy_short);
-    gate_en.merge      = run_en.merge & (win_valid | sat_busy | (|sat_delay_valid) | blend_busy);
-    gate_en.motion     = run_en.motion & (win_valid | motion_busy);
-    gate_en.out        = run_en.out & (out_valid | out_busy);
-    gate_en.stats      = run_en.stats & (sat_valid | stats_busy | frame_done);
+    gate_en.rx        = (run_en.rx | stopped) & (s_axis_tvalid | rx_busy);
+    gate_en.stagger   = run_en.stagger & (stagger_wake | stagger_busy | credit_return | frame_done);
+    gate_en.lbuf_long = run_en.lbuf_long & (issue_valid | lbuf_busy_long);
+    // the short half of the line buffers has its own gate inside msa_lbuf
+    gate_en.merge     = run_en.merge & (win_valid | sat_busy | (|sat_delay_valid) | blend_busy);
+    gate_en.motion    = run_en.motion & (win_valid | motion_busy);
+    gate_en.out       = run_en.out & (out_valid | out_busy);
+    gate_en.stats     = run_en.stats & (sat_valid | stats_busy | frame_done);
   end
 
   msa_clk_gate u_rx_gate (
@@ -401,7 +400,8 @@ module msa_core
   // The intake is included because a start of frame takes a few clocks to reach the stagger
   // buffer's input status, and a request must not be accepted in between.
   assign quiescent = status.blanking & ~status.input_active & ~rx_busy & ~stagger_busy &
-      ~lbuf_busy_long & ~sat_busy & ~(|sat_delay_valid) & ~motion_busy & ~blend_busy & ~out_busy & ~stats_busy;
+      ~lbuf_busy_long & ~lbuf_busy_short &
+      ~sat_busy & ~(|sat_delay_valid) & ~motion_busy & ~blend_busy & ~out_busy & ~stats_busy;
 
 `ifndef SYNTHESIS
   // assertions
