@@ -392,10 +392,93 @@ Reference frame
 ---------------
 
 The reference holds one 16-bit code per pixel, little-endian, at ``REF_BASE + row x REF_STRIDE +
-2 x col``. ``REF_BASE`` and ``REF_STRIDE`` are multiples of 256 and ``REF_STRIDE`` is at least
-``2 x WIDTH``. Reads and writes are INCR bursts of 16 beats of 16 bytes (shorter for the last burst
-of a row), which never cross a 4 KB boundary. Every frame with ``TNR_EN`` set reads and writes
-exactly 2 bytes per pixel when it filters, and writes 2 bytes per pixel when it does not.
+2 x col``. ``REF_BASE`` and ``REF_STRIDE`` are multiples of 256 and ``REF_STRIDE`` must be at least
+``2 x WIDTH``. Each row is split into bursts of 128 pixels from its first pixel, and the last burst
+of a row holds the remaining ``WIDTH mod 128`` pixels when that is not zero. A burst is an INCR
+burst of 16-byte beats (``AxSIZE`` 4, ``AxLEN`` one less than its beats, every ``WSTRB`` bit set),
+so it is 256-byte aligned and never crosses a 4 KB boundary. Beat j of a burst holds the codes of
+its pixels ``8j`` to ``8j + 7``, the first in bits 15:0.
+
+Every output pixel of a frame whose ``TNR_EN`` is set is written to the reference, fill pixels
+included: the code is the reference encode of ``out4`` (see `Temporal filter (front)`_). A frame
+that filters reads every burst of its rows exactly once before it writes it, so such a frame reads
+and writes exactly 2 bytes per output pixel, and a frame with ``TNR_EN`` set that does not filter
+writes 2 bytes per output pixel and reads nothing. A frame with ``TNR_EN`` 0 makes no access.
+
+Reference DMA (front)
+=====================
+
+Transfers
+---------
+
+The AXI4 master keeps a tracker of 16 entries. Each outstanding burst holds one entry from its
+address request until its last read beat or its write response, and the entry index is its ID, so
+no ID is used by two outstanding bursts. Read data may return in any order between IDs. Write data
+follows the order of the write address requests. Write bursts of a row are issued in column order
+and rows in row order. ``RREADY`` and ``BREADY`` may be low in some clocks.
+
+A frame's reads start when the frame enters the pipeline, which is never before its start of frame
+and never before the previous frame has ended, and they run in raster order of bursts. Reads run
+ahead of the output by at most two rows of bursts: the read buffer holds two rows of bursts, and a
+burst is requested only when its place in the buffer is free. A place is freed when the filter has
+taken the burst's last pixel.
+
+The burst that holds the reference of the next pixel that the output needs, while that burst is
+not yet requested, is the demand read. Every other read is a look-ahead read. Look-ahead reads are
+limited to ``DMA_LIMIT.LA_MAX`` outstanding and writes to ``DMA_LIMIT.WR_MAX`` outstanding, where a
+value of 0 acts as 1, and neither a look-ahead read nor a write is issued when it would take the
+last free entry. That entry is kept for the demand read. A write burst is issued when its 128
+pixels are buffered or its row ends, and the write buffer holds four bursts.
+
+Flow control
+------------
+
+While a frame filters, an output pixel enters the pipeline only when its reference burst has
+returned, and while a frame writes its reference, only when the write buffer has room for it. Slow
+memory therefore pauses the output stream inside a row. The stagger buffer absorbs such pauses, so
+no input beat is lost while the output keeps up with the sensor's line rate on average. With read latency uniform in 50 to 1,000 clocks
+the output keeps one pixel per clock. At a constant latency of 1,000 clocks on both channels it
+slows to the rate given in the README.
+
+A frame ends when its last output beat has been accepted and the tracker is empty, which means that
+every read has returned and every write response has arrived. Only then is ``FRAME_DONE`` raised
+and the next frame may enter the pipeline, so a frame never reads a row before the previous frame's
+write of that row has its response. No request is made in blanking.
+
+Filtering and reference validity
+--------------------------------
+
+``STATUS.REF_VALID`` is set at the end of a frame that ran with ``TNR_EN`` set and ended with
+``FRAME_DONE``, when no write error response arrived during the frame and no ``FRAME_BAD`` event was
+raised and no frame was committed with ``ENABLE`` 0 between the frame's entry into the pipeline and
+its end. The end of any other frame clears it, and so do a ``FRAME_BAD`` event, a commit with
+``ENABLE`` 0, a write error response and a core reset.
+
+A frame filters when it enters the pipeline with ``ENABLE`` and ``TNR_EN`` set and ``REF_VALID``
+set, when it is not already bad, and when its ``WIDTH``, ``HEIGHT``, ``REF_BASE``, ``REF_STRIDE``,
+``PWL_NSEG.REF`` and ``REF`` table equal those of the frame before it in the pipeline. A frame that
+filters stops filtering for the rest of the frame when a read or write error response arrives or
+the frame becomes bad. From the next pixel that enters the pipeline its pixels carry BYPASS, and no
+new read is requested. Reads already outstanding complete, and read data that returns after a bad
+frame has stopped filtering is taken with ``RREADY`` high and dropped. Writes continue in every
+case, so a frame that stops filtering still writes 2 bytes per output pixel and reads at most 2.
+
+AXI errors
+----------
+
+A read burst with ``SLVERR`` or ``DECERR`` on any beat counts one read error, and a write response
+with either counts one write error. Each raises ``AXI_ERR`` and increments its counter. A read error
+stops filtering. A write error stops filtering and clears ``REF_VALID``.
+
+Core reset and the master
+-------------------------
+
+All ``VALID`` and ``READY`` outputs of the master are low while ``aresetn`` is asserted. A core
+reset abandons the bursts that are outstanding, and the master never completes them after the
+release, so the system must either reset the AXI slave side together with ``aresetn`` or assert
+``aresetn`` only while the block is quiescent (for example after an accepted Q-channel request).
+No response for a burst issued before the reset may reach the master after the release. The
+reference is invalid after a core reset.
 
 Registers
 =========

@@ -46,6 +46,13 @@ package msa_pkg;
   localparam int unsigned MSA_AXI_STRB_W = MSA_AXI_DATA_W / 8;
   localparam int unsigned MSA_TRACKER_ENTRIES = 16;
   localparam int unsigned MSA_BURST_BYTES = 256;
+  localparam int unsigned MSA_BEAT_BYTES = MSA_AXI_DATA_W / 8;
+  localparam int unsigned MSA_BURST_BEATS = MSA_BURST_BYTES / MSA_BEAT_BYTES;
+  localparam int unsigned MSA_REF_PIX_PER_BEAT = MSA_AXI_DATA_W / MSA_REF_CODE_W;
+  localparam int unsigned MSA_REF_PIX_PER_BURST = MSA_BURST_BYTES / 2;
+  localparam int unsigned MSA_REF_BURSTS_PER_ROW = MSA_MAX_WIDTH / MSA_REF_PIX_PER_BURST;
+  localparam int unsigned MSA_REF_RD_SLOTS = 2 * MSA_REF_BURSTS_PER_ROW;
+  localparam int unsigned MSA_REF_WR_SLOTS = 4;
 
   typedef logic [MSA_CODE_W-1:0] msa_code_t;
   typedef logic [MSA_LIN_W-1:0] msa_lin_t;
@@ -282,6 +289,7 @@ package msa_pkg;
     msa_col_idx_t col;
     logic         fill;
     logic         linear;
+    logic         filter;
     msa_code_t    code_long;
     msa_code_t    code_short;
     logic         err_long;
@@ -295,6 +303,7 @@ package msa_pkg;
     logic         eof;
     logic         fill;
     logic         linear;
+    logic         filter;
     logic         err;
     logic [1:0]   channel;
     msa_row_idx_t row;
@@ -418,6 +427,7 @@ package msa_pkg;
 
   localparam logic [1:0] MSA_AXI_BURST_INCR = 2'b01;
   localparam logic [1:0] MSA_AXI_RESP_OKAY = 2'b00;
+  localparam logic [2:0] MSA_AXI_SIZE_16 = 3'd4;
 
   // cfa channel of a pixel: bit 1 from the row, bit 0 from the column, after the phase
   function automatic logic [1:0] msa_channel(input logic [1:0] phase, input msa_row_idx_t row,
