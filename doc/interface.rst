@@ -659,6 +659,18 @@ Any other address, and any address that is not a multiple of 4, ends with ``PSLV
 read data. Writes to RO registers are ignored
 without an error.
 
+Access timing
+-------------
+
+Every transfer has exactly one wait state, except a read of the statistics window. The block samples
+a transfer in its first access clock, in which ``PREADY`` is low, and completes it in the next
+clock. ``PREADY``, ``PRDATA`` and ``PSLVERR`` are driven from registers, and no path runs from an
+APB input to an APB output.
+
+A read returns the value that the register holds in its first access clock, so an event or an
+increment in that clock or later is not seen. A write takes effect at the end of the clock in which
+the transfer completes, and its value is held from the next clock.
+
 Configuration sets
 ------------------
 
@@ -675,8 +687,9 @@ The commit clamps values: ``RATIO`` below 0x0080 becomes 0x0080 and above 0x8000
 configuration set as byte values, with their low eight bits zero. Each clamp raises ``CFG_ERR``. The pending registers read back
 what software wrote.
 
-An APB write that completes in the clock of a commit is not part of that commit. It lands in the
-pending set after the copy, and the next commit takes it.
+An APB write is part of a commit when it completes in a clock before the commit. A write that
+completes in the clock of the commit is not part of it. It lands in the pending set after the copy,
+and the next commit takes it.
 
 Events and interrupt
 --------------------
@@ -731,8 +744,8 @@ the frame before it. The line that starts with the start-of-frame beat is long r
 error.
 
 ``EVENT`` bits are set by events and cleared by writing 1. FRAME_START is raised on every commit,
-also under ``SHADOW.HOLD``. CFG_ERR is raised one clock after the commit that clamped. When a write of 1 and a new event meet
-in one clock, the bit stays set. ``irq`` is a registered OR of ``IRQ_STATUS``, so it follows a
+also under ``SHADOW.HOLD``. CFG_ERR is raised one clock after the commit that clamped. When a write of 1 completes in the
+clock of a new event, the bit stays set. ``irq`` is a registered OR of ``IRQ_STATUS``, so it follows a
 change one clock later.
 
 Counters
@@ -778,9 +791,9 @@ Counters
      -
      -
 
-Counters stop at 0xFFFF. A read returns the value before any increment in the same clock. A write
-of any value, with any ``PSTRB``, clears the counter, and an increment in the same clock leaves it at the size of that
-increment.
+Counters stop at 0xFFFF. A read returns the count held in its first access clock, before any
+increment in that clock. A write of any value, with any ``PSTRB``, clears the counter, and an
+increment in the clock in which the write completes leaves it at the size of that increment.
 
 Error injection
 ---------------
@@ -812,12 +825,13 @@ Statistics window
      - [0] VALID: the bank's frame was good
 
 The two banks swap at frame end. The finished bank can be read from the next start of frame until
-the following frame end, and a read may add wait states. A read that is waiting when the banks swap
-returns the bank it started on. The running bank starts every frame from zero. A bad frame that ends without
+the following frame end. A read waits for the statistics unit, takes its answer into the response
+registers and completes in the next clock, so it has at least one wait state. A read that is
+waiting when the banks swap returns the bank it started on. The running bank starts every frame from zero. A bad frame that ends without
 FRAME_DONE (see `Bad frames`_) leaves the banks as they were, and its partial counts are dropped. Offsets from 0x1A04
-to 0x1FFC end with ``PSLVERR``. A read in blanking, or while the core is
-in reset, ends with ``PSLVERR`` and zero data, including a read already waiting. Writes end with
-``PSLVERR``.
+to 0x1FFC end with ``PSLVERR``. A read ends with ``PSLVERR`` and zero data when blanking or the core
+reset holds in its first access clock or in any clock in which it waits, and a read answered before
+then completes normally. Writes end with ``PSLVERR``.
 
 Errors and recovery
 ===================
@@ -887,11 +901,13 @@ clock running.
      - ``PREADY`` low, so no APB transfer completes. The running frame continues on its frame and
        pipeline sets, and the next commit takes the reset values (so ``ENABLE`` is 0).
 
-``PREADY`` falls, and STATUS and window accesses start to end with ``PSLVERR``, at the early copy
-of the reset, one clock before the reset reaches the registers. A commit is blocked for as long as
-``presetn`` is asserted, so a start of frame in that time keeps the previous frame set. A reset is
-released when its synchronized copy rises, two clock edges after the pin. An access in the first
-clock after that completes normally.
+``PREADY`` is held low from the early copy of ``presetn``, one clock before the reset reaches the
+registers, so a transfer in progress then completes after the release. A STATUS or window access
+whose first access clock sees the early copy of ``aresetn`` low ends with ``PSLVERR``. A commit is
+blocked for as long as ``presetn`` is asserted, so a start of frame in that time keeps the previous
+frame set. A reset is released when its synchronized copy rises, two clock edges after the pin. An
+access whose first access clock is the first clock after the release is sampled normally and
+completes one clock later.
 
 Q-channel
 =========
@@ -901,13 +917,16 @@ the front variant, every write response returned), the reference tracker is empt
 has started and no APB transfer is in progress. A falling ``qreqn`` that meets quiescence, with ``s_axis_tvalid`` low in the same clock, is
 accepted (``qacceptn`` falls) and the block enters the stopped state. A falling ``qreqn`` at any
 other time is denied (``qdeny`` rises and a ``Q_DENY`` event is raised) and ``qdeny`` falls after
-``qreqn`` rises. While stopped, ``TREADY`` and ``PREADY`` are low and no SRAM is accessed, so ``STATUS.STOPPED``
-is seen only by a read that was held through the stopped state and completes at its exit (it then
-reads 0). A rising
-``qreqn`` ends the stopped state and ``qacceptn`` rises one clock later. ``qactive`` is high while
-``s_axis_tvalid`` or ``PSEL`` is high or a frame is in flight, so an APB access or a sensor beat asks
-the clock controller to wake the block, and an APB access in the stopped state completes after the
-exit.
+``qreqn`` rises. While stopped, ``TREADY`` and ``PREADY`` are low and no SRAM is accessed. A read
+held through the stopped state is sampled after the exit, so ``STATUS.STOPPED`` always reads 0. A
+rising ``qreqn`` ends the stopped state and ``qacceptn`` rises one clock later.
+
+``qactive`` is high while ``s_axis_tvalid`` or ``PSEL`` is high or a frame is in flight. A frame is
+in flight while any condition of quiescence other than the APB one is unmet, and this term reaches
+``qactive`` one clock later, from a register. An APB access or a sensor beat therefore asks the
+clock controller to wake the block, and an APB access in the stopped state completes after the exit.
+``s_axis_tvalid`` and ``PSEL`` reach ``qactive`` through gates only, because the controller may stop
+the clock once it has accepted a request, and a registered ``qactive`` could then never rise.
 
 The sensor cannot be stalled, so the controller must end quiescence before the next start of frame.
 A frame whose first beat arrives while stopped loses beats, is reported bad, and the next frame is

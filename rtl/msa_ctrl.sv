@@ -37,7 +37,9 @@ module msa_ctrl
     input  logic                   quiescent,
     output msa_stats_req_t         stats_req,
     input  msa_stats_rsp_t         stats_rsp,
-    output logic                   irq
+    output logic                   irq,
+    output logic                   ref_key_same,
+    output logic                   commit_disabled
 );
 
   localparam int unsigned DATA_W = MSA_APB_DATA_W;
@@ -153,11 +155,13 @@ module msa_ctrl
   logic                                              core_down;
   logic                                              window_read;
   logic                                              window_abort;
-  logic                                              ready;
+  logic                                              respond;
   logic                                              error;
   logic                                              write_fire;
-  logic                                              read_access;
   word_t                                             read_data;
+  logic                                              pready_q;
+  logic                                              pslverr_q;
+  word_t                                             prdata_q;
 
   msa_cfg_t                                          pending_q;
   msa_cfg_t                                          frame_q;
@@ -166,6 +170,9 @@ module msa_ctrl
   logic        [         CLAMP_W-1:0]                clamp_count;
   logic        [         CLAMP_W-1:0]                commit_clamps_q;
   logic                                              frame_load;
+  logic                                              key_same;
+  logic                                              ref_key_same_q;
+  logic                                              commit_disabled_q;
   logic                                              shadow_hold_q;
   logic        [        INJECT_W-1:0]                inject_q;
   logic        [        INJECT_W-1:0]                inject_set;
@@ -330,11 +337,13 @@ module msa_ctrl
   assign core_down = ~core_rst_early_n;
   assign window_read = access & in_window & ~pwrite & aligned;
   assign window_abort = core_down | status.blanking;
-  assign read_access = access & ~pwrite;
 
-  // A waiting window read ends with an error as soon as the core enters reset or blanking, so the
-  // statistics unit can never hold the bus.
-  assign ready = apb_rst_early_n & ~stopped & (~window_read | window_abort | stats_rsp.ready);
+  // A transfer is sampled in its first access clock, or a window read in the clock that the
+  // statistics unit answers, and completes in the next clock from the response registers, so no
+  // path runs from an APB input to an APB output. A waiting window read ends with an error as
+  // soon as the core enters reset or blanking, so the statistics unit can never hold the bus.
+  assign respond = access & ~pready_q & apb_rst_early_n & ~stopped &
+      (~window_read | window_abort | stats_rsp.ready);
 
   always_comb begin
     if (in_window) begin
@@ -346,23 +355,45 @@ module msa_ctrl
 
   always_comb begin
     read_data = '0;
-    if (read_access && !error) begin
+    if (!pwrite && !error) begin
       read_data = in_window ? stats_rsp.data : reg_data;
     end
   end
 
-  always_comb begin
-    apb_rsp_o         = '0;
-    apb_rsp_o.pready  = ready;
-    apb_rsp_o.pslverr = access & error;
-    apb_rsp_o.prdata  = read_data;
+  // apb response
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+    end else begin
+      pready_q  <= respond;
+      pslverr_q <= respond & error;
+    end
   end
 
-  assign stats_req.valid = window_read & ~window_abort & apb_rst_early_n & ~stopped;
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      prdata_q <= '0;
+    end else if (respond) begin
+      prdata_q <= read_data;
+    end
+  end
+
+  // The early copy of the register reset is itself a register, so masking PREADY with it keeps
+  // the port registered and holds back a transfer in the clock before the reset.
+  always_comb begin
+    apb_rsp_o         = '0;
+    apb_rsp_o.pready  = pready_q & apb_rst_early_n;
+    apb_rsp_o.pslverr = pslverr_q;
+    apb_rsp_o.prdata  = prdata_q;
+  end
+
+  assign stats_req.valid = window_read & ~pready_q & ~window_abort & apb_rst_early_n & ~stopped;
   assign stats_req.addr = addr;
 
   // register writes
-  assign write_fire = access & pwrite & apb_rst_early_n & ~stopped & ~in_window & aligned;
+  // writes take effect in the clock that the transfer completes
+  assign write_fire = access & pwrite & pready_q & apb_rst_early_n & ~in_window & aligned;
   assign write_value = (reg_data & ~byte_mask) | (pwdata & byte_mask);
   assign write_ones = pwdata[MSA_NUM_EVENTS-1:0] & byte_mask[MSA_NUM_EVENTS-1:0];
 
@@ -595,6 +626,30 @@ module msa_ctrl
   assign cfg_frame   = frame_q;
   assign cfg_pipe    = pipe_q;
 
+  // reference key and disabled commits
+  assign key_same = frame_q.width == pipe_q.width && frame_q.height == pipe_q.height &&
+      frame_q.ref_base == pipe_q.ref_base && frame_q.ref_stride == pipe_q.ref_stride &&
+      frame_q.ref_nseg == pipe_q.ref_nseg && frame_q.refc == pipe_q.refc;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ref_key_same_q <= 1'b0;
+    end else if (pipe_load) begin
+      ref_key_same_q <= key_same;
+    end
+  end
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      commit_disabled_q <= 1'b0;
+    end else begin
+      commit_disabled_q <= frame_load & ~pending_q.enable;
+    end
+  end
+
+  assign ref_key_same    = ref_key_same_q;
+  assign commit_disabled = commit_disabled_q;
+
   // q-channel
   msa_ctrl_qch u_qch (
       .clk         (clk),
@@ -657,8 +712,20 @@ module msa_ctrl
 
   a_apb_stable_in_access :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
-      apb_rst_n && access && !ready
+      apb_rst_n && access && !apb_rsp_o.pready
       |=> access && $stable({apb_req_i.paddr, pwrite, pwdata, pstrb}));
+
+  a_response_in_access :
+  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1) pready_q |-> access);
+
+  a_response_one_clock :
+  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1) pready_q |=> !pready_q);
+
+  a_response_not_stopped :
+  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1) pready_q |-> !stopped);
+
+  a_pslverr_with_pready :
+  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1) pslverr_q |-> pready_q);
 
   a_pready_low_in_reset :
   assert property (@(posedge clk) !apb_rst_n |-> !apb_rsp_o.pready);
@@ -677,12 +744,12 @@ module msa_ctrl
 
   a_stats_req_in_access :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
-      stats_req.valid |-> window_read && !status.blanking && !core_down);
+      stats_req.valid |-> window_read && !pready_q && !status.blanking && !core_down);
 
   a_stats_req_held :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
       apb_rst_n && stats_req.valid && !stats_rsp.ready
-      |=> stats_req.valid || window_abort || stopped);
+      |=> stats_req.valid || window_abort || stopped || !apb_rst_early_n);
 
   a_commit_clamped :
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
@@ -693,6 +760,14 @@ module msa_ctrl
           && frame_q.height >= HEIGHT_MIN
           && frame_q.stagger >= STAGGER_MIN
           && MSA_ROW_W'(frame_q.stagger) < frame_q.height);
+
+  a_commit_disabled_frame :
+  assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
+      commit_disabled |-> !frame_q.enable);
+
+  a_ref_key_held :
+  assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
+      core_rst_n && !pipe_load |=> $stable(ref_key_same));
 
   a_inject_held :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)

@@ -29,6 +29,7 @@ module msa_ctrl_qch (
   logic     accept_ok;
   logic     qacceptn_q;
   logic     qdeny_q;
+  logic     active_q;
 
   // request synchronizer
   msa_sync #(
@@ -72,11 +73,22 @@ module msa_ctrl_qch (
     end
   end
 
+  // activity
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= ~quiescent;
+    end
+  end
+
   // outputs
+  // The clock controller may stop this clock once a request is accepted, so the two wake sources
+  // reach qactive without a register. Registered, they could never raise it while stopped.
   assign stopped  = state_q == Q_STOPPED;
   assign qacceptn = qacceptn_q;
   assign qdeny    = qdeny_q;
-  assign qactive  = stream_valid | apb_busy | ~quiescent;
+  assign qactive  = stream_valid | apb_busy | active_q;
 
   // assertions
   a_state_legal :

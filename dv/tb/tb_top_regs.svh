@@ -158,6 +158,8 @@ task automatic regs_write(int addr, logic [31:0] data, logic [3:0] strb = 4'hF);
   bit slverr;
   u_apb.transfer(1, 13'(addr), data, strb, rdata, slverr);
   tb_check(!slverr, $sformatf("write of %s with PSTRB %b ended with PSLVERR", regs_name(addr), strb));
+  tb_check(u_apb.last_wait_states == 1,
+           $sformatf("write of %s took %0d wait states, expected 1", regs_name(addr), u_apb.last_wait_states));
   regs_apply_write(addr, data, strb);
 endtask
 
@@ -167,6 +169,8 @@ task automatic regs_check(int addr, string step);
   bit slverr;
   u_apb.transfer(0, 13'(addr), 32'h0, 4'h0, data, slverr);
   tb_check(!slverr, $sformatf("%s: read of %s ended with PSLVERR", step, regs_name(addr)));
+  tb_check(u_apb.last_wait_states == 1,
+           $sformatf("%s: read of %s took %0d wait states, expected 1", step, regs_name(addr), u_apb.last_wait_states));
   if (regs_map[regs_index[addr]].kind == KIND_LIVE) begin
     tb_check(!$isunknown(data) && (data & ~REGS_STATUS_LIVE) == 0,
              $sformatf("%s: STATUS reads %08h, only INPUT_ACTIVE, HEAD_ACTIVE, BLANKING and LINEAR may be set", step,
@@ -297,6 +301,43 @@ task automatic regs_aimed_frame(msa_frame f, bit with_write, int offset, int add
       landed = longint'(cycle);
       tb_check(!slverr, $sformatf("aimed write of %s ended with PSLVERR", regs_name(addr)));
       regs_apply_write(addr, data, 4'hF);
+    end
+    begin
+      for (int n = 0; n < 80 && irq_seen < 0; n++) begin
+        @(posedge aclk);
+        if (irq === 1'b1) irq_seen = longint'(cycle);
+      end
+    end
+  join
+  sof_edge = longint'(in_sof_cycles[sofs]);
+endtask
+
+// Start a frame and one APB read that completes the given number of clocks after the clock that
+// takes the start-of-frame beat. The read returns the register as held in its first access clock,
+// the clock before the one it completes in.
+task automatic regs_aimed_read(msa_frame f, int offset, int addr, output logic [31:0] data, output longint landed,
+                               output longint sof_edge, output longint irq_seen);
+  int sofs = in_sof_cycles.size();
+  int lead;
+  logic [31:0] rdata;
+  bit slverr;
+  u_apb.transfer(0, 13'(addr), 32'h0, 4'h0, rdata, slverr);
+  lead = offset - int'(u_apb.last_wait_states);
+  landed = -1;
+  irq_seen = -1;
+  @(posedge aclk);
+  fork
+    begin
+      repeat ((lead < 0) ? -lead : 0) @(posedge aclk);
+      u_sensor.send_frame_then_blank(f);
+    end
+    begin
+      repeat ((lead > 0) ? lead : 0) @(posedge aclk);
+      u_apb.transfer(0, 13'(addr), 32'h0, 4'h0, data, slverr, 1);
+      landed = longint'(cycle);
+      tb_check(!slverr, $sformatf("aimed read of %s ended with PSLVERR", regs_name(addr)));
+      tb_check(u_apb.last_wait_states == 1,
+               $sformatf("aimed read of %s took %0d wait states", regs_name(addr), u_apb.last_wait_states));
     end
     begin
       for (int n = 0; n < 80 && irq_seen < 0; n++) begin
@@ -782,6 +823,31 @@ task automatic test_regs_commit_edge();
                $sformatf("W1C of %s %0d clocks after the event clock: the bit reads %0d", event_name,
                          landed - raised, (data & bit_mask) != 0));
       regs_check_frame(f);
+    end
+
+    // reads whose first access clock is the event clock, and the clocks around it
+    if (kind == 0) begin
+      int read_hits[3] = '{0, 0, 0};
+      for (int late = 0; late < 3; late++) begin
+        longint raised;
+        longint sampled;
+        logic [31:0] data;
+        f = regs_frame($sformatf("regs_read_%s%0d", event_name, late), frame_cfg, SCENE_NATURAL);
+        regs_write(REGS_EVENT, REGS_EV_ALL);
+        regs_aimed_read(f, event_delay + late, REGS_EVENT, data, landed, sof_edge, irq_seen);
+        raised = irq_seen - 2;
+        sampled = landed - 1;
+        $display("read of EVENT sampled %0d clocks after the %s clock, the bit reads %0d", sampled - raised,
+                 event_name, (data & bit_mask) != 0);
+        tb_check(((data & bit_mask) != 0) == (sampled > raised),
+                 $sformatf("read of EVENT sampled %0d clocks after the %s clock: the bit reads %0d",
+                           sampled - raised, event_name, (data & bit_mask) != 0));
+        if (sampled - raised >= -1 && sampled - raised <= 1) read_hits[int'(sampled-raised)+1]++;
+        regs_check_frame(f);
+      end
+      tb_check(read_hits[0] != 0 && read_hits[1] != 0 && read_hits[2] != 0,
+               $sformatf("reads sampled %0d, %0d and %0d times one clock before, in and after the event clock",
+                         read_hits[0], read_hits[1], read_hits[2]));
     end
   end
   regs_write(REGS_IRQ_ENABLE, 32'h0);

@@ -58,6 +58,8 @@ module tb;
   msa_stats_req_t         stats_req;
   msa_stats_rsp_t         stats_rsp;
   logic                   irq;
+  logic                   ref_key_same;
+  logic                   commit_disabled;
 
   msa_ctrl #(
       .apb_req_t(msa_apb_req_t),
@@ -90,7 +92,9 @@ module tb;
       .quiescent       (quiescent),
       .stats_req       (stats_req),
       .stats_rsp       (stats_rsp),
-      .irq             (irq)
+      .irq             (irq),
+      .ref_key_same    (ref_key_same),
+      .commit_disabled (commit_disabled)
   );
 
   // bookkeeping
@@ -158,17 +162,38 @@ module tb;
   end
 
   // apb driver, inputs change at the falling edge and are sampled at the rising edge
+  // A hook drives its pulses for one clock of the next transfer, counted from the setup clock (0).
+  // Clock 1 is the first access clock, and a register access completes in clock 2.
   logic              hook_armed = 1'b0;
+  int                hook_clock = 2;
+  bit                hook_fired = 1'b0;
   msa_events_t       hook_events = '0;
   logic              hook_commit = 1'b0;
   logic              hook_pipe_load = 1'b0;
   logic        [3:0] hook_ack = '0;
   int                last_wait_cycles;
 
+  task automatic hook_step(input int clock_index);
+    if (!hook_armed) return;
+    if (clock_index == hook_clock) begin
+      events     = hook_events;
+      commit     = hook_commit;
+      pipe_load  = hook_pipe_load;
+      inject_ack = hook_ack;
+      hook_fired = 1'b1;
+    end else if (clock_index > hook_clock) begin
+      events     = '0;
+      commit     = 1'b0;
+      pipe_load  = 1'b0;
+      inject_ack = '0;
+      hook_armed = 1'b0;
+    end
+  endtask
+
   task automatic apb_transfer(input bit write, input logic [12:0] addr, input logic [31:0] wdata,
                               input logic [3:0] strobe, output logic [31:0] rdata,
                               output logic error);
-    bit hooked;
+    int clock_index;
     @(negedge clk);
     apb_req.psel    = 1'b1;
     apb_req.penable = 1'b0;
@@ -177,20 +202,21 @@ module tb;
     apb_req.pwdata  = write ? wdata : $urandom;
     apb_req.pstrb   = write ? strobe : 4'h0;
     apb_req.pprot   = 3'($urandom);
+    hook_fired      = 1'b0;
+    clock_index     = 0;
+    hook_step(clock_index);
     @(negedge clk);
     apb_req.penable = 1'b1;
-    hooked = hook_armed;
-    if (hooked) begin
-      events     = hook_events;
-      commit     = hook_commit;
-      pipe_load  = hook_pipe_load;
-      inject_ack = hook_ack;
-    end
+    clock_index++;
+    hook_step(clock_index);
     last_wait_cycles = 0;
     forever begin
       @(posedge clk);
       if (apb_rsp.pready) break;
       last_wait_cycles++;
+      @(negedge clk);
+      clock_index++;
+      hook_step(clock_index);
     end
     rdata = apb_rsp.prdata;
     error = apb_rsp.pslverr;
@@ -198,11 +224,16 @@ module tb;
     apb_req.psel    = 1'b0;
     apb_req.penable = 1'b0;
     apb_req.pwrite  = 1'b0;
-    if (hooked) begin
-      events     = '0;
-      commit     = 1'b0;
-      pipe_load  = 1'b0;
-      inject_ack = '0;
+    clock_index++;
+    hook_step(clock_index);
+    if (hook_armed && hook_fired) begin
+      @(negedge clk);
+      clock_index++;
+      hook_step(clock_index);
+    end
+    if (hook_armed) begin
+      fail($sformatf("hook for clock %0d of a transfer of %0d clocks never fired", hook_clock,
+                     clock_index));
       hook_armed = 1'b0;
     end
   endtask
@@ -286,6 +317,13 @@ module tb;
   int              completed_transfers = 0;
   bit              model_armed = 1'b0;
   int              m_clamps_pending = 0;
+  bit              m_pready = 1'b0;
+  bit              m_rsp_error = 1'b0;
+  bit       [31:0] m_rsp_data = '0;
+  bit              m_active = 1'b0;
+  bit              m_key_same = 1'b0;
+  bit              m_commit_disabled = 1'b0;
+  int              sampled_reads = 0;
 
   always @(posedge clk) begin
     if (apb_rst_n === 1'b0 && core_rst_n === 1'b0) model_armed <= 1'b1;
@@ -341,6 +379,11 @@ module tb;
     };
   endfunction
 
+  function automatic bit ref_key_equal(input msa_cfg_t a, input msa_cfg_t b);
+    return a.width == b.width && a.height == b.height && a.ref_base == b.ref_base &&
+        a.ref_stride == b.ref_stride && a.ref_nseg == b.ref_nseg && a.refc == b.refc;
+  endfunction
+
   function automatic bit [15:0] saturate(input int unsigned value);
     return value > 32'hFFFF ? 16'hFFFF : 16'(value);
   endfunction
@@ -355,14 +398,15 @@ module tb;
   always @(posedge clk) begin : model
     reg_info_t           info;
     bit                  access;
-    bit                  core_in_reset;
     bit                  core_entering;
-    bit                  apb_entering;
     bit                  abort;
     bit                  window_read;
     bit                  completes;
-    bit                  ready_known;
-    bit                  ready_expected;
+    bit                  core_down;
+    bit                  respond;
+    bit                  request_expected;
+    bit                  rsp_error;
+    bit           [31:0] rsp_data;
     bit           [31:0] mask;
     bit           [14:0] event_set;
     bit           [14:0] event_clear;
@@ -389,16 +433,22 @@ module tb;
       qdeny_prev   = qdeny;
       capture_prev = core_rst_early_n;
 
-      if (!apb_rst_n) model_apb_reset();
+      if (!apb_rst_n) begin
+        model_apb_reset();
+        m_pready    = 1'b0;
+        m_rsp_error = 1'b0;
+        m_rsp_data  = '0;
+      end
       if (!core_rst_n) begin
         m_frame = m_reset_cfg;
         m_pipe = m_reset_cfg;
         m_clamps_pending = 0;
+        m_key_same = 1'b0;
+        m_commit_disabled = 1'b0;
+        m_active = 1'b0;
       end
 
-      core_in_reset = !core_rst_n;
       core_entering = core_rst_n && !core_rst_early_n;
-      apb_entering  = apb_rst_n && !apb_rst_early_n;
 
       // outputs
       checks++;
@@ -411,7 +461,11 @@ module tb;
       inject_expected.lbuf_single = m_inject[2];
       inject_expected.lbuf_double = m_inject[3];
       if (inject !== inject_expected) fail("inject differs from ECC_INJECT");
-      if (qactive !== (s_axis_tvalid || apb_req.psel || !quiescent)) fail("qactive");
+      if (qactive !== (s_axis_tvalid || apb_req.psel || m_active)) fail("qactive");
+      if (ref_key_same !== m_key_same)
+        fail($sformatf("ref_key_same %b, expected %b", ref_key_same, m_key_same));
+      if (commit_disabled !== m_commit_disabled)
+        fail($sformatf("commit_disabled %b, expected %b", commit_disabled, m_commit_disabled));
 
       linear = cfg_pipe.linear_force || status.linear;
       run_expected = '0;
@@ -429,29 +483,44 @@ module tb;
       if (core_entering) run_expected.rx = run_en.rx;
       if (run_en !== run_expected) fail($sformatf("run_en %b, expected %b", run_en, run_expected));
 
-      // apb response
+      // apb response: sampled in the first access clock, or a window read in the clock of the
+      // unit's answer, and completed one clock later
       access      = apb_req.psel && apb_req.penable;
       info        = reg_info(apb_req.paddr);
       window_read = access && info.kind == KIND_WINDOW && !apb_req.pwrite;
-      abort       = core_in_reset || status.blanking;
-      ready_known = 1'b1;
-      if (!apb_rst_n || stopped) ready_expected = 1'b0;
-      else if (apb_entering) ready_known = 1'b0;
-      else if (window_read && core_entering && !status.blanking) ready_known = 1'b0;
-      else if (window_read && !abort) ready_expected = stats_rsp.ready;
-      else ready_expected = 1'b1;
-      if (access && ready_known && apb_rsp.pready !== ready_expected)
-        fail($sformatf(
-             "PREADY %b at 0x%0h, expected %b", apb_rsp.pready, apb_req.paddr, ready_expected));
+      core_down   = !core_rst_early_n;
+      abort       = core_down || status.blanking;
+      if (apb_rsp.pready !== (m_pready && apb_rst_early_n))
+        fail($sformatf("PREADY %b at 0x%0h, expected %b", apb_rsp.pready, apb_req.paddr,
+                       m_pready && apb_rst_early_n));
+      if (apb_rsp.pready && !access) fail("PREADY high outside an access phase");
       if (!apb_rst_n && apb_rsp.pready) fail("PREADY high in register reset");
       if (stopped && apb_rsp.pready) fail("PREADY high while stopped");
 
-      if (stats_req.valid !== (window_read && !abort && !core_entering && apb_rst_early_n &&
-                               !stopped)) begin
-        if (!(window_read && core_entering && !stats_req.valid))
-          fail($sformatf("stats_req.valid %b", stats_req.valid));
-      end
+      respond = access && !m_pready && apb_rst_early_n && !stopped &&
+          (!window_read || abort || stats_rsp.ready);
+      request_expected = window_read && !m_pready && !abort && apb_rst_early_n && !stopped;
+      if (stats_req.valid !== request_expected)
+        fail($sformatf("stats_req.valid %b, expected %b", stats_req.valid, request_expected));
       if (stats_req.valid && stats_req.addr !== apb_req.paddr) fail("stats_req.addr");
+
+      rsp_error = 1'b0;
+      rsp_data  = '0;
+      if (respond) begin
+        case (info.kind)
+          KIND_UNMAPPED: rsp_error = 1'b1;
+          KIND_WINDOW: begin
+            rsp_error = apb_req.pwrite || abort || stats_rsp.error;
+            if (!rsp_error) rsp_data = stats_rsp.data;
+          end
+          KIND_STATUS: begin
+            rsp_error = core_down;
+            if (!rsp_error && !apb_req.pwrite) rsp_data = status_word();
+          end
+          default: if (!apb_req.pwrite) rsp_data = model_read(apb_req.paddr);
+        endcase
+        if (!apb_req.pwrite) sampled_reads++;
+      end
 
       irq_next    = |(m_event & m_irq_enable);
       frame_load  = commit && apb_rst_early_n && !m_image['h008/4][0];
@@ -463,44 +532,12 @@ module tb;
         completed_transfers++;
         checks++;
         mask = strobe_mask(apb_req.pstrb);
-        case (info.kind)
-          KIND_UNMAPPED: begin
-            if (!apb_rsp.pslverr) fail($sformatf("no PSLVERR at unmapped 0x%0h", apb_req.paddr));
-          end
-          KIND_WINDOW: begin
-            if (apb_req.pwrite || abort) begin
-              if (!apb_rsp.pslverr) fail($sformatf("no PSLVERR at window 0x%0h", apb_req.paddr));
-            end else if (core_entering && apb_rsp.pslverr) begin
-              // the core is entering reset, so an error is allowed
-            end else begin
-              if (apb_rsp.pslverr !== stats_rsp.error) fail("window PSLVERR differs from the unit");
-              if (!apb_rsp.pslverr && apb_rsp.prdata !== stats_rsp.data) fail("window read data");
-            end
-          end
-          KIND_STATUS: begin
-            if (core_in_reset) begin
-              if (!apb_rsp.pslverr) fail("no PSLVERR at STATUS in core reset");
-            end else if (!(core_entering && apb_rsp.pslverr)) begin
-              if (apb_rsp.pslverr) fail("PSLVERR at STATUS");
-              if (!apb_req.pwrite && apb_rsp.prdata !== status_word())
-                fail($sformatf("STATUS 0x%0h, expected 0x%0h", apb_rsp.prdata, status_word()));
-            end
-          end
-          default: begin
-            if (apb_rsp.pslverr) fail($sformatf("PSLVERR at 0x%0h", apb_req.paddr));
-            if (!apb_req.pwrite && apb_rsp.prdata !== model_read(apb_req.paddr))
-              fail($sformatf(
-                   "read 0x%0h: got 0x%0h, expected 0x%0h",
-                   apb_req.paddr,
-                   apb_rsp.prdata,
-                   model_read(
-                       apb_req.paddr
-                   )
-                   ));
-          end
-        endcase
-        if (!apb_req.pwrite && apb_rsp.pslverr && apb_rsp.prdata !== 0)
-          fail("read data not zero with PSLVERR");
+        if (apb_rsp.pslverr !== m_rsp_error)
+          fail($sformatf("PSLVERR %b at 0x%0h, expected %b", apb_rsp.pslverr, apb_req.paddr,
+                         m_rsp_error));
+        if (!apb_req.pwrite && apb_rsp.prdata !== m_rsp_data)
+          fail($sformatf("read 0x%0h: got 0x%0h, expected 0x%0h", apb_req.paddr, apb_rsp.prdata,
+                         m_rsp_data));
 
         if (apb_req.pwrite) begin
           case (info.kind)
@@ -566,6 +603,17 @@ module tb;
       m_inject = (m_inject & ~inject_done) | inject_set;
       m_irq    = irq_next;
 
+      // reference key at pipe_load and disabled commits, both in the frame set's domain
+      if (!core_rst_n) begin
+        m_key_same = 1'b0;
+        m_commit_disabled = 1'b0;
+        m_active = 1'b0;
+      end else begin
+        if (pipe_load) m_key_same = ref_key_equal(m_frame, m_pipe);
+        m_commit_disabled = frame_load && !m_pending.enable;
+        m_active = !quiescent;
+      end
+
       // configuration sets
       frame_next = m_frame;
       pipe_next  = m_pipe;
@@ -577,8 +625,18 @@ module tb;
       end
       m_pending = config_from_images(m_image);
 
+      // response registers
+      m_pready    = respond;
+      m_rsp_error = respond && rsp_error;
+      if (respond) m_rsp_data = rsp_data;
+
       // register flops held in reset at this edge
-      if (!apb_rst_n) model_apb_reset();
+      if (!apb_rst_n) begin
+        model_apb_reset();
+        m_pready    = 1'b0;
+        m_rsp_error = 1'b0;
+        m_rsp_data  = '0;
+      end
     end
   end
 
@@ -755,10 +813,13 @@ module tb;
     logic        error;
     foreach (mapped_addrs[index]) begin
       apb_write(mapped_addrs[index], $urandom);
+      expect_equal(last_wait_cycles, 1, "wait states of a register write");
       apb_read(mapped_addrs[index], data, error);
+      expect_equal(last_wait_cycles, 1, "wait states of a register read");
       apb_write(mapped_addrs[index], $urandom, 4'($urandom));
       apb_read(mapped_addrs[index], data, error);
     end
+    hit("wait_state");
     apb_write(MSA_REG_EVENT, '1);
     apb_write(MSA_REG_ECC_INJECT, '0);
     for (int index = 0; index < COUNTERS; index++) apb_write(13'h300 + 13'(4 * index), 0);
@@ -884,18 +945,141 @@ module tb;
     pipe_load = 1'b0;
     expect_equal(cfg_pipe.ratio, 16'h0200, "pipeline set takes the old frame set");
     expect_equal(cfg_frame.ratio, 16'h0300, "frame set takes the new pending set");
-    // a write in the commit clock lands after the copy
+    // a write that completes in the commit clock lands after the copy
     apb_write(MSA_REG_RATIO, 32'h0400);
     hook_commit = 1'b1;
+    hook_clock  = 2;
     hook_armed  = 1'b1;
     apb_write(MSA_REG_RATIO, 32'h0500);
-    hook_commit = 1'b0;
-    expect_equal(cfg_frame.ratio, 16'h0400, "write in the commit clock is not committed");
+    expect_equal(cfg_frame.ratio, 16'h0400, "write completing in the commit clock is not committed");
     expect_equal(cfg_pending.ratio, 16'h0500, "write in the commit clock lands in the pending set");
     pulse_commit();
     idle(1);
     expect_equal(cfg_frame.ratio, 16'h0500, "next commit takes the write");
+    // a commit in the first access clock comes before the write as well
+    hook_clock = 1;
+    hook_armed = 1'b1;
+    apb_write(MSA_REG_RATIO, 32'h0600);
+    expect_equal(cfg_frame.ratio, 16'h0500, "commit in the first access clock is before the write");
+    // a commit in the clock after the write completes takes it
+    hook_clock = 3;
+    hook_armed = 1'b1;
+    apb_write(MSA_REG_RATIO, 32'h0700);
+    idle(1);
+    expect_equal(cfg_frame.ratio, 16'h0700, "commit in the clock after the write takes it");
+    hook_commit = 1'b0;
     hit("commit_race");
+  endtask
+
+  // ref_key_same follows each pipe_load from the clock after it
+  task automatic load_expect_key(input bit expected, input string what);
+    bit previous;
+    previous = ref_key_same;
+    pulse_commit();
+    @(negedge clk);
+    expect_equal(ref_key_same, previous, {what, ": held over the commit before pipe_load"});
+    pipe_load = 1'b1;
+    @(negedge clk);
+    pipe_load = 1'b0;
+    expect_equal(ref_key_same, expected, what);
+    pulse_commit();
+    idle(1);
+    expect_equal(ref_key_same, expected, {what, ": held over the next commit"});
+  endtask
+
+  task automatic test_ref_key();
+    logic [12:0] key_addrs[] = '{
+        MSA_REG_HEIGHT,
+        MSA_REG_REF_BASE,
+        MSA_REG_REF_STRIDE,
+        MSA_REG_PWL_NSEG,
+        MSA_REG_REF_SEG0,
+        MSA_REG_REF_SEG0 + 13'h4,
+        MSA_REG_REF_SEG0 + 13'h78,
+        MSA_REG_REF_SEG0 + 13'h7C
+    };
+    logic [31:0] data;
+    logic        error;
+    program_frame(32'h05, 32'h0800);
+    pulse_commit();
+    pulse_pipe_load();
+    // the same key twice, then a pipe_load that keeps it
+    pulse_commit();
+    pulse_pipe_load();
+    idle(1);
+    expect_equal(ref_key_same, 1, "same key");
+    apb_write(MSA_REG_WIDTH, 32'd1280);
+    load_expect_key(0, "WIDTH changed");
+    // fields outside the key
+    apb_write(MSA_REG_RATIO, 32'h0400);
+    apb_write(MSA_REG_CTRL, 32'h01);
+    apb_write(MSA_REG_LEAN_LEVEL, 32'h1234);
+    apb_write(MSA_REG_DEC_SEG0 + 13'h10, 32'h0003_0100);
+    load_expect_key(1, "fields outside the key changed");
+    // the committed width is compared, so a value that clamps to the same width keeps the key
+    apb_write(MSA_REG_WIDTH, 32'd1285);
+    load_expect_key(1, "WIDTH 1285 committed as 1280");
+    apb_write(MSA_REG_WIDTH, 32'd1288);
+    load_expect_key(0, "WIDTH 1288 against 1280");
+    apb_write(MSA_REG_WIDTH, 32'd1280);
+    load_expect_key(0, "WIDTH 1280 against 1288");
+    pulse_commit();
+    pulse_pipe_load();
+    foreach (key_addrs[index]) begin
+      apb_read(key_addrs[index], data, error);
+      apb_write(key_addrs[index], data ^ (key_addrs[index] == MSA_REG_PWL_NSEG ? 32'h0001_0000 :
+                                            key_addrs[index] == MSA_REG_HEIGHT ? 32'h0000_0010 :
+                                            32'h0000_0100));
+      load_expect_key(0, $sformatf("key field at 0x%0h changed", key_addrs[index]));
+      pulse_commit();
+      pulse_pipe_load();
+      idle(1);
+      expect_equal(ref_key_same, 1, $sformatf("key field at 0x%0h kept", key_addrs[index]));
+    end
+    // a core reset clears it
+    pulse_commit();
+    pulse_pipe_load();
+    reset_pulse(1'b0, 1'b1, 5);
+    wait_released();
+    expect_equal(ref_key_same, 0, "ref_key_same after a core reset");
+    hit("ref_key_same");
+  endtask
+
+  // commit_disabled is a pulse in the clock after a frame set load with ENABLE 0
+  task automatic commit_expect_disabled(input bit expected, input string what);
+    @(negedge clk);
+    commit = 1'b1;
+    @(negedge clk);
+    commit = 1'b0;
+    expect_equal(commit_disabled, expected, what);
+    @(negedge clk);
+    expect_equal(commit_disabled, 0, {what, ": one clock"});
+  endtask
+
+  task automatic test_commit_disabled();
+    apb_write(MSA_REG_CTRL, 32'h00);
+    commit_expect_disabled(1, "commit with ENABLE 0");
+    apb_write(MSA_REG_CTRL, 32'h1E);
+    commit_expect_disabled(1, "commit with ENABLE 0 and other bits set");
+    apb_write(MSA_REG_CTRL, 32'h01);
+    commit_expect_disabled(0, "commit with ENABLE 1");
+    // a held commit loads nothing
+    apb_write(MSA_REG_CTRL, 32'h00);
+    apb_write(MSA_REG_SHADOW, 32'h1);
+    commit_expect_disabled(0, "commit under SHADOW.HOLD");
+    apb_write(MSA_REG_SHADOW, 32'h0);
+    commit_expect_disabled(1, "commit after HOLD cleared");
+    // a commit blocked by the register reset loads nothing
+    @(negedge clk);
+    presetn = 1'b0;
+    idle(2);
+    commit_expect_disabled(0, "commit during the register reset");
+    presetn = 1'b1;
+    wait_released();
+    commit_expect_disabled(1, "commit of the reset values");
+    apb_write(MSA_REG_CTRL, 32'h01);
+    pulse_commit();
+    hit("commit_disabled");
   endtask
 
   task automatic commit_expect(input logic [12:0] addr, input logic [31:0] value,
@@ -986,12 +1170,20 @@ module tb;
     @(negedge clk);
     expect_equal(irq, 1, "irq one clock after the event bit");
     hit("irq_timing");
-    // a clear and a new event in one clock leave the bit set
+    // a clear and a new event in the clock the write completes leave the bit set
     hook_events = value;
+    hook_clock  = 2;
     hook_armed  = 1'b1;
     apb_write(MSA_REG_EVENT, 32'h1 << MSA_EV_FRAME_BAD);
     apb_read(MSA_REG_EVENT, data, error);
     expect_equal(data[MSA_EV_FRAME_BAD], 1, "EVENT set wins over clear");
+    // an event in the first access clock is cleared by the write
+    hook_clock = 1;
+    hook_armed = 1'b1;
+    apb_write(MSA_REG_EVENT, 32'h1 << MSA_EV_FRAME_BAD);
+    apb_read(MSA_REG_EVENT, data, error);
+    expect_equal(data[MSA_EV_FRAME_BAD], 0, "EVENT in the first access clock cleared");
+    pulse_events(value);
     apb_write(MSA_REG_EVENT, 32'h1 << MSA_EV_FRAME_BAD);
     apb_read(MSA_REG_EVENT, data, error);
     expect_equal(data[MSA_EV_FRAME_BAD], 0, "EVENT cleared");
@@ -1021,20 +1213,35 @@ module tb;
     pulse_events(value);
     addr = 13'h300 + 13'(4 * MSA_CNT_ORDER);
     read_expect(addr, 2, "order counter");
-    // a read in the clock of an increment returns the old value
+    // a read returns the count of its first access clock, before any increment in that clock
     hook_events = value;
+    hook_clock  = 1;
     hook_armed  = 1'b1;
     apb_read(addr, data, error);
-    expect_equal(data, 2, "counter read with increment");
+    expect_equal(data, 2, "counter read with an increment in the first access clock");
     read_expect(addr, 3, "counter after increment");
+    hook_clock = 2;
+    hook_armed = 1'b1;
+    apb_read(addr, data, error);
+    expect_equal(data, 3, "counter read with an increment in the completing clock");
+    hook_clock = 0;
+    hook_armed = 1'b1;
+    apb_read(addr, data, error);
+    expect_equal(data, 5, "counter read with an increment in the setup clock");
     hit("counter_read_race");
-    // a clear in the clock of an increment leaves the increment
+    // a clear in the clock the write completes leaves that clock's increment
     value = '0;
     value.lbuf_sec = 4'd5;
     hook_events = value;
+    hook_clock = 2;
     hook_armed = 1'b1;
     apb_write(13'h300 + 13'(4 * MSA_CNT_LBUF_SEC), 32'hFFFF_FFFF);
     read_expect(13'h300 + 13'(4 * MSA_CNT_LBUF_SEC), 5, "counter clear with increment");
+    hook_clock = 1;
+    hook_armed = 1'b1;
+    apb_write(13'h300 + 13'(4 * MSA_CNT_LBUF_SEC), 32'h0, 4'h0);
+    read_expect(13'h300 + 13'(4 * MSA_CNT_LBUF_SEC), 0,
+                "clear after an increment in the first access clock");
     hit("counter_clear_race");
     // ecc counts add
     value = '0;
@@ -1079,6 +1286,7 @@ module tb;
     read_expect(MSA_REG_ECC_INJECT, 32'h4, "STG_SINGLE cleared by its acknowledge");
     // an arm in the clock of an acknowledge stays armed
     hook_ack   = 4'b0010;
+    hook_clock = 2;
     hook_armed = 1'b1;
     apb_write(MSA_REG_ECC_INJECT, 32'h4);
     read_expect(MSA_REG_ECC_INJECT, 32'h4, "arm wins over acknowledge");
@@ -1158,6 +1366,7 @@ module tb;
         idle(2);
         q_request(accepted);
         expect_equal(accepted, 0, "request during an APB transfer denied");
+        @(negedge clk);
         stats_stall = 1'b0;
         q_release();
       end
@@ -1275,8 +1484,11 @@ module tb;
     apb_req.penable = 1'b1;
     @(posedge clk);
     expect_equal(core_rst_n, 1, "core reset released for the access");
-    expect_equal(apb_rsp.pready, 1, "STATUS access in the first clock after the core reset");
+    expect_equal(apb_rsp.pready, 0, "PREADY in the first access clock");
+    @(posedge clk);
+    expect_equal(apb_rsp.pready, 1, "STATUS access sampled in the first clock after the core reset");
     expect_equal(apb_rsp.pslverr, 0, "STATUS PSLVERR in the first clock after the core reset");
+    expect_equal(apb_rsp.prdata, status_word(), "STATUS data in the first clock after the core reset");
     @(negedge clk);
     apb_req.psel    = 1'b0;
     apb_req.penable = 1'b0;
@@ -1427,6 +1639,9 @@ module tb;
     declare("apb_reset_first_access");
     declare("capture_blocked");
     declare("random");
+    declare("wait_state");
+    declare("ref_key_same");
+    declare("commit_disabled");
 
     for (int word = 0; word < WORDS; word++) begin
       info = reg_info(13'(word * 4));
@@ -1458,6 +1673,8 @@ module tb;
     wait_released();
     test_errors();
     test_commit();
+    test_ref_key();
+    test_commit_disabled();
     test_clamps();
     test_events();
     test_counters();
