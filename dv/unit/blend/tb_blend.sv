@@ -96,6 +96,7 @@ module tb_blend;
     meta.eof = 1'($urandom);
     meta.fill = allow_fill && ($urandom_range(0, 15) == 0);
     meta.linear = allow_linear && ($urandom_range(0, 7) == 0);
+    meta.filter = 1'($urandom);
     meta.err = ($urandom_range(0, 7) == 0);
     meta.channel = 2'($urandom);
     meta.row = msa_row_idx_t'($urandom);

@@ -125,6 +125,11 @@ module tb_lbuf;
   int unsigned inject_word;
 
   // decode model from the interface specification, Decode
+  // filter flag of a head position, an arbitrary fixed pattern carried to the window
+  function automatic bit filter_pattern(input int row, input int col);
+    return ((row * 5 + col * 3) % 7) < 3;
+  endfunction
+
   function automatic msa_lin_t model_lin(msa_code_t value, int unsigned channel);
     int unsigned count;
     int segment;
@@ -198,6 +203,7 @@ module tb_lbuf;
     expected.meta.eof = out_row == height - 1 && out_col == width - 1;
     expected.meta.fill = fill[out_row+2][out_col+2];
     expected.meta.linear = linear;
+    expected.meta.filter = filter_pattern(out_row + 2, out_col + 2);
     expected.meta.channel = 2'(channel);
     expected.meta.row = msa_row_idx_t'(out_row);
     expected.meta.col = msa_col_idx_t'(out_col);
@@ -401,6 +407,7 @@ module tb_lbuf;
         issue.col <= msa_col_idx_t'(col);
         issue.fill <= fill[row][col];
         issue.linear <= linear;
+        issue.filter <= filter_pattern(row, col);
         // columns and rows without a code carry random values, which must not be used
         issue.code_long <= present ? code[LONG][row][col] : MSA_CODE_W'($urandom);
         issue.code_short <= present ? code[SHORT][row][col] : MSA_CODE_W'($urandom);

@@ -140,6 +140,7 @@ module tb_motion;
     window_meta.eof = 1'($urandom);
     window_meta.fill = ($urandom_range(0, 15) == 0);
     window_meta.linear = ($urandom_range(0, 15) == 0);
+    window_meta.filter = 1'($urandom);
     window_meta.err = 1'($urandom);
     window_meta.channel = 2'($urandom);
     window_meta.row = msa_row_idx_t'($urandom);

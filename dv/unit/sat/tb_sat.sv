@@ -104,6 +104,7 @@ module tb_sat;
     meta.eof = 1'($urandom);
     meta.fill = 1'($urandom);
     meta.linear = 1'($urandom);
+    meta.filter = 1'($urandom);
     meta.err = 1'($urandom);
     meta.channel = 2'($urandom);
     meta.row = msa_row_idx_t'($urandom);
