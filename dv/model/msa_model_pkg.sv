@@ -585,6 +585,111 @@ package msa_model_pkg;
     return result;
   endfunction
 
+  // temporal filter of a frame, bypassed from pixel filtered_pixels on
+  function automatic void msa_model_tnr_frame(input msa_cfg_t cfg, input logic [31:0] merged[],
+                                              input logic [15:0] prev_ref[], input int filtered_pixels,
+                                              output logic [31:0] beats[], output logic [15:0] ref_out[]);
+    int             count;
+    int             filtered;
+    logic [7:0]     side;
+    msa_model_tnr_t result;
+
+    count = merged.size();
+    filtered = filtered_pixels;
+    if (filtered < 0) filtered = 0;
+    if (filtered > count) filtered = count;
+    beats = new[count];
+    ref_out = new[count];
+    if (prev_ref.size() < filtered) begin
+      $error("msa_model_tnr_frame: %0d reference codes for %0d filtered pixels", prev_ref.size(), filtered);
+      beats.delete();
+      ref_out.delete();
+      return;
+    end
+
+    for (int i = 0; i < count; i++) begin
+      result = msa_model_tnr_pixel(cfg, merged[i][23:0], (i < filtered) ? prev_ref[i] : 16'h0000, i < filtered);
+      side = merged[i][31:24];
+      side[MSA_SIDE_BYPASS] = result.bypass;
+      beats[i] = {side, result.value};
+      ref_out[i] = result.ref_code;
+    end
+  endfunction
+
+  // reference validity across frames
+  typedef struct {
+    bit       valid;
+    bit       have_prev;
+    msa_cfg_t prev;
+    bit       bad_event;
+    bit       disabled_commit;
+    bit       write_error;
+    bit       in_frame;
+    msa_cfg_t current;
+  } msa_model_ref_state_t;
+
+  function automatic void msa_model_ref_reset(inout msa_model_ref_state_t state);
+    state.valid = 1'b0;
+    state.have_prev = 1'b0;
+    state.prev = '0;
+    state.bad_event = 1'b0;
+    state.disabled_commit = 1'b0;
+    state.write_error = 1'b0;
+    state.in_frame = 1'b0;
+    state.current = '0;
+  endfunction
+
+  // fields that must match the frame before for the reference to be reused
+  function automatic bit msa_model_ref_key_same(input msa_cfg_t a, input msa_cfg_t b);
+    return a.width == b.width && a.height == b.height && a.ref_base == b.ref_base &&
+           a.ref_stride == b.ref_stride && a.ref_nseg == b.ref_nseg && a.refc == b.refc;
+  endfunction
+
+  // entry of a frame into the pipeline, returns whether it filters
+  function automatic bit msa_model_ref_start(inout msa_model_ref_state_t state, input msa_cfg_t cfg,
+                                             input bit bad_at_start);
+    bit filter;
+    if (state.in_frame) $error("msa_model_ref_start: a frame entered before the previous one ended");
+    filter = cfg.enable && cfg.tnr_en && state.valid && !bad_at_start && state.have_prev &&
+             msa_model_ref_key_same(cfg, state.prev);
+    state.prev = cfg;
+    state.have_prev = 1'b1;
+    state.current = cfg;
+    state.in_frame = 1'b1;
+    state.bad_event = 1'b0;
+    state.disabled_commit = 1'b0;
+    state.write_error = 1'b0;
+    return filter;
+  endfunction
+
+  // FRAME_BAD event, commit with ENABLE 0 or write error response, at any time
+  function automatic void msa_model_ref_event(inout msa_model_ref_state_t state, input bit frame_bad_event,
+                                              input bit disabled_commit, input bit write_error);
+    if (!(frame_bad_event || disabled_commit || write_error)) return;
+    state.valid = 1'b0;
+    if (state.in_frame) begin
+      state.bad_event |= frame_bad_event;
+      state.disabled_commit |= disabled_commit;
+      state.write_error |= write_error;
+    end
+  endfunction
+
+  // end of a pipeline frame, with or without FRAME_DONE
+  function automatic void msa_model_ref_end(inout msa_model_ref_state_t state, input bit frame_done);
+    if (!state.in_frame) begin
+      $error("msa_model_ref_end: no frame in the pipeline");
+      state.valid = 1'b0;
+      return;
+    end
+    state.valid = state.current.tnr_en && frame_done && !state.bad_event && !state.disabled_commit &&
+                  !state.write_error;
+    state.in_frame = 1'b0;
+  endfunction
+
+  function automatic bit msa_model_ref_valid(input msa_model_ref_state_t state);
+    return state.valid;
+  endfunction
+
   // largest drop on a static ramp: ceil(E^2 / W_c + E / 256) for a short step of E long LSB
   function automatic int msa_model_ramp_bound(input msa_cfg_t cfg, input int short_step_long_lsb);
     longint step;

@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
-"""Double-precision model of the exposure merge.
+"""Double-precision model of the exposure merge and the temporal filter.
 
 Decode is exact. The normalized short, the clip weight, the motion confidence, the short weight and the
 merged value are real numbers computed from the same registers as the hardware, so the model gives the
 merge that the integer arithmetic approximates. The accuracy target compares the hardware against it
-within 1 LSB or 2^-12 relative, whichever is larger.
+within 1 LSB or 2^-12 relative, whichever is larger. The temporal filter takes its gain from the same
+rule and filters against the previous output without reference quantization, which gives the noise
+reduction that the denoise figure is held to.
 
 As a program it reads one scene (configuration, long and short codes) and writes the expected merge as
 hex of round(value * 256), one pixel per line after a 'WIDTH HEIGHT' header line.
@@ -93,6 +95,13 @@ class Config:
         self.mot_gain = regs[0x070] >> 16 & 0xFF
         self.mot_shift = regs[0x070] >> 24 & 0xF
         self.lean_level = regs[0x074] & 0xFFFF
+        self.tnr_a = regs[0x080] & 0xFF_FFFF
+        self.tnr_b = regs[0x084] & 0xFFFF_FFFF
+        self.tnr_offset = signed(regs[0x088], 12)
+        self.tnr_gain = regs[0x088] >> 16 & 0xFF
+        self.tnr_shift = regs[0x088] >> 24 & 0xF
+        self.k_min = regs[0x08C] & 0x1FF
+        self.k_max = regs[0x08C] >> 16 & 0x1FF
         nseg = regs[0x0B0]
         self.dec_nseg = min(max(nseg & 0x1F, 1), SEGMENTS)
         self.enc_nseg = min(max(nseg >> 8 & 0x1F, 1), SEGMENTS)
@@ -108,7 +117,7 @@ class Config:
     def _commit(self):
         self.ratio = min(max(self.ratio, 0x0080), 0x8000)
         self.width = min(max(self.width, 8), 3840) & ~7
-        self.height = min(max(self.height, 3), 4095)
+        self.height = min(max(self.height, 3), 4094)
         self.stagger = min(max(self.stagger, 1), 32, self.height - 1)
 
 
@@ -188,6 +197,45 @@ def merge(cfg, long_codes, short_codes, linear=None):
     result["weight"] = weight
     result["value"] = (1.0 - weight / 256.0) * centre_long + (weight / 256.0) * short_norm
     return result
+
+
+def tnr_gain(cfg, current, previous):
+    """Filter gain k as a fraction, from the same rule as the hardware with a true logarithm."""
+    current = np.asarray(current, dtype=np.float64)
+    previous = np.asarray(previous, dtype=np.float64)
+    diff = np.abs(current - previous)
+    variance = np.maximum(cfg.tnr_a / 256.0 * previous + cfg.tnr_b, 1.0)
+    with np.errstate(divide="ignore"):
+        z = 16.0 * (2.0 * np.log2(np.where(diff > 0, diff, 1.0)) - np.log2(variance))
+    gain = (z - cfg.tnr_offset) * cfg.tnr_gain / 2.0 ** cfg.tnr_shift
+    gain = np.where(diff > 0, gain, -np.inf)
+    return np.minimum(np.minimum(np.maximum(gain, cfg.k_min), cfg.k_max), 256) / 256.0
+
+
+def tnr(cfg, current, previous):
+    """One filtered frame in double precision; the reference is the previous output, unquantized."""
+    k = tnr_gain(cfg, current, previous)
+    return (1.0 - k) * np.asarray(previous, dtype=np.float64) + k * np.asarray(current, dtype=np.float64)
+
+
+def tnr_sequence(cfg, values):
+    """Outputs of a sequence of merged frames; the first frame has no reference and passes unfiltered."""
+    outputs = [np.asarray(values[0], dtype=np.float64)]
+    for value in values[1:]:
+        outputs.append(tnr(cfg, value, outputs[-1]))
+    return outputs
+
+
+def residual_ratio(k):
+    """Steady-state noise of a recursive filter of constant gain k relative to its input."""
+    return np.sqrt(k / (2.0 - k))
+
+
+def denoise_residual(first, last, clean):
+    """Noise left in the last output relative to the unfiltered first output, both against the clean merge."""
+    clean = np.asarray(clean, dtype=np.float64)
+    return float(np.std(np.asarray(last, dtype=np.float64) - clean) /
+                 np.std(np.asarray(first, dtype=np.float64) - clean))
 
 
 def quantize(value):

@@ -13,6 +13,13 @@ still, where the accuracy target applies), moving (noise-free, an edge moves bet
 noisy (Poisson-Gaussian noise; frames of one noisy sequence share a stem and differ in the suffix
 _fNN, and the stem with _clean is the same scene without noise).
 
+The denoise folder holds a static noisy sequence for the temporal filter. frame_00.hex to frame_15.hex
+hold the codes of each frame and clean.hex those of the same scene without noise, with the header line
+above and then one 6-digit hex word per pixel, the short code in bits 23:12 and the long code in bits
+11:0. registers.txt holds the register writes in the layout of NAME.cfg, and README the scene's line
+in the layout of scenes.txt. The scene stays below the clip ramp with motion detection off, so the
+merge passes the long pixel through and the clean merge equals the noise-free linear value exactly.
+
 Everything is drawn from fixed seeds, so two runs write identical files.
 """
 
@@ -232,6 +239,69 @@ def noisy_scene(height, width):
     return np.where(rows < height // 4, 400.0, np.where(rows >= 3 * height // 4, 12000.0, image))
 
 
+# temporal filter scene, cut in height only to save run time
+DENOISE_WIDTH = 3840
+DENOISE_HEIGHT = 40
+DENOISE_FRAMES = 16
+DENOISE_RATIO = 16
+DENOISE_K = 64
+
+
+def denoise_radiance(cfg, height, width):
+    """Log ramp with a row ripple, snapped so that every noise-free pixel is an exact decode step."""
+    cols = np.arange(width)[None, :]
+    rows = np.arange(height)[:, None]
+    level = 200.0 * 30.0 ** (cols / (width - 1)) * (1.0 + 0.35 * np.sin(2.0 * np.pi * rows / 16.0))
+    channel = msa_double.channels(cfg, height, width)
+    pedestal = np.array(PEDESTAL)[channel]
+    codes = compand(cfg, np.floor(level + pedestal + 0.5))
+    signal = msa_double.decode(cfg, codes).astype(np.float64)
+    return signal / np.array(CHANNEL_GAIN)[channel], signal
+
+
+def write_denoise(folder):
+    folder = Path(folder)
+    folder.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(20240919)
+    regs = registers(DENOISE_WIDTH, DENOISE_HEIGHT, DENOISE_RATIO, motion=False, tnr=True)
+    cfg = msa_double.Config(regs)
+    if (cfg.k_min, cfg.k_max) != (DENOISE_K, DENOISE_K) or cfg.stagger != 32 or cfg.ref_nseg != 16:
+        raise SystemExit("denoise registers do not hold K = 64, STAGGER 32 and a 16-segment reference curve")
+    check_ref_segments(ref_segments())
+    radiance, signal = denoise_radiance(cfg, DENOISE_HEIGHT, DENOISE_WIDTH)
+    ratio = RATIOS[DENOISE_RATIO] / 128.0
+
+    # noise-free scene
+    clean_long = expose(cfg, radiance, 1.0)
+    clean_short = expose(cfg, radiance, ratio)
+    clean = msa_double.merge(cfg, clean_long, clean_short)["value"]
+    if not np.array_equal(clean, signal) or signal.max() >= cfg.clip_lo:
+        raise SystemExit("denoise scene: the clean merge is not the noise-free linear value")
+    msa_double.write_config(folder / "registers.txt", regs)
+    msa_double.write_hex(folder / "clean.hex", clean_short << 12 | clean_long, 6)
+
+    # noisy frames
+    merged = []
+    for frame in range(DENOISE_FRAMES):
+        long_codes = expose(cfg, radiance, 1.0, rng)
+        short_codes = expose(cfg, radiance, ratio, rng)
+        msa_double.write_hex(folder / f"frame_{frame:02d}.hex", short_codes << 12 | long_codes, 6)
+        merged.append(msa_double.merge(cfg, long_codes, short_codes)["value"])
+    (folder / "README").write_text(f"denoise noisy {DENOISE_RATIO} {cfg.width} {cfg.height}\n")
+
+    # input noise and the double-precision figure
+    model_sigma = np.sqrt(cfg.tnr_a / 256.0 * signal + cfg.tnr_b)
+    outputs = msa_double.tnr_sequence(cfg, merged)
+    residual = msa_double.denoise_residual(outputs[0], outputs[-1], clean)
+    expected = msa_double.residual_ratio(DENOISE_K / 256.0)
+    print(f"denoise: {cfg.width}x{cfg.height}, stagger {cfg.stagger}, {DENOISE_FRAMES} frames, k = {DENOISE_K}/256")
+    print(f"denoise: scene from {signal.min():.0f} to {signal.max():.0f} LSB, noise model sigma "
+          f"{model_sigma.min():.1f} to {model_sigma.max():.1f} LSB")
+    print(f"denoise: input noise sigma {np.std(merged[0] - clean):.2f} LSB linear (rms over the frame)")
+    print(f"denoise: double model residual {residual:.4f}, sqrt(k / (2 - k)) = {expected:.4f}, "
+          f"ratio {residual / expected:.4f}")
+
+
 def write_main(folder):
     check_ref_segments(ref_segments())
     out = Writer(folder)
@@ -276,6 +346,8 @@ def write_main(folder):
     for frame in range(16):
         out.scene(f"noisy_r16_f{frame:02d}", "noisy", 16, regs, image, rng=rng)
     out.close()
+
+    write_denoise(Path(folder) / "denoise")
 
 
 def write_unit(folder):
