@@ -214,7 +214,8 @@ rows of that frame are sent. A fill pixel has a zero value (zero code) with ERRO
 front variant BYPASS set as well. If the frame becomes bad before its first output row has started,
 nothing of it is sent. A bad frame that stops between rows, or before its first row, sends no fill
 and ends inside the block once its last pixel has left: such a frame raises no FRAME_DONE and is
-not counted as done, and the stream shows no end-of-frame marker for it. Because the pipeline runs up to ``STAGGER + 2`` lines behind the input, the
+not counted as done, and the stream shows no end-of-frame marker for it. A bad frame whose last
+row is completed with fill pixels ends with that row and raises FRAME_DONE. Because the pipeline runs up to ``STAGGER + 2`` lines behind the input, the
 row at which a bad frame stops depends on timing. Every complete row sent before the fill is exact.
 
 Data path arithmetic
@@ -452,14 +453,17 @@ Filtering and reference validity
 ``FRAME_DONE``, when no write error response arrived during the frame and no ``FRAME_BAD`` event was
 raised and no frame was committed with ``ENABLE`` 0 between the frame's entry into the pipeline and
 its end. The end of any other frame clears it, and so do a ``FRAME_BAD`` event, a commit with
-``ENABLE`` 0, a write error response and a core reset.
+``ENABLE`` 0, a write error response and a core reset. Such an event in the clock in which a frame
+enters the pipeline counts against the entering frame, and one in the clock of a frame's end counts
+against the ending frame.
 
 A frame filters when it enters the pipeline with ``ENABLE`` and ``TNR_EN`` set and ``REF_VALID``
 set, when it is not already bad, and when its ``WIDTH``, ``HEIGHT``, ``REF_BASE``, ``REF_STRIDE``,
 ``PWL_NSEG.REF`` and ``REF`` table equal those of the frame before it in the pipeline. A frame that
 filters stops filtering for the rest of the frame when a read or write error response arrives or
-the frame becomes bad. From the next pixel that enters the pipeline its pixels carry BYPASS, and no
-new read is requested. Reads already outstanding complete, and read data that returns after a bad
+the frame becomes bad. Pixels that enter the pipeline from the clock after the one in which the
+error response is taken, or in which the frame becomes bad at the head, carry BYPASS, and no new
+read is requested from that clock on. Reads already outstanding complete, and read data that returns after a bad
 frame has stopped filtering is taken with ``RREADY`` high and dropped. Writes continue in every
 case, so a frame that stops filtering still writes 2 bytes per output pixel and reads at most 2.
 

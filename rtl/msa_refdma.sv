@@ -1,0 +1,377 @@
+module msa_refdma
+  import msa_pkg::*;
+#(
+    parameter type axi_req_t = msa_axi_req_t,
+    parameter type axi_rsp_t = msa_axi_rsp_t
+) (
+    input  logic                          clk,
+    // lint_off: the assertions read the reset in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                          rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  msa_cfg_t                      cfg_pipe,
+    // frame
+    input  logic                          frame_start,
+    input  logic                          frame_filters,
+    input  logic                          frame_bad,
+    input  logic                          frame_end,
+    output logic                          frame_done,
+    input  logic                          head_end,
+    // head
+    output logic                          filter,
+    output logic                          ref_ready,
+    output logic                          wr_ready,
+    input  logic                          take,
+    input  logic                          take_filter,
+    // filter
+    input  logic                          ref_pop,
+    output logic     [MSA_REF_CODE_W-1:0] ref_code,
+    input  logic                          wr_valid,
+    input  logic     [MSA_REF_CODE_W-1:0] wr_code,
+    input  logic                          wr_row_end,
+    // axi master
+    output axi_req_t                      axi_req_o,
+    input  axi_rsp_t                      axi_rsp_i,
+    // status
+    output logic                          rd_error,
+    output logic                          wr_error,
+    output logic                          drained,
+    output logic                          busy
+);
+
+  localparam int unsigned ENTRIES = MSA_TRACKER_ENTRIES;
+  localparam int unsigned SLOTS = MSA_REF_RD_SLOTS;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned ID_W = $clog2(ENTRIES);
+
+  // frame geometry
+  logic [MSA_COL_W-1:0] width_last_q;
+  logic [MSA_COL_W-1:0] width_less2_q;
+  logic [MSA_ROW_W-1:0] height_last_q;
+  logic [          4:0] last_bcol_q;
+  logic [          3:0] last_len_q;
+  logic [   SLOT_W-1:0] slot_last_q;
+  logic [         15:0] stride_q;
+  logic [          3:0] la_max_q;
+  logic [          3:0] wr_max_q;
+  logic [MSA_COL_W-1:0] width_last;
+  logic [         23:0] start_addr;
+  logic [         23:0] start_next_row;
+  logic                 start_row_end;
+
+  assign width_last     = cfg_pipe.width - 1'b1;
+  assign start_addr     = cfg_pipe.ref_base[31:8];
+  assign start_next_row = cfg_pipe.ref_base[31:8] + 24'(cfg_pipe.ref_stride[23:8]);
+  assign start_row_end  = width_last[11:7] == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      width_last_q  <= '0;
+      width_less2_q <= '0;
+      height_last_q <= '0;
+      last_bcol_q   <= '0;
+      last_len_q    <= '0;
+      slot_last_q   <= '0;
+      stride_q      <= '0;
+      la_max_q      <= '0;
+      wr_max_q      <= '0;
+    end else if (frame_start) begin
+      width_last_q  <= width_last;
+      width_less2_q <= cfg_pipe.width - MSA_COL_W'(2);
+      height_last_q <= cfg_pipe.height - 1'b1;
+      last_bcol_q   <= width_last[11:7];
+      last_len_q    <= width_last[6:3];
+      slot_last_q   <= {width_last[11:7], 1'b1};
+      stride_q      <= cfg_pipe.ref_stride[23:8];
+      la_max_q      <= cfg_pipe.la_max;
+      wr_max_q      <= cfg_pipe.wr_max;
+    end
+  end
+
+  // frame state
+  // A bad frame that stops between rows gets no frame_end and ends with head_end instead. The
+  // head_end that follows the frame_done of any other frame finds the frame already over.
+  logic frame_on_q;
+  logic filter_q;
+  logic end_seen_q;
+  logic frame_done_q;
+  logic filtering;
+  logic read_error;
+  logic write_error;
+  logic done_now;
+  logic track_empty;
+  logic rd_idle;
+  logic wr_empty;
+
+  assign filtering = filter_q & ~frame_bad;
+  assign drained   = track_empty & rd_idle & wr_empty;
+  assign done_now  = frame_on_q & (end_seen_q | frame_end) & drained;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_on_q   <= 1'b0;
+      filter_q     <= 1'b0;
+      end_seen_q   <= 1'b0;
+      frame_done_q <= 1'b0;
+    end else begin
+      frame_done_q <= done_now;
+      if (frame_start) begin
+        frame_on_q <= 1'b1;
+        filter_q   <= frame_filters & ~frame_bad;
+        end_seen_q <= 1'b0;
+      end else begin
+        if (done_now || head_end) frame_on_q <= 1'b0;
+        if (read_error || write_error || frame_bad || done_now || head_end) filter_q <= 1'b0;
+        if (done_now) end_seen_q <= 1'b0;
+        else if (frame_end) end_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  assign filter     = filtering;
+  assign frame_done = frame_done_q;
+  assign busy       = frame_on_q | frame_done_q | rd_error | wr_error;
+
+  // head position, with the flags of the pixel after it ready for a take
+  logic [MSA_COL_W-1:0] head_col_q;
+  logic                 head_first_q;
+  logic                 head_burst_last_q;
+  logic                 head_row_last_q;
+  logic                 head_word_first;
+
+  assign head_word_first = head_col_q[2:0] == 3'h0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_col_q        <= '0;
+      head_first_q      <= 1'b1;
+      head_burst_last_q <= 1'b0;
+      head_row_last_q   <= 1'b0;
+    end else if (frame_start) begin
+      head_col_q        <= '0;
+      head_first_q      <= 1'b1;
+      head_burst_last_q <= 1'b0;
+      head_row_last_q   <= 1'b0;
+    end else if (take) begin
+      head_col_q <= head_row_last_q ? '0 : head_col_q + 1'b1;
+      head_first_q <= head_burst_last_q;
+      head_burst_last_q <= ~head_row_last_q &
+          (head_col_q[6:0] == 7'h7E | head_col_q == width_less2_q);
+      head_row_last_q <= ~head_row_last_q & (head_col_q == width_less2_q);
+    end
+  end
+
+  // tracker
+  logic               rd_want;
+  logic               rd_demand;
+  logic               rd_room;
+  logic               rd_grant;
+  logic [   ID_W-1:0] rd_id;
+  logic               wr_want;
+  logic               wr_room;
+  logic               wr_grant;
+  logic [   ID_W-1:0] wr_id;
+  logic               rd_release;
+  logic [   ID_W-1:0] rd_release_id;
+  logic               wr_release;
+  logic [   ID_W-1:0] wr_release_id;
+  logic [ENTRIES-1:0] read_busy;
+  logic [ENTRIES-1:0] write_busy;
+
+  msa_refdma_track #(
+      .ENTRIES(ENTRIES)
+  ) u_track (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .la_max       (la_max_q),
+      .wr_max       (wr_max_q),
+      .rd_want      (rd_want),
+      .rd_demand    (rd_demand),
+      .rd_room      (rd_room),
+      .rd_grant     (rd_grant),
+      .rd_id        (rd_id),
+      .wr_want      (wr_want),
+      .wr_room      (wr_room),
+      .wr_grant     (wr_grant),
+      .wr_id        (wr_id),
+      .rd_release   (rd_release),
+      .rd_release_id(rd_release_id),
+      .wr_release   (wr_release),
+      .wr_release_id(wr_release_id),
+      .read_busy    (read_busy),
+      .write_busy   (write_busy),
+      .empty        (track_empty)
+  );
+
+  // read side
+  msa_axi_ax_t ar;
+  logic        ar_valid;
+  logic        r_ready;
+
+  msa_refdma_rd #(
+      .SLOTS(SLOTS)
+  ) u_rd (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .frame_on       (frame_on_q),
+      .start          (frame_start),
+      .filtering      (filtering),
+      .last_word      (width_last_q[MSA_COL_W-1:3]),
+      .width_less2    (width_less2_q),
+      .last_bcol      (last_bcol_q),
+      .last_len       (last_len_q),
+      .slot_last      (slot_last_q),
+      .height_last    (height_last_q),
+      .start_addr     (start_addr),
+      .start_next_row (start_next_row),
+      .start_row_end  (start_row_end),
+      .stride         (stride_q),
+      .take           (take),
+      .take_filter    (take_filter),
+      .head_word_first(head_word_first),
+      .head_burst_last(head_burst_last_q),
+      .ref_ready      (ref_ready),
+      .ref_pop        (ref_pop),
+      .ref_code       (ref_code),
+      .rd_want        (rd_want),
+      .rd_demand      (rd_demand),
+      .rd_room        (rd_room),
+      .rd_grant       (rd_grant),
+      .rd_id          (rd_id),
+      .read_busy      (read_busy),
+      .rd_release     (rd_release),
+      .rd_release_id  (rd_release_id),
+      .ar             (ar),
+      .ar_valid       (ar_valid),
+      .ar_ready       (axi_rsp_i.ar_ready),
+      .r              (axi_rsp_i.r),
+      .r_valid        (axi_rsp_i.r_valid),
+      .r_ready        (r_ready),
+      .read_error     (read_error),
+      .rd_error       (rd_error),
+      .idle           (rd_idle)
+  );
+
+  // write side
+  msa_axi_ax_t aw;
+  logic        aw_valid;
+  msa_axi_w_t  w;
+  logic        w_valid;
+  logic        b_ready;
+
+  msa_refdma_wr u_wr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .frame_on       (frame_on_q),
+      .start          (frame_start),
+      .last_bcol      (last_bcol_q),
+      .last_len       (last_len_q),
+      .start_addr     (start_addr),
+      .start_next_row (start_next_row),
+      .start_row_end  (start_row_end),
+      .stride         (stride_q),
+      .take           (take),
+      .head_first     (head_first_q),
+      .head_burst_last(head_burst_last_q),
+      .wr_ready       (wr_ready),
+      .wr_valid       (wr_valid),
+      .wr_code        (wr_code),
+      .wr_row_end     (wr_row_end),
+      .wr_want        (wr_want),
+      .wr_room        (wr_room),
+      .wr_grant       (wr_grant),
+      .wr_id          (wr_id),
+      .write_busy     (write_busy),
+      .wr_release     (wr_release),
+      .wr_release_id  (wr_release_id),
+      .aw             (aw),
+      .aw_valid       (aw_valid),
+      .aw_ready       (axi_rsp_i.aw_ready),
+      .w              (w),
+      .w_valid        (w_valid),
+      .w_ready        (axi_rsp_i.w_ready),
+      .b              (axi_rsp_i.b),
+      .b_valid        (axi_rsp_i.b_valid),
+      .b_ready        (b_ready),
+      .write_error    (write_error),
+      .wr_error       (wr_error),
+      .empty          (wr_empty)
+  );
+
+  always_comb begin
+    axi_req_o          = '0;
+    axi_req_o.ar       = ar;
+    axi_req_o.ar_valid = ar_valid;
+    axi_req_o.r_ready  = r_ready;
+    axi_req_o.aw       = aw;
+    axi_req_o.aw_valid = aw_valid;
+    axi_req_o.w        = w;
+    axi_req_o.w_valid  = w_valid;
+    axi_req_o.b_ready  = b_ready;
+  end
+
+  logic unused_cfg;
+  assign unused_cfg = ^cfg_pipe;
+
+  // assertions
+`ifndef SYNTHESIS
+  a_start_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_start |-> drained)
+  else $error("%m: frame start while the previous frame is still outstanding");
+
+  a_no_take_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_start |-> !take)
+  else $error("%m: pixel taken in the frame start clock");
+
+  a_head_end_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) head_end && frame_on_q |-> drained)
+  else $error("%m: head ended its frame with bursts outstanding");
+
+  a_take_filter :
+  assert property (@(posedge clk) disable iff (!rst_n) take_filter |-> take && filter && ref_ready)
+  else $error("%m: filtered take without filter and ref_ready");
+
+  a_take_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> frame_on_q)
+  else $error("%m: pixel taken outside a frame");
+
+  a_head_in_row :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_on_q |-> head_col_q <= width_last_q)
+  else $error("%m: head column %0d beyond the row", head_col_q);
+
+  a_filter_stays_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !filter_q && !frame_start |=> !filter_q)
+  else $error("%m: filtering resumed inside a frame");
+
+  a_rready_bad :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_on_q && frame_bad && $past(
+      frame_bad
+  ) |-> axi_req_o.r_ready)
+  else $error("%m: RREADY low while a bad frame drains");
+
+  a_requests_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_req_o.ar_valid || axi_req_o.aw_valid || axi_req_o.w_valid |-> frame_on_q)
+  else $error("%m: AXI request outside a frame");
+
+  a_no_read_unfiltered :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_grant |-> filtering)
+  else $error("%m: read issued while the frame does not filter");
+
+  a_drained_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drained |-> !axi_req_o.ar_valid && !axi_req_o.aw_valid && !axi_req_o.w_valid)
+  else $error("%m: drained with a request on the bus");
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {frame_start, frame_end, head_end, frame_bad, take, take_filter, ref_pop, wr_valid}
+  ))
+  else $error("%m: unknown frame or pixel control");
+
+  a_pulses :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_done_q |=> !frame_done_q)
+  else $error("%m: frame_done longer than a clock");
+`endif
+
+endmodule

@@ -1,0 +1,562 @@
+module msa_refdma_rd
+  import msa_pkg::*;
+#(
+    parameter  int unsigned SLOTS  = MSA_REF_RD_SLOTS,
+    localparam int unsigned SLOT_W = $clog2(SLOTS)
+) (
+    input  logic                                  clk,
+    // lint_off: the assertions read the reset in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                  rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    // frame
+    input  logic                                  frame_on,
+    input  logic                                  start,
+    input  logic                                  filtering,
+    input  logic        [          MSA_COL_W-4:0] last_word,
+    input  logic        [          MSA_COL_W-1:0] width_less2,
+    input  logic        [                    4:0] last_bcol,
+    input  logic        [                    3:0] last_len,
+    input  logic        [             SLOT_W-1:0] slot_last,
+    input  logic        [          MSA_ROW_W-1:0] height_last,
+    input  logic        [                   23:0] start_addr,
+    input  logic        [                   23:0] start_next_row,
+    input  logic                                  start_row_end,
+    input  logic        [                   15:0] stride,
+    // head
+    input  logic                                  take,
+    input  logic                                  take_filter,
+    input  logic                                  head_word_first,
+    input  logic                                  head_burst_last,
+    output logic                                  ref_ready,
+    // filter
+    input  logic                                  ref_pop,
+    output logic        [     MSA_REF_CODE_W-1:0] ref_code,
+    // tracker
+    output logic                                  rd_want,
+    output logic                                  rd_demand,
+    output logic                                  rd_room,
+    input  logic                                  rd_grant,
+    input  logic        [       MSA_AXI_ID_W-1:0] rd_id,
+    input  logic        [MSA_TRACKER_ENTRIES-1:0] read_busy,
+    output logic                                  rd_release,
+    output logic        [       MSA_AXI_ID_W-1:0] rd_release_id,
+    // axi read channels
+    output msa_axi_ax_t                           ar,
+    output logic                                  ar_valid,
+    input  logic                                  ar_ready,
+    input  msa_axi_r_t                            r,
+    input  logic                                  r_valid,
+    output logic                                  r_ready,
+    // status
+    output logic                                  read_error,
+    output logic                                  rd_error,
+    output logic                                  idle
+);
+
+  localparam int unsigned WORDS = MSA_BURST_BEATS;
+  localparam int unsigned WORD_W = $clog2(WORDS);
+  localparam int unsigned ADDR_W = $clog2(SLOTS * WORDS);
+  localparam int unsigned AVAIL_W = 7;
+  localparam int unsigned AHEAD_W = SLOT_W + 1;
+  localparam int unsigned FETCH_DEPTH = 4;
+  localparam int unsigned FILL_W = $clog2(FETCH_DEPTH + 1);
+  localparam int unsigned QUEUE_PTR_W = $clog2(FETCH_DEPTH);
+  localparam int unsigned WORD_COL_W = MSA_COL_W - 3;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [WORD_W-1:0] word_t;
+  typedef logic [SLOTS-1:0] slot_mask_t;
+  typedef logic [2**SLOT_W-1:0] slot_index_mask_t;
+
+  function automatic slot_t next_slot(slot_t slot, slot_t last);
+    return (slot == last) ? '0 : slot + 1'b1;
+  endfunction
+
+  // read pointer
+  logic             [         23:0] rd_addr_q;
+  logic             [         23:0] rd_next_row_q;
+  logic             [          4:0] rd_bcol_q;
+  logic             [MSA_ROW_W-1:0] rd_row_q;
+  slot_t                            rd_slot_q;
+  logic                             rd_row_end_q;
+  logic                             rd_done_q;
+  slot_mask_t                       slot_busy_q;
+  slot_mask_t                       slot_ready_q;
+  slot_index_mask_t                 busy_view;
+  slot_index_mask_t                 ready_view;
+  logic             [  AHEAD_W-1:0] ahead_q;
+  logic                             pass;
+
+  // slot indices past the last slot read as zero, so the slot muxes never index past their end
+  assign busy_view  = slot_index_mask_t'(slot_busy_q);
+  assign ready_view = slot_index_mask_t'(slot_ready_q);
+  assign pass       = take & head_burst_last;
+  assign rd_want    = filtering & ~start & ~rd_done_q & ~busy_view[rd_slot_q];
+  assign rd_demand  = ahead_q == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_addr_q     <= '0;
+      rd_next_row_q <= '0;
+      rd_bcol_q     <= '0;
+      rd_row_q      <= '0;
+      rd_slot_q     <= '0;
+      rd_row_end_q  <= 1'b0;
+      rd_done_q     <= 1'b1;
+    end else if (start) begin
+      rd_addr_q     <= start_addr;
+      rd_next_row_q <= start_next_row;
+      rd_bcol_q     <= '0;
+      rd_row_q      <= '0;
+      rd_slot_q     <= '0;
+      rd_row_end_q  <= start_row_end;
+      rd_done_q     <= 1'b0;
+    end else if (rd_grant) begin
+      rd_slot_q <= next_slot(rd_slot_q, slot_last);
+      if (rd_row_end_q) begin
+        rd_addr_q     <= rd_next_row_q;
+        rd_next_row_q <= rd_next_row_q + 24'(stride);
+        rd_bcol_q     <= '0;
+        rd_row_q      <= rd_row_q + 1'b1;
+        rd_row_end_q  <= last_bcol == '0;
+        rd_done_q     <= rd_row_q == height_last;
+      end else begin
+        rd_addr_q    <= rd_addr_q + 1'b1;
+        rd_bcol_q    <= rd_bcol_q + 1'b1;
+        rd_row_end_q <= rd_bcol_q + 1'b1 == last_bcol;
+      end
+    end
+  end
+
+  // bursts requested ahead of the head
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_q <= '0;
+    end else if (start) begin
+      ahead_q <= '0;
+    end else if (rd_grant || (pass && ahead_q != '0)) begin
+      ahead_q <= ahead_q + AHEAD_W'(rd_grant) - AHEAD_W'(pass && ahead_q != '0);
+    end
+  end
+
+  // address request
+  logic ar_valid_q;
+  msa_axi_ax_t ar_q;
+
+  assign rd_room = ~ar_valid_q | ar_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ar_valid_q <= 1'b0;
+    else if (rd_grant) ar_valid_q <= 1'b1;
+    else if (ar_ready) ar_valid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_grant) begin
+      ar_q       <= '0;
+      ar_q.id    <= rd_id;
+      ar_q.addr  <= {rd_addr_q, 8'h00};
+      ar_q.len   <= {4'h0, rd_row_end_q ? last_len : 4'hF};
+      ar_q.size  <= MSA_AXI_SIZE_16;
+      ar_q.burst <= MSA_AXI_BURST_INCR;
+    end
+  end
+
+  assign ar       = ar_q;
+  assign ar_valid = ar_valid_q;
+
+  // entries
+  slot_t                           ent_slot_q   [MSA_TRACKER_ENTRIES];
+  word_t                           ent_beat_q   [MSA_TRACKER_ENTRIES];
+  logic  [MSA_TRACKER_ENTRIES-1:0] ent_err_q;
+
+  // read data, registered once before it is steered
+  logic                            r_ready_q;
+  logic                            r_take;
+  logic                            beat_valid_q;
+  logic  [       MSA_AXI_ID_W-1:0] beat_id_q;
+  logic  [     MSA_AXI_DATA_W-1:0] beat_data_q;
+  logic                            beat_err_q;
+  logic                            beat_last_q;
+
+  assign r_take  = r_valid & r_ready_q;
+  assign r_ready = r_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) beat_valid_q <= 1'b0;
+    else beat_valid_q <= r_take;
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_take) begin
+      beat_id_q   <= r.id;
+      beat_data_q <= r.data;
+      beat_err_q  <= r.resp[1];
+      beat_last_q <= r.last;
+    end
+  end
+
+  slot_t beat_slot;
+  word_t beat_index;
+  logic  beat_err_any;
+  logic  beat_write;
+
+  assign beat_slot    = ent_slot_q[beat_id_q];
+  assign beat_index   = ent_beat_q[beat_id_q];
+  assign beat_err_any = ent_err_q[beat_id_q] | beat_err_q;
+  assign beat_write   = beat_valid_q & filtering & ~beat_err_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_err_q <= '0;
+    end else begin
+      if (beat_valid_q) ent_err_q[beat_id_q] <= beat_err_any & ~beat_last_q;
+      if (rd_grant) ent_err_q[rd_id] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_valid_q) ent_beat_q[beat_id_q] <= beat_last_q ? '0 : beat_index + 1'b1;
+    if (rd_grant) begin
+      ent_slot_q[rd_id] <= rd_slot_q;
+      ent_beat_q[rd_id] <= '0;
+    end
+  end
+
+  assign rd_release    = beat_valid_q & beat_last_q;
+  assign rd_release_id = beat_id_q;
+  assign read_error    = r_take & r.resp[1];
+
+  logic rd_error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rd_error_q <= 1'b0;
+    else rd_error_q <= rd_release & beat_err_any;
+  end
+
+  assign rd_error = rd_error_q;
+
+  // head position in the buffer
+  slot_t head_slot_q;
+  slot_t head_slot_next_q;
+  logic  ref_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_slot_q      <= '0;
+      head_slot_next_q <= '0;
+      ref_ready_q      <= 1'b0;
+    end else if (start) begin
+      // every frame has at least two slots
+      head_slot_q      <= '0;
+      head_slot_next_q <= slot_t'(1);
+      ref_ready_q      <= 1'b0;
+    end else begin
+      ref_ready_q <= pass ? ready_view[head_slot_next_q] : ready_view[head_slot_q];
+      if (pass) begin
+        head_slot_q      <= head_slot_next_q;
+        head_slot_next_q <= next_slot(head_slot_next_q, slot_last);
+      end
+    end
+  end
+
+  assign ref_ready = ref_ready_q;
+
+  // filter position
+  logic  [MSA_COL_W-1:0] pop_col_q;
+  slot_t                 pop_slot_q;
+  logic                  pop_burst_last_q;
+  logic                  pop_row_last_q;
+  logic                  pop_word_last;
+  logic                  pop_free;
+
+  assign pop_word_last = pop_col_q[2:0] == 3'h7;
+  assign pop_free      = ref_pop & pop_burst_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_col_q        <= '0;
+      pop_slot_q       <= '0;
+      pop_burst_last_q <= 1'b0;
+      pop_row_last_q   <= 1'b0;
+    end else if (start) begin
+      pop_col_q        <= '0;
+      pop_slot_q       <= '0;
+      pop_burst_last_q <= 1'b0;
+      pop_row_last_q   <= 1'b0;
+    end else if (ref_pop) begin
+      pop_col_q        <= pop_row_last_q ? '0 : pop_col_q + 1'b1;
+      pop_burst_last_q <= ~pop_row_last_q & (pop_col_q[6:0] == 7'h7E | pop_col_q == width_less2);
+      pop_row_last_q   <= ~pop_row_last_q & (pop_col_q == width_less2);
+      if (pop_burst_last_q) pop_slot_q <= next_slot(pop_slot_q, slot_last);
+    end
+  end
+
+  // slot state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_busy_q  <= '0;
+      slot_ready_q <= '0;
+    end else if (start) begin
+      slot_busy_q  <= '0;
+      slot_ready_q <= '0;
+    end else begin
+      if (rd_grant) slot_busy_q[rd_slot_q] <= 1'b1;
+      if (pop_free) slot_busy_q[pop_slot_q] <= 1'b0;
+      if (rd_release && !beat_err_any && filtering) slot_ready_q[beat_slot] <= 1'b1;
+      if (pass) slot_ready_q[head_slot_q] <= 1'b0;
+    end
+  end
+
+  // prefetch toward the filter
+  // A word is planned two clocks before its buffer read, so that RREADY can drop in the clock
+  // whose beat would have been written in the read clock.
+  logic  [       AVAIL_W-1:0] avail_q;
+  slot_t                      fetch_slot_q;
+  word_t                      fetch_word_q;
+  logic  [    WORD_COL_W-1:0] fetch_col_q;
+  logic                       fetch_row_last;
+  logic                       fetch_burst_last;
+  logic                       plan;
+  logic                       plan_q;
+  logic                       read_q;
+  logic                       read_done_q;
+  logic  [        ADDR_W-1:0] plan_addr_q;
+  logic  [        ADDR_W-1:0] read_addr_q;
+  logic  [        FILL_W-1:0] queue_count;
+  logic                       queue_empty;
+  logic                       queue_full;
+  logic  [MSA_AXI_DATA_W-1:0] queue_word;
+  logic  [MSA_AXI_DATA_W-1:0] ram_rdata;
+  logic                       avail_add;
+
+  assign avail_add = take_filter & head_word_first;
+  assign fetch_row_last = fetch_col_q == last_word;
+  assign fetch_burst_last = fetch_row_last | (fetch_word_q == word_t'(WORDS - 1));
+  assign plan = frame_on & ~start & (avail_q != '0) &
+      (32'(queue_count) + 32'(plan_q) + 32'(read_q) + 32'(read_done_q) < FETCH_DEPTH);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      avail_q <= '0;
+    end else if (start) begin
+      avail_q <= '0;
+    end else if (avail_add != plan) begin
+      avail_q <= avail_add ? avail_q + 1'b1 : avail_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_slot_q <= '0;
+      fetch_word_q <= '0;
+      fetch_col_q  <= '0;
+    end else if (start) begin
+      fetch_slot_q <= '0;
+      fetch_word_q <= '0;
+      fetch_col_q  <= '0;
+    end else if (plan) begin
+      fetch_col_q  <= fetch_row_last ? '0 : fetch_col_q + 1'b1;
+      fetch_word_q <= fetch_burst_last ? '0 : fetch_word_q + 1'b1;
+      if (fetch_burst_last) fetch_slot_q <= next_slot(fetch_slot_q, slot_last);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_q      <= 1'b0;
+      read_q      <= 1'b0;
+      read_done_q <= 1'b0;
+      r_ready_q   <= 1'b0;
+    end else begin
+      plan_q      <= plan;
+      read_q      <= plan_q;
+      read_done_q <= read_q;
+      r_ready_q   <= ~(plan & filtering);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (plan) plan_addr_q <= {fetch_slot_q, fetch_word_q};
+    if (plan_q) read_addr_q <= plan_addr_q;
+  end
+
+  // read buffer
+  logic              ram_ce;
+  logic [ADDR_W-1:0] ram_addr;
+
+  assign ram_ce   = read_q | beat_write;
+  assign ram_addr = read_q ? read_addr_q : {beat_slot, beat_index};
+
+  msa_ram_sp #(
+      .WIDTH(MSA_AXI_DATA_W),
+      .DEPTH(SLOTS * WORDS)
+  ) u_buffer (
+      .clk  (clk),
+      .sleep(~frame_on),
+      .ce   (ram_ce),
+      .we   (beat_write),
+      .addr (ram_addr),
+      .wdata(beat_data_q),
+      .rdata(ram_rdata)
+  );
+
+  // words waiting for the filter
+  logic                      word_load;
+  logic                      cur_valid_q;
+  logic [MSA_AXI_DATA_W-1:0] cur_word_q;
+
+  assign word_load = ~queue_empty & (~cur_valid_q | (ref_pop & pop_word_last));
+
+  // A frame that stops filtering inside a word leaves that word queued, so the queue is
+  // flushed at the next frame start, which msa_fifo cannot do.
+  logic [FETCH_DEPTH-1:0][MSA_AXI_DATA_W-1:0] queue_q;
+  logic [QUEUE_PTR_W-1:0]                     queue_wr_q;
+  logic [QUEUE_PTR_W-1:0]                     queue_rd_q;
+  logic [     FILL_W-1:0]                     queue_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_wr_q    <= '0;
+      queue_rd_q    <= '0;
+      queue_count_q <= '0;
+    end else if (start) begin
+      queue_wr_q    <= '0;
+      queue_rd_q    <= '0;
+      queue_count_q <= '0;
+    end else begin
+      if (read_done_q) queue_wr_q <= queue_wr_q + 1'b1;
+      if (word_load) queue_rd_q <= queue_rd_q + 1'b1;
+      if (read_done_q != word_load) begin
+        queue_count_q <= read_done_q ? queue_count_q + 1'b1 : queue_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_done_q) queue_q[queue_wr_q] <= ram_rdata;
+  end
+
+  assign queue_count = queue_count_q;
+  assign queue_empty = queue_count_q == '0;
+  assign queue_full  = queue_count_q == FILL_W'(FETCH_DEPTH);
+  assign queue_word  = queue_q[queue_rd_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cur_valid_q <= 1'b0;
+    else if (start) cur_valid_q <= 1'b0;
+    else if (word_load) cur_valid_q <= 1'b1;
+    else if (ref_pop && pop_word_last) cur_valid_q <= 1'b0;
+  end
+
+  // the code of the next pixel always sits in the low lane
+  always_ff @(posedge clk) begin
+    if (word_load) cur_word_q <= queue_word;
+    else if (ref_pop) cur_word_q <= cur_word_q >> MSA_REF_CODE_W;
+  end
+
+  assign ref_code = cur_word_q[MSA_REF_CODE_W-1:0];
+  assign idle = ~beat_valid_q;
+
+  // assertions
+`ifndef SYNTHESIS
+  logic [3:0] ent_len_q[MSA_TRACKER_ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (rd_grant) ent_len_q[rd_id] <= rd_row_end_q ? last_len : 4'hF;
+  end
+
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid_q && !ar_ready |=> ar_valid_q && $stable(
+      ar_q
+  ))
+  else $error("%m: AR changed before it was accepted");
+
+  a_ar_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid_q |-> 32'(ar_q.addr[11:0]) + 16 * (32'(ar_q.len) + 1) <= 4096 && ar_q.addr[3:0] == '0)
+  else $error("%m: read burst at %08h crosses 4 KB", ar_q.addr);
+
+  a_grant_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_grant |-> rd_want && !slot_busy_q[rd_slot_q])
+  else $error("%m: read requested into busy slot %0d", rd_slot_q);
+
+  a_grant_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_grant |-> rd_room)
+  else $error("%m: read granted while AR is held");
+
+  a_beat_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid_q |-> read_busy[beat_id_q])
+  else $error("%m: read data for id %0d, which holds no read", beat_id_q);
+
+  a_beat_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid_q |-> beat_last_q == (beat_index == ent_len_q[beat_id_q]))
+  else $error("%m: RLAST disagrees with the burst length of id %0d", beat_id_q);
+
+  a_known_r :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({r_valid, ar_ready}))
+  else $error("%m: unknown read handshake");
+
+  a_one_port_user :
+  assert property (@(posedge clk) disable iff (!rst_n) !(read_q && beat_write))
+  else $error("%m: buffer read and write in one clock");
+
+  a_awake :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_ce |-> frame_on)
+  else $error("%m: read buffer accessed outside a frame");
+
+  a_ready_set_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_release && pass |-> beat_slot != head_slot_q)
+  else $error("%m: slot returned while the head leaves it");
+
+  a_returned_into_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_release && filtering |-> slot_busy_q[beat_slot] && !slot_ready_q[beat_slot])
+  else $error("%m: burst returned into slot %0d, which is free or already returned", beat_slot);
+
+  a_ref_code_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_pop |-> cur_valid_q)
+  else $error("%m: ref_pop without a reference code");
+
+  a_pop_returned :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_free |-> slot_busy_q[pop_slot_q])
+  else $error("%m: pop frees slot %0d, which holds no burst", pop_slot_q);
+
+  a_take_filter_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) take_filter |-> take && ref_ready_q)
+  else $error("%m: filtered pixel taken before its burst returned");
+
+  a_avail_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(avail_add && avail_q == '1) && !(plan && avail_q == '0))
+  else $error("%m: prefetch word count out of range");
+
+  a_ahead_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(ahead_q) <= 32'(slot_last) + 1)
+  else $error("%m: reads more than two rows ahead of the head");
+
+  a_slots_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(slot_last) < SLOTS && rd_slot_q <= slot_last && pop_slot_q <= slot_last &&
+      head_slot_q <= slot_last && fetch_slot_q <= slot_last)
+  else $error("%m: slot index out of range");
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_done_q |-> !queue_full || word_load)
+  else $error("%m: prefetch overruns its queue");
+
+  a_idle_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !plan_q && !read_q && !read_done_q)
+  else $error("%m: prefetch read in flight at frame start");
+
+  a_queue_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(queue_count_q) <= FETCH_DEPTH && !(word_load && queue_empty))
+  else $error("%m: prefetch queue count out of range");
+`endif
+
+endmodule

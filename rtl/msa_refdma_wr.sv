@@ -1,0 +1,419 @@
+module msa_refdma_wr
+  import msa_pkg::*;
+(
+    input  logic                                  clk,
+    // lint_off: the assertions read the reset in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                  rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    // frame
+    input  logic                                  frame_on,
+    input  logic                                  start,
+    input  logic        [                    4:0] last_bcol,
+    input  logic        [                    3:0] last_len,
+    input  logic        [                   23:0] start_addr,
+    input  logic        [                   23:0] start_next_row,
+    input  logic                                  start_row_end,
+    input  logic        [                   15:0] stride,
+    // head
+    input  logic                                  take,
+    input  logic                                  head_first,
+    input  logic                                  head_burst_last,
+    output logic                                  wr_ready,
+    // reference codes from the filter
+    input  logic                                  wr_valid,
+    input  logic        [     MSA_REF_CODE_W-1:0] wr_code,
+    input  logic                                  wr_row_end,
+    // tracker
+    output logic                                  wr_want,
+    output logic                                  wr_room,
+    input  logic                                  wr_grant,
+    input  logic        [       MSA_AXI_ID_W-1:0] wr_id,
+    input  logic        [MSA_TRACKER_ENTRIES-1:0] write_busy,
+    output logic                                  wr_release,
+    output logic        [       MSA_AXI_ID_W-1:0] wr_release_id,
+    // axi write channels
+    output msa_axi_ax_t                           aw,
+    output logic                                  aw_valid,
+    input  logic                                  aw_ready,
+    output msa_axi_w_t                            w,
+    output logic                                  w_valid,
+    input  logic                                  w_ready,
+    input  msa_axi_b_t                            b,
+    input  logic                                  b_valid,
+    output logic                                  b_ready,
+    // status
+    output logic                                  write_error,
+    output logic                                  wr_error,
+    output logic                                  empty
+);
+
+  localparam int unsigned BURSTS = MSA_REF_WR_SLOTS;
+  localparam int unsigned WORDS = MSA_BURST_BEATS;
+  localparam int unsigned BURST_W = $clog2(BURSTS);
+  localparam int unsigned WORD_W = $clog2(WORDS);
+  localparam int unsigned COUNT_W = $clog2(BURSTS + 1);
+  localparam int unsigned OUT_DEPTH = 3;
+  localparam int unsigned LANES = MSA_REF_PIX_PER_BEAT;
+
+  typedef logic [BURST_W-1:0] burst_t;
+  typedef logic [WORD_W-1:0] word_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // room per burst, reserved at the head
+  count_t reserved_q;
+  count_t reserved_next;
+  logic   reserve;
+  logic   release_room;
+  logic   next_first;
+  logic   wr_ready_q;
+
+  assign reserve       = take & head_first;
+  assign reserved_next = reserved_q + count_t'(reserve) - count_t'(release_room);
+  assign next_first    = take ? head_burst_last : head_first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= '0;
+      wr_ready_q <= 1'b0;
+    end else if (start) begin
+      wr_ready_q <= 1'b1;
+    end else begin
+      reserved_q <= reserved_next;
+      wr_ready_q <= ~next_first | (32'(reserved_next) < BURSTS);
+    end
+  end
+
+  assign wr_ready = wr_ready_q;
+
+  // word assembly, first pixel in the low lane
+  logic   [                $clog2(LANES)-1:0] lane_q;
+  logic   [MSA_AXI_DATA_W-MSA_REF_CODE_W-1:0] word_q;
+  logic   [               MSA_AXI_DATA_W-1:0] word_next;
+  word_t                                      fill_word_q;
+  burst_t                                     fill_burst_q;
+  logic                                       word_done;
+  logic                                       burst_done;
+  word_t                                      burst_len_q  [BURSTS];
+
+  assign word_next  = {wr_code, word_q};
+  assign word_done  = wr_valid & (lane_q == '1);
+  assign burst_done = word_done & (wr_row_end | (fill_word_q == word_t'(WORDS - 1)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_q       <= '0;
+      fill_word_q  <= '0;
+      fill_burst_q <= '0;
+    end else if (start) begin
+      lane_q       <= '0;
+      fill_word_q  <= '0;
+      fill_burst_q <= '0;
+    end else if (wr_valid) begin
+      lane_q <= lane_q + 1'b1;
+      if (word_done) fill_word_q <= burst_done ? '0 : fill_word_q + 1'b1;
+      if (burst_done) fill_burst_q <= fill_burst_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_valid) word_q <= word_next[MSA_AXI_DATA_W-1:MSA_REF_CODE_W];
+    if (burst_done) burst_len_q[fill_burst_q] <= fill_word_q;
+  end
+
+  // bursts waiting for their address, then for their data
+  // Data starts with the address request and never waits for AWREADY, because a slave may hold
+  // AWREADY low until it sees write data.
+  count_t pend_aw_q;
+  count_t pend_w_q;
+  logic   send_read;
+  logic   send_last;
+  logic   send_done;
+
+  assign send_done = send_read & send_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_aw_q <= '0;
+      pend_w_q  <= '0;
+    end else begin
+      pend_aw_q <= pend_aw_q + count_t'(burst_done) - count_t'(wr_grant);
+      pend_w_q  <= pend_w_q + count_t'(wr_grant) - count_t'(send_done);
+    end
+  end
+
+  // address generation, by accumulation
+  logic [23:0] wa_addr_q;
+  logic [23:0] wa_next_row_q;
+  logic [ 4:0] wa_bcol_q;
+  logic        wa_row_end_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wa_addr_q     <= '0;
+      wa_next_row_q <= '0;
+      wa_bcol_q     <= '0;
+      wa_row_end_q  <= 1'b0;
+    end else if (start) begin
+      wa_addr_q     <= start_addr;
+      wa_next_row_q <= start_next_row;
+      wa_bcol_q     <= '0;
+      wa_row_end_q  <= start_row_end;
+    end else if (wr_grant) begin
+      if (wa_row_end_q) begin
+        wa_addr_q     <= wa_next_row_q;
+        wa_next_row_q <= wa_next_row_q + 24'(stride);
+        wa_bcol_q     <= '0;
+        wa_row_end_q  <= last_bcol == '0;
+      end else begin
+        wa_addr_q    <= wa_addr_q + 1'b1;
+        wa_bcol_q    <= wa_bcol_q + 1'b1;
+        wa_row_end_q <= wa_bcol_q + 1'b1 == last_bcol;
+      end
+    end
+  end
+
+  // address request
+  logic        aw_valid_q;
+  msa_axi_ax_t aw_q;
+
+  assign wr_want = pend_aw_q != '0;
+  assign wr_room = ~aw_valid_q | aw_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) aw_valid_q <= 1'b0;
+    else if (wr_grant) aw_valid_q <= 1'b1;
+    else if (aw_ready) aw_valid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_grant) begin
+      aw_q       <= '0;
+      aw_q.id    <= wr_id;
+      aw_q.addr  <= {wa_addr_q, 8'h00};
+      aw_q.len   <= {4'h0, wa_row_end_q ? last_len : 4'hF};
+      aw_q.size  <= MSA_AXI_SIZE_16;
+      aw_q.burst <= MSA_AXI_BURST_INCR;
+    end
+  end
+
+  assign aw       = aw_q;
+  assign aw_valid = aw_valid_q;
+
+  // data beats, read from the buffer a clock ahead of the output register
+  burst_t send_burst_q;
+  word_t send_word_q;
+  logic send_pend_q;
+  logic send_pend_last_q;
+  logic w_valid_q;
+  msa_axi_w_t w_q;
+  logic out_free;
+  logic w_done;
+  logic skid_push;
+  logic skid_pop;
+  logic skid_empty;
+  logic skid_full;
+  logic [1:0] skid_count;
+  logic [MSA_AXI_DATA_W:0] skid_rdata;
+  logic [MSA_AXI_DATA_W-1:0] ram_rdata;
+
+  assign send_last = send_word_q == burst_len_q[send_burst_q];
+  assign send_read = (pend_w_q != '0) &
+      (32'(w_valid_q) + 32'(skid_count) + 32'(send_pend_q) < OUT_DEPTH);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      send_burst_q <= '0;
+      send_word_q  <= '0;
+    end else if (start) begin
+      send_burst_q <= '0;
+      send_word_q  <= '0;
+    end else if (send_read) begin
+      send_word_q <= send_last ? '0 : send_word_q + 1'b1;
+      if (send_last) send_burst_q <= send_burst_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) send_pend_q <= 1'b0;
+    else send_pend_q <= send_read;
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_read) send_pend_last_q <= send_last;
+  end
+
+  msa_ram_1r1w #(
+      .WIDTH(MSA_AXI_DATA_W),
+      .DEPTH(BURSTS * WORDS)
+  ) u_buffer (
+      .clk  (clk),
+      .sleep(~frame_on),
+      .re   (send_read),
+      .raddr({send_burst_q, send_word_q}),
+      .rdata(ram_rdata),
+      .we   (word_done),
+      .waddr({fill_burst_q, fill_word_q}),
+      .wdata(word_next)
+  );
+
+  assign out_free  = ~w_valid_q | w_ready;
+  assign w_done    = w_valid_q & w_ready;
+  assign skid_pop  = out_free & ~skid_empty;
+  assign skid_push = send_pend_q & ~(out_free & skid_empty);
+
+  msa_fifo #(
+      .WIDTH(MSA_AXI_DATA_W + 1),
+      .DEPTH(2)
+  ) u_skid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (skid_push),
+      .wdata({send_pend_last_q, ram_rdata}),
+      .pop  (skid_pop),
+      .rdata(skid_rdata),
+      .empty(skid_empty),
+      .full (skid_full),
+      .count(skid_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) w_valid_q <= 1'b0;
+    else if (out_free) w_valid_q <= ~skid_empty | send_pend_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_free && (!skid_empty || send_pend_q)) begin
+      w_q.strb <= '1;
+      if (!skid_empty) {w_q.last, w_q.data} <= skid_rdata;
+      else {w_q.last, w_q.data} <= {send_pend_last_q, ram_rdata};
+    end
+  end
+
+  assign w            = w_q;
+  assign w_valid      = w_valid_q;
+
+  assign release_room = w_done & w_q.last;
+
+  // write responses, registered once
+  logic                    b_ready_q;
+  logic                    b_take;
+  logic                    resp_valid_q;
+  logic [MSA_AXI_ID_W-1:0] resp_id_q;
+  logic                    resp_err_q;
+  logic                    wr_error_q;
+
+  assign b_take = b_valid & b_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_ready_q    <= 1'b0;
+      resp_valid_q <= 1'b0;
+      wr_error_q   <= 1'b0;
+    end else begin
+      b_ready_q    <= 1'b1;
+      resp_valid_q <= b_take;
+      wr_error_q   <= resp_valid_q & resp_err_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_take) begin
+      resp_id_q  <= b.id;
+      resp_err_q <= b.resp[1];
+    end
+  end
+
+  assign b_ready       = b_ready_q;
+  assign wr_release    = resp_valid_q;
+  assign wr_release_id = resp_id_q;
+  assign write_error   = b_take & b.resp[1];
+  assign wr_error      = wr_error_q;
+  assign empty         = (reserved_q == '0) & ~resp_valid_q;
+
+  // assertions
+`ifndef SYNTHESIS
+  burst_t aw_burst_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) aw_burst_q <= '0;
+    else if (start) aw_burst_q <= '0;
+    else if (wr_grant) aw_burst_q <= aw_burst_q + 1'b1;
+  end
+
+  a_aw_len_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_grant |-> (wa_row_end_q ? last_len : 4'hF) == burst_len_q[aw_burst_q])
+  else $error("%m: write burst length differs from the buffered words");
+
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid_q && !aw_ready |=> aw_valid_q && $stable(
+      aw_q
+  ))
+  else $error("%m: AW changed before it was accepted");
+
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_valid_q && !w_ready |=> w_valid_q && $stable(
+      w_q
+  ))
+  else $error("%m: W changed before it was accepted");
+
+  a_aw_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid_q |-> 32'(aw_q.addr[11:0]) + 16 * (32'(aw_q.len) + 1) <= 4096 && aw_q.addr[3:0] == '0)
+  else $error("%m: write burst at %08h crosses 4 KB", aw_q.addr);
+
+  a_grant_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_grant |-> wr_want && wr_room)
+  else $error("%m: write granted without a buffered burst or while AW is held");
+
+  a_response_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) resp_valid_q |-> write_busy[resp_id_q])
+  else $error("%m: write response for id %0d, which holds no write", resp_id_q);
+
+  a_take_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> wr_ready_q)
+  else $error("%m: pixel taken without write buffer room");
+
+  a_code_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> reserved_q != '0)
+  else $error("%m: reference code for a burst that holds no room");
+
+  a_row_end_word :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && wr_row_end |-> lane_q == '1)
+  else $error("%m: row ends inside a beat");
+
+  a_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(reserved_q) <= BURSTS && 32'(pend_aw_q) + 32'(pend_w_q) <= BURSTS &&
+      !(reserved_q == '0 && release_room))
+  else $error("%m: write buffer count out of range");
+
+  a_buffer_ports :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_read && word_done |-> {send_burst_q, send_word_q} != {fill_burst_q, fill_word_q})
+  else $error("%m: write buffer word read while it is written");
+
+  a_awake :
+  assert property (@(posedge clk) disable iff (!rst_n) send_read || word_done |-> frame_on)
+  else $error("%m: write buffer accessed outside a frame");
+
+  a_skid_room :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_push |-> !skid_full)
+  else $error("%m: write data skid overrun");
+
+  a_known_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {aw_ready, w_ready, b_valid, wr_valid}
+  ))
+  else $error("%m: unknown write handshake");
+
+  a_empty_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> reserved_q == '0 && pend_aw_q == '0 && pend_w_q == '0 && !w_valid_q && lane_q == '0)
+  else $error("%m: write buffer not empty at frame start");
+`endif
+
+endmodule
