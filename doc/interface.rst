@@ -462,8 +462,8 @@ set, when it is not already bad, and when its ``WIDTH``, ``HEIGHT``, ``REF_BASE`
 ``PWL_NSEG.REF`` and ``REF`` table equal those of the frame before it in the pipeline. A frame that
 filters stops filtering for the rest of the frame when a read or write error response arrives or
 the frame becomes bad. Pixels that enter the pipeline from the clock after the one in which the
-error response is taken, or in which the frame becomes bad at the head, carry BYPASS, and no new
-read is requested from that clock on. Reads already outstanding complete, and read data that returns after a bad
+error response is taken carry BYPASS, and no new read is requested from that clock on. Every pixel
+that enters after the frame has become bad carries BYPASS too. Reads already outstanding complete, and read data that returns after a bad
 frame has stopped filtering is taken with ``RREADY`` high and dropped. Writes continue in every
 case, so a frame that stops filtering still writes 2 bytes per output pixel and reads at most 2.
 
