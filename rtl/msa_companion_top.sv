@@ -43,29 +43,41 @@ module msa_companion_top
     msa_meta_t          meta;
   } carried_t;
 
-  logic                          core_rst_n;
-  logic                          core_rst_early_n;
-  logic                          apb_rst_n;
-  logic                          apb_rst_early_n;
+  logic                           core_rst_n;
+  logic                           core_rst_early_n;
+  logic                           apb_rst_n;
+  logic                           apb_rst_early_n;
 
   // lint_off: only the encoder table of the pipeline set is read here
   /* verilator lint_off UNUSEDSIGNAL */
-  msa_cfg_t                      cfg_pipe;
+  msa_cfg_t                       cfg_pipe;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          out_valid;
-  msa_merged_t                   out;
-  logic                          out_busy;
-  logic                          stage_busy;
-  logic                          out_clk;
-  logic                          credit_return;
-  logic                          frame_done;
+  logic                           out_valid;
+  msa_merged_t                    out;
+  logic                           out_busy;
+  logic                           stage_busy;
+  logic                           out_clk;
+  logic                           credit_return;
+  logic                           frame_done;
 
-  logic                          code_valid;
-  msa_code_t                     code;
-  logic        [ENC_LATENCY-1:0] carried_valid;
-  carried_t                      carried          [ENC_LATENCY];
-  carried_t                      carried_out;
-  msa_code_t                     out_code;
+  // back end, absent in this variant
+  msa_unit_en_t                   run_en;
+  logic                           pipe_start;
+  logic                           ref_key_same;
+  logic                           commit_disabled;
+  logic                           frame_bad_event;
+  logic                           head_bad;
+  logic                           head_end;
+  logic                           head_take;
+  logic                           head_take_filter;
+  logic                           unused_back;
+
+  logic                           code_valid;
+  msa_code_t                      code;
+  logic         [ENC_LATENCY-1:0] carried_valid;
+  carried_t                       carried          [ENC_LATENCY];
+  carried_t                       carried_out;
+  msa_code_t                      out_code;
 
   // resets
   msa_reset_sync u_core_reset (
@@ -112,7 +124,22 @@ module msa_companion_top
       .out_clk         (out_clk),
       .credit_return   (credit_return),
       .frame_done      (frame_done),
-      .back_ready      (1'b1)
+      .run_en          (run_en),
+      .pipe_start      (pipe_start),
+      .ref_key_same    (ref_key_same),
+      .commit_disabled (commit_disabled),
+      .frame_bad_event (frame_bad_event),
+      .head_bad        (head_bad),
+      .head_end        (head_end),
+      .head_take       (head_take),
+      .head_take_filter(head_take_filter),
+      .back_filter     (1'b0),
+      .back_ref_ready  (1'b1),
+      .back_wr_ready   (1'b1),
+      .back_drained    (1'b1),
+      .back_events     ('0),
+      .back_ref_valid  (1'b0),
+      .back_busy       (1'b0)
   );
 
   // pwl encode
@@ -173,6 +200,9 @@ module msa_companion_top
   );
 
   assign out_busy = stage_busy | (|carried_valid);
+
+  assign unused_back = ^{run_en, pipe_start, ref_key_same, commit_disabled, frame_bad_event, head_bad,
+                         head_end, head_take, head_take_filter};
 
 `ifndef SYNTHESIS
   // assertions

@@ -30,14 +30,31 @@ module msa_core
     output logic qactive,
     output logic irq,
 
-    output msa_cfg_t    cfg_pipe,
-    output logic        out_valid,
-    output msa_merged_t out,
-    input  logic        out_busy,
-    output logic        out_clk,
-    input  logic        credit_return,
-    input  logic        frame_done,
-    input  logic        back_ready
+    output msa_cfg_t     cfg_pipe,
+    output msa_unit_en_t run_en,
+    output logic         pipe_start,
+    output logic         ref_key_same,
+    output logic         commit_disabled,
+    output logic         frame_bad_event,
+    output logic         out_valid,
+    output msa_merged_t  out,
+    input  logic         out_busy,
+    output logic         out_clk,
+    input  logic         credit_return,
+    input  logic         frame_done,
+
+    // back end
+    output logic        head_bad,
+    output logic        head_end,
+    output logic        head_take,
+    output logic        head_take_filter,
+    input  logic        back_filter,
+    input  logic        back_ref_ready,
+    input  logic        back_wr_ready,
+    input  logic        back_drained,
+    input  msa_events_t back_events,
+    input  logic        back_ref_valid,
+    input  logic        back_busy
 );
 
   // the motion detector takes 13 clocks and sat 7, so sat results wait 6 clocks for it
@@ -48,16 +65,13 @@ module msa_core
   // control
   msa_cfg_t                               cfg_pending;
   msa_cfg_t                               cfg_frame;
-  // lint_off: run enables of the filter, DMA and statistics units wait for those units
-  /* verilator lint_off UNUSEDSIGNAL */
-  msa_unit_en_t                           run_en;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // lint_off: kept whole for the power checks, fields of units not yet built stay zero
+  // lint_off: kept whole for the power checks, the filter and DMA gates sit in the front top
   /* verilator lint_off UNUSEDSIGNAL */
   msa_unit_en_t                           gate_en;
   /* verilator lint_on UNUSEDSIGNAL */
   msa_events_t                            events;
   msa_core_status_t                       status;
+  msa_core_status_t                       stagger_status;
   msa_inject_t                            inject;
   msa_stats_req_t                         stats_req;
   msa_stats_rsp_t                         stats_rsp;
@@ -75,7 +89,7 @@ module msa_core
   logic                                   stats_clk;
   logic                                   stats_busy;
   logic                                   head_active_q;
-  logic                                   head_end;
+  logic                                   pipe_start_q;
 
   // rx to stagger
   logic                                   sof_pending;
@@ -144,6 +158,8 @@ module msa_core
       .cfg_pipe        (cfg_pipe),
       .commit          (commit),
       .pipe_load       (pipe_load),
+      .ref_key_same    (ref_key_same),
+      .commit_disabled (commit_disabled),
       .events          (events),
       .status          (status),
       .inject          (inject),
@@ -282,14 +298,20 @@ module msa_core
       .issue_valid      (issue_valid),
       .issue            (issue),
       .credit_return    (credit_return),
-      .back_ready       (back_ready),
       .frame_done       (frame_done),
       .pipe_load        (pipe_load),
+      .back_filter      (back_filter),
+      .back_ref_ready   (back_ref_ready),
+      .back_wr_ready    (back_wr_ready),
+      .back_drained     (back_drained),
+      .head_bad         (head_bad),
+      .head_take        (head_take),
+      .head_take_filter (head_take_filter),
       .inject           (inject),
       .inject_ack_single(stagger_ack_single),
       .inject_ack_double(stagger_ack_double),
       .events           (stagger_events),
-      .status           (status),
+      .status           (stagger_status),
       .sleep            (sleep),
       .busy             (stagger_busy)
   );
@@ -364,15 +386,22 @@ module msa_core
       .busy     (blend_busy)
   );
 
-  // statistics
+  // frame boundaries
   // The head's frame ends when it goes idle, also for a bad frame that ended without frame_done.
   always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) head_active_q <= 1'b0;
-    else head_active_q <= status.head_active;
+    if (!core_rst_n) begin
+      head_active_q <= 1'b0;
+      pipe_start_q  <= 1'b0;
+    end else begin
+      head_active_q <= status.head_active;
+      pipe_start_q  <= pipe_load;
+    end
   end
 
-  assign head_end = head_active_q & ~status.head_active;
+  assign head_end   = head_active_q & ~status.head_active;
+  assign pipe_start = pipe_start_q;
 
+  // statistics
   // A bad frame in the pipeline shows as its fill pixels, which mark the running bank invalid.
   msa_stats u_stats (
       .clk       (stats_clk),
@@ -390,10 +419,17 @@ module msa_core
       .busy      (stats_busy)
   );
 
-  // events
+  // events and status
   always_comb begin
-    events            = rx_events | stagger_events | lbuf_events;
+    events            = rx_events | stagger_events | lbuf_events | back_events;
     events.frame_done = frame_done;
+  end
+
+  assign frame_bad_event = events.frame_bad;
+
+  always_comb begin
+    status           = stagger_status;
+    status.ref_valid = back_ref_valid;
   end
 
   // quiescence
@@ -401,15 +437,18 @@ module msa_core
   // buffer's input status, and a request must not be accepted in between.
   assign quiescent = status.blanking & ~status.input_active & ~rx_busy & ~stagger_busy &
       ~lbuf_busy_long & ~lbuf_busy_short &
-      ~sat_busy & ~(|sat_delay_valid) & ~motion_busy & ~blend_busy & ~out_busy & ~stats_busy;
+      ~sat_busy & ~(|sat_delay_valid) & ~motion_busy & ~blend_busy & ~out_busy & ~stats_busy &
+      ~back_busy;
 
 `ifndef SYNTHESIS
   // assertions
   a_events_disjoint :
   assert property (@(posedge clk) disable iff (!core_rst_n)
       ((rx_events & stagger_events) == '0) && ((rx_events & lbuf_events) == '0) &&
-      ((stagger_events & lbuf_events) == '0) && !rx_events.frame_done &&
-      !stagger_events.frame_done && !lbuf_events.frame_done)
+      ((stagger_events & lbuf_events) == '0) &&
+      (((rx_events | stagger_events | lbuf_events) & back_events) == '0) &&
+      !rx_events.frame_done && !stagger_events.frame_done && !lbuf_events.frame_done &&
+      !back_events.frame_done)
   else $error("msa_core: two units drive one event field");
 
   a_no_issue_in_blanking :
@@ -431,6 +470,22 @@ module msa_core
       sat_delay_valid[SAT_DELAY-1] && !sat_delay[SAT_DELAY-1].meta.linear |->
       motion_valid && motion_meta == sat_delay[SAT_DELAY-1].meta)
   else $error("msa_core: motion result not aligned with the sat result");
+
+  msa_events_t back_other;
+
+  always_comb begin
+    back_other            = back_events;
+    back_other.axi_rd_err = 1'b0;
+    back_other.axi_wr_err = 1'b0;
+  end
+
+  a_back_events_axi_only :
+  assert property (@(posedge clk) disable iff (!core_rst_n) back_other == '0)
+  else $error("msa_core: the back end drives an event other than its AXI errors");
+
+  a_take_in_frame :
+  assert property (@(posedge clk) disable iff (!core_rst_n) head_take |-> status.head_active)
+  else $error("msa_core: pixel taken with the head idle");
 
   a_motion_only_with_sat :
   assert property (@(posedge clk) disable iff (!core_rst_n)

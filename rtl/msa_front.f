@@ -11,6 +11,7 @@ rtl/msa_sync.sv
 rtl/msa_reset_sync.sv
 rtl/msa_fifo.sv
 rtl/msa_pwl_dec.sv
+rtl/msa_pwl_enc.sv
 rtl/msa_ctrl_event.sv
 rtl/msa_ctrl_qch.sv
 rtl/msa_ctrl.sv
@@ -30,6 +31,13 @@ rtl/msa_motion.sv
 rtl/msa_blend.sv
 rtl/msa_stats_hist.sv
 rtl/msa_stats.sv
+rtl/msa_tnr_ref_dec.sv
+rtl/msa_tnr.sv
+rtl/msa_refdma_track.sv
+rtl/msa_refdma_rd.sv
+rtl/msa_refdma_wr.sv
+rtl/msa_refdma.sv
+rtl/msa_refdma_valid.sv
 rtl/msa_core.sv
 rtl/msa_out_stage.sv
 rtl/msa_front_top.sv

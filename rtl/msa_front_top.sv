@@ -26,10 +26,7 @@ module msa_front_top
     output apb_rsp_t apb_rsp_o,
 
     output axi_req_t axi_req_o,
-    // lint_off: the reference DMA is not built, so no response is read
-    /* verilator lint_off UNUSEDSIGNAL */
     input  axi_rsp_t axi_rsp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic qreqn,
     output logic qacceptn,
@@ -38,26 +35,86 @@ module msa_front_top
     output logic irq
 );
 
-  // The head takes a credit one clock before its issue, and the pixel reaches the FIFO 28 clocks
-  // after the issue (8 line buffer, 13 motion with sat beside it, 7 blend).
-  localparam int unsigned HEAD_TO_FIFO = 29;
+  // output fifo depth
+  // The head takes a credit one clock before its issue. The merge delivers the pixel 28 clocks
+  // after the issue (8 line buffer, 13 motion with sat beside it, 7 blend) and the filter adds
+  // TNR_LATENCY (23), so a pixel reaches the FIFO 52 clocks after its credit was taken. The FIFO
+  // holds that plus 16 entries (68) and hands out as many credits. The filter refuses to elaborate
+  // when TNR_LATENCY differs from its own stages.
+  localparam int unsigned TNR_LATENCY = 23;
+  localparam int unsigned HEAD_TO_MERGE = 29;
+  localparam int unsigned HEAD_TO_FIFO = HEAD_TO_MERGE + TNR_LATENCY;
   localparam int unsigned FIFO_MARGIN = 16;
   localparam int unsigned OUT_DEPTH = HEAD_TO_FIFO + FIFO_MARGIN;
 
-  logic                        core_rst_n;
-  logic                        core_rst_early_n;
-  logic                        apb_rst_n;
-  logic                        apb_rst_early_n;
+  logic                              core_rst_n;
+  logic                              core_rst_early_n;
+  logic                              apb_rst_n;
+  logic                              apb_rst_early_n;
 
-  msa_cfg_t                    cfg_pipe;
-  logic                        out_valid;
-  msa_merged_t                 out;
-  logic                        out_busy;
-  logic                        out_clk;
-  logic                        credit_return;
-  logic                        frame_done;
-  logic        [MSA_OUT_W-1:0] out_value;
-  logic        [          7:0] out_side;
+  // core
+  msa_cfg_t                          cfg_pipe;
+  // lint_off: the top reads only the run enables of the filter and the DMA
+  /* verilator lint_off UNUSEDSIGNAL */
+  msa_unit_en_t                      run_en;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              pipe_start;
+  logic                              ref_key_same;
+  logic                              commit_disabled;
+  logic                              frame_bad_event;
+  logic                              merge_valid;
+  msa_merged_t                       merged;
+  logic                              out_busy;
+  logic                              out_clk;
+  logic                              credit_return;
+  logic                              frame_done;
+  logic                              head_bad;
+  logic                              head_end;
+  logic                              head_take;
+  logic                              head_take_filter;
+
+  // back end
+  logic                              tnr_pipe;
+  logic                              back_filter;
+  logic                              back_ref_ready;
+  logic                              back_wr_ready;
+  logic                              back_drained;
+  msa_events_t                       back_events;
+  logic                              back_ref_valid;
+  logic                              back_busy;
+
+  // temporal filter
+  logic                              tnr_clk;
+  logic                              tnr_en;
+  logic                              tnr_in_valid;
+  logic                              tnr_out_valid;
+  msa_merged_t                       tnr_out;
+  logic                              tnr_busy;
+  logic                              ref_pop;
+  logic         [MSA_REF_CODE_W-1:0] ref_code;
+  logic                              wr_valid;
+  logic         [MSA_REF_CODE_W-1:0] wr_code;
+  logic                              wr_row_end;
+
+  // reference dma
+  logic                              refdma_clk;
+  logic                              refdma_en;
+  logic                              refdma_start;
+  logic                              frame_filters;
+  logic                              refdma_filter;
+  logic                              refdma_ref_ready;
+  logic                              refdma_wr_ready;
+  logic                              refdma_frame_done;
+  logic                              refdma_drained;
+  logic                              refdma_busy;
+  logic                              rd_error;
+  logic                              wr_error;
+
+  // output stage
+  logic                              push_valid;
+  msa_merged_t                       push;
+  logic                              stage_busy;
+  logic                              stage_frame_done;
 
   // resets
   msa_reset_sync u_core_reset (
@@ -98,20 +155,145 @@ module msa_front_top
       .qactive         (qactive),
       .irq             (irq),
       .cfg_pipe        (cfg_pipe),
-      .out_valid       (out_valid),
-      .out             (out),
+      .run_en          (run_en),
+      .pipe_start      (pipe_start),
+      .ref_key_same    (ref_key_same),
+      .commit_disabled (commit_disabled),
+      .frame_bad_event (frame_bad_event),
+      .out_valid       (merge_valid),
+      .out             (merged),
       .out_busy        (out_busy),
       .out_clk         (out_clk),
       .credit_return   (credit_return),
       .frame_done      (frame_done),
-      .back_ready      (1'b1)
+      .head_bad        (head_bad),
+      .head_end        (head_end),
+      .head_take       (head_take),
+      .head_take_filter(head_take_filter),
+      .back_filter     (back_filter),
+      .back_ref_ready  (back_ref_ready),
+      .back_wr_ready   (back_wr_ready),
+      .back_drained    (back_drained),
+      .back_events     (back_events),
+      .back_ref_valid  (back_ref_valid),
+      .back_busy       (back_busy)
   );
 
-  // no temporal filter yet, so every pixel is bypassed
+  // back end of the head
+  // A frame without the filter makes no access, so the head sees a back end that is always
+  // ready and never filters.
+  assign tnr_pipe       = cfg_pipe.enable & cfg_pipe.tnr_en;
+  assign back_filter    = tnr_pipe & refdma_filter;
+  assign back_ref_ready = ~tnr_pipe | refdma_ref_ready;
+  assign back_wr_ready  = ~tnr_pipe | refdma_wr_ready;
+  assign back_drained   = ~tnr_pipe | refdma_drained;
+  assign back_busy      = tnr_busy | refdma_busy;
+  assign frame_done     = tnr_pipe ? refdma_frame_done : stage_frame_done;
+
   always_comb begin
-    out_value                 = out.value;
-    out_side                  = out.side;
-    out_side[MSA_SIDE_BYPASS] = 1'b1;
+    back_events            = '0;
+    back_events.axi_rd_err = rd_error;
+    back_events.axi_wr_err = wr_error;
+  end
+
+  // temporal filter
+  assign tnr_in_valid = merge_valid & tnr_pipe;
+  assign tnr_en       = run_en.tnr & (tnr_in_valid | tnr_busy);
+
+  msa_clk_gate u_tnr_gate (
+      .clk    (aclk),
+      .en     (tnr_en),
+      .test_en(1'b0),
+      .gclk   (tnr_clk)
+  );
+
+  msa_tnr #(
+      .TNR_LATENCY(TNR_LATENCY)
+  ) u_tnr (
+      .clk       (tnr_clk),
+      .rst_n     (core_rst_n),
+      .cfg_pipe  (cfg_pipe),
+      .in_valid  (tnr_in_valid),
+      .in        (merged),
+      .ref_pop   (ref_pop),
+      .ref_code  (ref_code),
+      .out_valid (tnr_out_valid),
+      .out       (tnr_out),
+      .wr_valid  (wr_valid),
+      .wr_code   (wr_code),
+      .wr_row_end(wr_row_end),
+      .busy      (tnr_busy)
+  );
+
+  // reference dma
+  assign refdma_start = pipe_start & tnr_pipe;
+  assign refdma_en    = run_en.refdma & (refdma_start | refdma_busy);
+
+  msa_clk_gate u_refdma_gate (
+      .clk    (aclk),
+      .en     (refdma_en),
+      .test_en(1'b0),
+      .gclk   (refdma_clk)
+  );
+
+  msa_refdma #(
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_refdma (
+      .clk          (refdma_clk),
+      .rst_n        (core_rst_n),
+      .cfg_pipe     (cfg_pipe),
+      .frame_start  (refdma_start),
+      .frame_filters(frame_filters),
+      .frame_bad    (head_bad),
+      .frame_end    (stage_frame_done),
+      .frame_done   (refdma_frame_done),
+      .head_end     (head_end),
+      .filter       (refdma_filter),
+      .ref_ready    (refdma_ref_ready),
+      .wr_ready     (refdma_wr_ready),
+      .take         (head_take),
+      .take_filter  (head_take_filter),
+      .ref_pop      (ref_pop),
+      .ref_code     (ref_code),
+      .wr_valid     (wr_valid),
+      .wr_code      (wr_code),
+      .wr_row_end   (wr_row_end),
+      .axi_req_o    (axi_req_o),
+      .axi_rsp_i    (axi_rsp_i),
+      .rd_error     (rd_error),
+      .wr_error     (wr_error),
+      .drained      (refdma_drained),
+      .busy         (refdma_busy)
+  );
+
+  msa_refdma_valid u_refdma_valid (
+      .clk            (aclk),
+      .rst_n          (core_rst_n),
+      .frame_start    (pipe_start),
+      .frame_tnr      (tnr_pipe),
+      .key_same       (ref_key_same),
+      .frame_bad      (head_bad),
+      .frame_done     (frame_done),
+      .frame_end      (head_end),
+      .frame_bad_event(frame_bad_event),
+      .commit_disabled(commit_disabled),
+      .wr_error       (wr_error),
+      .ref_valid      (back_ref_valid),
+      .frame_filters  (frame_filters)
+  );
+
+  // output stage
+  // A frame without the filter passes the merge straight to the FIFO and carries BYPASS.
+  always_comb begin
+    if (tnr_pipe) begin
+      push_valid = tnr_out_valid;
+      push       = tnr_out;
+    end else begin
+      push_valid                 = merge_valid;
+      push                       = merged;
+      push.side[MSA_SIDE_BYPASS] = 1'b1;
+    end
   end
 
   msa_out_stage #(
@@ -120,24 +302,52 @@ module msa_front_top
   ) u_out (
       .clk          (out_clk),
       .rst_n        (core_rst_n),
-      .in_valid     (out_valid),
-      .in_data      ({out_side, out_value}),
-      .in_meta      (out.meta),
+      .in_valid     (push_valid),
+      .in_data      ({push.side, push.value}),
+      .in_meta      (push.meta),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tuser (m_axis_tuser),
       .m_axis_tlast (m_axis_tlast),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .credit_return(credit_return),
-      .frame_done   (frame_done),
-      .busy         (out_busy)
+      .frame_done   (stage_frame_done),
+      .busy         (stage_busy)
   );
 
-  // the reference DMA is not built, so the master stays idle
-  assign axi_req_o = '0;
+  // The output clock also runs while pixels are inside the filter, so that the last of them
+  // is pushed after the merge has gone quiet.
+  assign out_busy = stage_busy | tnr_busy | tnr_out_valid;
 
-  // the encoder tables of the pipeline set serve the companion output only
-  logic unused_cfg;
-  assign unused_cfg = ^cfg_pipe;
+`ifndef SYNTHESIS
+  // assertions
+  a_filter_runs_with_data :
+  assert property (@(posedge aclk) disable iff (!core_rst_n) tnr_in_valid || tnr_busy |-> tnr_en)
+  else $error("msa_front_top: filter clock stopped with pixels in flight");
+
+  a_refdma_runs_when_busy :
+  assert property (@(posedge aclk) disable iff (!core_rst_n) refdma_busy |-> refdma_en)
+  else $error("msa_front_top: DMA clock stopped while busy");
+
+  a_output_runs_with_data :
+  assert property (@(posedge aclk) disable iff (!core_rst_n) push_valid |-> run_en.out)
+  else $error("msa_front_top: pixel pushed with the output stage stopped");
+
+  a_no_back_end_without_filter :
+  assert property (@(posedge aclk) disable iff (!core_rst_n)
+      !tnr_pipe |-> !tnr_out_valid && !ref_pop && !wr_valid)
+  else $error("msa_front_top: filter active in a frame without TNR_EN");
+
+  a_filtered_pixel_pops :
+  assert property (@(posedge aclk) disable iff (!core_rst_n)
+      tnr_in_valid |-> ref_pop == (merged.meta.filter && !merged.meta.fill))
+  else $error("msa_front_top: reference pop does not follow the filter bit");
+
+  a_no_access_without_filter :
+  assert property (@(posedge aclk) disable iff (!core_rst_n)
+      !tnr_pipe && !refdma_busy |-> !axi_req_o.ar_valid && !axi_req_o.aw_valid &&
+      !axi_req_o.w_valid)
+  else $error("msa_front_top: AXI request in a frame without TNR_EN");
+`endif
 
 endmodule

@@ -114,6 +114,7 @@ module msa_lbuf
     position.meta.eof     = issue.frame_end;
     position.meta.fill    = issue.fill;
     position.meta.linear  = issue.linear;
+    position.meta.filter  = issue.filter;
     position.meta.channel = msa_channel(cfg_pipe.cfa_phase, position.meta.row, position.meta.col);
   end
 

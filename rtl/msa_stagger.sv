@@ -26,9 +26,16 @@ module msa_stagger
     output logic                                   issue_valid,
     output msa_issue_t                             issue,
     input  logic                                   credit_return,
-    input  logic                                   back_ready,
     input  logic                                   frame_done,
     output logic                                   pipe_load,
+    // back end
+    input  logic                                   back_filter,
+    input  logic                                   back_ref_ready,
+    input  logic                                   back_wr_ready,
+    input  logic                                   back_drained,
+    output logic                                   head_bad,
+    output logic                                   head_take,
+    output logic                                   head_take_filter,
     // errors, status and power
     input  msa_inject_t                            inject,
     output logic                                   inject_ack_single,
@@ -288,6 +295,7 @@ module msa_stagger
   logic credits_full;
 
   assign pipe_load = frame_take;
+  assign head_bad  = head_active & bad_q[head_tag];
 
   msa_stagger_head #(
       .CREDITS(CREDITS),
@@ -328,8 +336,13 @@ module msa_stagger
       .issue_valid    (issue_valid),
       .issue          (issue),
       .credit_return  (credit_return),
-      .back_ready     (back_ready),
       .frame_done     (frame_done),
+      .back_filter    (back_filter),
+      .back_ref_ready (back_ref_ready),
+      .back_wr_ready  (back_wr_ready),
+      .back_drained   (back_drained),
+      .take           (head_take),
+      .take_filter    (head_take_filter),
       .credits_full   (credits_full),
       .idle_next      (head_idle)
   );

@@ -47,8 +47,14 @@ module msa_stagger_head
     output logic                                issue_valid,
     output msa_issue_t                          issue,
     input  logic                                credit_return,
-    input  logic                                back_ready,
     input  logic                                frame_done,
+    // back end
+    input  logic                                back_filter,
+    input  logic                                back_ref_ready,
+    input  logic                                back_wr_ready,
+    input  logic                                back_drained,
+    output logic                                take,
+    output logic                                take_filter,
     output logic                                credits_full,
     output logic                                idle_next
 );
@@ -275,11 +281,15 @@ module msa_stagger_head
   logic                      last_col;
   logic                      last_row;
   logic                      have_data;
-  logic                      credit_ok;
+  logic                      credit_free;
+  logic                      ref_ok;
+  logic                      run_ok;
+  logic                      fill_ok;
   logic                      go_run;
   logic                      go_fill;
   logic                      go;
   logic                      last_issue;
+  logic                      end_done;
   logic       [CREDIT_W-1:0] credits_q;
   logic       [ DRAIN_W-1:0] drain_q;
   logic                      issue_valid_q;
@@ -293,9 +303,15 @@ module msa_stagger_head
   assign last_col        = col_q == col_end_q;
   assign last_row        = row_q == row_end_q;
   assign have_data       = buf_count_q[LONG] != '0 & (head_linear | buf_count_q[SHORT] != '0);
-  assign credit_ok       = ~out_pixel | (credits_q != '0);
-  assign go_run          = running & back_ready & credit_ok & (~need_data | have_data);
-  assign go_fill         = state_q == HEAD_FILL & back_ready & credit_ok;
+  assign credit_free     = credits_q != '0;
+
+  // Only output pixels wait for the back end. Its readies come straight from flops in the
+  // reference DMA and meet the credit check in the last gates before the issue enable.
+  assign ref_ok          = ~back_filter | back_ref_ready;
+  assign run_ok          = ~out_pixel | (credit_free & back_wr_ready & ref_ok);
+  assign fill_ok         = ~out_pixel | (credit_free & back_wr_ready);
+  assign go_run          = running & run_ok & (~need_data | have_data);
+  assign go_fill         = state_q == HEAD_FILL & fill_ok;
   assign go              = go_run | go_fill;
   assign last_issue      = last_col & (last_row | go_fill);
 
@@ -311,6 +327,7 @@ module msa_stagger_head
     issue_next.col         = col_q;
     issue_next.fill        = go_fill;
     issue_next.linear      = head_linear;
+    issue_next.filter      = go_run & out_pixel & back_filter;
     if (go_run && need_data) begin
       issue_next.code_long = front_data[LONG][col_q[2:0]*MSA_CODE_W+:MSA_CODE_W];
       issue_next.err_long  = front_err[LONG];
@@ -332,6 +349,8 @@ module msa_stagger_head
 
   assign issue_valid = issue_valid_q;
   assign issue       = issue_q;
+  assign take        = go & out_pixel;
+  assign take_filter = go_run & out_pixel & back_filter;
 
   // frame sequencing
   always_ff @(posedge clk or negedge rst_n) begin
@@ -383,7 +402,7 @@ module msa_stagger_head
           if (frame_done) state_q <= HEAD_IDLE;
         end
         HEAD_END: begin
-          if (credits_full && drain_q == '0) state_q <= HEAD_IDLE;
+          if (end_done) state_q <= HEAD_IDLE;
         end
         default: state_q <= HEAD_IDLE;
       endcase
@@ -406,6 +425,10 @@ module msa_stagger_head
   end
 
   assign credits_full = credits_q == CREDIT_W'(CREDITS);
+
+  // A bad frame that stops between rows has no frame_done, so it also waits here until the
+  // back end has written out every pixel it took.
+  assign end_done = credits_full & (drain_q == '0) & back_drained;
   assign active = state_q != HEAD_IDLE;
   assign head_tag = tag_q;
 
@@ -414,7 +437,7 @@ module msa_stagger_head
   // waits for the head keeps the clock running until it is taken.
   assign idle_next = req_state_q == REQ_IDLE & ~rdq_valid_q & ~frame_ready &
       ((state_q == HEAD_IDLE) | (state_q == HEAD_WAIT & frame_done) |
-       (state_q == HEAD_END & credits_full & drain_q == '0));
+       (state_q == HEAD_END & end_done));
 
   // assertions
   a_credit_bound :
@@ -455,6 +478,23 @@ module msa_stagger_head
 
   a_fill_only_after_output :
   assert property (@(posedge clk) disable iff (!rst_n) go_fill |-> row_q >= row_t'(2));
+
+  a_take_needs_back_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> back_wr_ready && (go_fill || !back_filter || back_ref_ready));
+
+  a_take_filter_is_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_filter |-> take && !go_fill && back_ref_ready);
+
+  a_end_waits_for_back_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == HEAD_END && !back_drained |=> state_q == HEAD_END);
+
+  a_fill_never_filtered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && (issue.fill || issue.row < msa_row_idx_t'(2) || issue.col < msa_col_idx_t'(2))
+      |-> !issue.filter);
 
 
 `ifndef SYNTHESIS

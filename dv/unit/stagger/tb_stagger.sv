@@ -18,9 +18,15 @@ module stagger_dut
     output logic                                 issue_valid,
     output msa_issue_t                           issue,
     input  logic                                 credit_return,
-    input  logic                                 back_ready,
     input  logic                                 frame_done,
     output logic                                 pipe_load,
+    input  logic                                 back_filter,
+    input  logic                                 back_ref_ready,
+    input  logic                                 back_wr_ready,
+    input  logic                                 back_drained,
+    output logic                                 head_bad,
+    output logic                                 head_take,
+    output logic                                 head_take_filter,
     input  msa_inject_t                          inject,
     output logic                                 inject_ack_single,
     output logic                                 inject_ack_double,
@@ -129,9 +135,15 @@ module stagger_dut
       .issue_valid      (issue_valid),
       .issue            (issue),
       .credit_return    (credit_return),
-      .back_ready       (back_ready),
       .frame_done       (frame_done),
       .pipe_load        (pipe_load),
+      .back_filter      (back_filter),
+      .back_ref_ready   (back_ref_ready),
+      .back_wr_ready    (back_wr_ready),
+      .back_drained     (back_drained),
+      .head_bad         (head_bad),
+      .head_take        (head_take),
+      .head_take_filter (head_take_filter),
       .inject           (inject),
       .inject_ack_single(inject_ack_single),
       .inject_ack_double(inject_ack_double),
@@ -226,7 +238,13 @@ module tb;
   logic                                 issue_valid;
   msa_issue_t                           issue;
   logic                                 credit_return;
-  logic                                 back_ready;
+  logic                                 back_filter;
+  logic                                 back_ref_ready;
+  logic                                 back_wr_ready;
+  logic                                 back_drained;
+  logic                                 head_bad;
+  logic                                 head_take;
+  logic                                 head_take_filter;
   logic                                 frame_done;
   logic                                 pipe_load;
   msa_inject_t                          inject;
@@ -254,9 +272,15 @@ module tb;
       .issue_valid      (issue_valid),
       .issue            (issue),
       .credit_return    (credit_return),
-      .back_ready       (back_ready),
       .frame_done       (frame_done),
       .pipe_load        (pipe_load),
+      .back_filter      (back_filter),
+      .back_ref_ready   (back_ref_ready),
+      .back_wr_ready    (back_wr_ready),
+      .back_drained     (back_drained),
+      .head_bad         (head_bad),
+      .head_take        (head_take),
+      .head_take_filter (head_take_filter),
       .inject           (inject),
       .inject_ack_single(inject_ack_single),
       .inject_ack_double(inject_ack_double),
@@ -281,6 +305,7 @@ module tb;
   int     beat_gap_pct;
   int     sink_ready_pct;
   int     back_ready_pct;
+  bit     back_filter_on;
   bit     sink_pause;
 
   // the reset is asserted before the first clock edge, so a random start state never reaches
@@ -436,7 +461,10 @@ module tb;
   always @(posedge clk) begin
     credit_return <= 1'b0;
     frame_done    <= 1'b0;
-    back_ready    <= ($urandom % 100) < back_ready_pct;
+    back_wr_ready  <= ($urandom % 100) < back_ready_pct;
+    back_ref_ready <= ($urandom % 100) < back_ready_pct;
+    back_filter    <= back_filter_on;
+    back_drained   <= ($urandom % 100) < back_ready_pct;
     if (!rst_n) begin
       pipe_q.delete();
       fifo_q.delete();
@@ -628,7 +656,8 @@ module tb;
         else begin
           stall_run++;
           if (stall_run > longest_stall) longest_stall = stall_run;
-          if (credits_model > 0 && back_ready) data_stalls++;
+          if (credits_model > 0 && back_wr_ready && (!back_filter || back_ref_ready))
+            data_stalls++;
         end
       end
       if (measure && issue_valid && issue.col == 0) row_first_cycle = cycle;
@@ -656,6 +685,43 @@ module tb;
       if (dut.u_stagger.u_head.go && dut.u_stagger.u_head.out_pixel) credits_model--;
       if (credit_return) credits_model++;
     end
+  end
+
+  // back-end handshake: an issue shows the head's decision of the clock before
+  logic past_filter;
+  logic past_ref_ready;
+  logic past_wr_ready;
+  logic past_take;
+  logic past_take_filter;
+
+  always @(posedge clk) begin
+    if (rst_n && issue_valid) begin
+      bit out_pixel;
+      bit want_filter;
+      out_pixel   = issue.row >= 2 && issue.col >= 2;
+      want_filter = out_pixel && !issue.fill && past_filter;
+      if (issue.filter !== want_filter)
+        fail($sformatf("issue row %0d col %0d fill %0d: filter %0d, expected %0d", issue.row,
+                       issue.col, issue.fill, issue.filter, want_filter));
+      if (past_take !== out_pixel)
+        fail($sformatf("issue row %0d col %0d: take %0d", issue.row, issue.col, past_take));
+      if (past_take_filter !== want_filter)
+        fail($sformatf("issue row %0d col %0d: take_filter %0d", issue.row, issue.col,
+                       past_take_filter));
+      if (out_pixel && !past_wr_ready)
+        fail($sformatf("output pixel row %0d col %0d issued without write room", issue.row,
+                       issue.col));
+      if (want_filter && !past_ref_ready)
+        fail($sformatf("filtered pixel row %0d col %0d issued without its reference", issue.row,
+                       issue.col));
+    end else if (rst_n && (past_take || past_take_filter)) begin
+      fail("take without an issue");
+    end
+    past_filter      <= back_filter;
+    past_ref_ready   <= back_ref_ready;
+    past_wr_ready    <= back_wr_ready;
+    past_take        <= head_take;
+    past_take_filter <= head_take_filter;
   end
 
   // sensor
@@ -727,7 +793,9 @@ module tb;
   // The line time is kept at or above one output row at the sink and back-end rates, as a
   // sensor's is, so that the head keeps up and only the tests that mean to overflow do.
   function automatic int pace(int width);
-    return (width + 2) * 10000 / (sink_ready_pct * back_ready_pct) + 16;
+    int back_pct;
+    back_pct = back_filter_on ? back_ready_pct * back_ready_pct / 100 : back_ready_pct;
+    return (width + 2) * 10000 / (sink_ready_pct * back_pct) + 16;
   endfunction
 
   task automatic send_lines(frame_c frame, int jitter);
@@ -979,6 +1047,7 @@ module tb;
       beat_gap_pct   = ($urandom % 3 == 0) ? 0 : $urandom % 20;
       sink_ready_pct = 50 + $urandom % 51;
       back_ready_pct = 80 + $urandom % 21;
+      back_filter_on = $urandom % 2;
       // kinds: 0 single exposure, 1 forced linear, 2 disabled, others staggered
       frame          = new_frame(width, height, stagger, kind != 0, kind == 1, kind != 2);
       if (trace)
@@ -1520,7 +1589,11 @@ module tb;
     s_axis_tuser  = '0;
     s_axis_tlast  = 1'b0;
     credit_return = 1'b0;
-    back_ready    = 1'b1;
+    back_filter_on = 1'b0;
+    back_filter    = 1'b0;
+    back_ref_ready = 1'b1;
+    back_wr_ready  = 1'b1;
+    back_drained   = 1'b1;
     frame_done    = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;

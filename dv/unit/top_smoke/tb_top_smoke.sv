@@ -104,9 +104,10 @@ module tb_top_smoke #(
 
     assign out_depth = u_dut.OUT_DEPTH;
 
-    // no reference DMA yet: the master must stay silent
+    // TNR_EN is 0 in every frame here, so the master must stay silent
     always @(posedge aclk) begin
-      if (aresetn && axi_req !== '0) begin
+      if (armed && aresetn && ({axi_req.ar_valid, axi_req.aw_valid, axi_req.w_valid} !== 3'b000))
+      begin
         errors++;
         $error("AXI master drives a request");
       end
