@@ -56,12 +56,10 @@ module msa_refdma
   logic [          3:0] wr_max_q;
   logic [MSA_COL_W-1:0] width_last;
   logic [         23:0] start_addr;
-  logic [         23:0] start_next_row;
   logic                 start_row_end;
 
   assign width_last     = cfg_pipe.width - 1'b1;
   assign start_addr     = cfg_pipe.ref_base[31:8];
-  assign start_next_row = cfg_pipe.ref_base[31:8] + 24'(cfg_pipe.ref_stride[23:8]);
   assign start_row_end  = width_last[11:7] == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -223,7 +221,6 @@ module msa_refdma
       .slot_last      (slot_last_q),
       .height_last    (height_last_q),
       .start_addr     (start_addr),
-      .start_next_row (start_next_row),
       .start_row_end  (start_row_end),
       .stride         (stride_q),
       .take           (take),
@@ -267,7 +264,6 @@ module msa_refdma
       .last_bcol      (last_bcol_q),
       .last_len       (last_len_q),
       .start_addr     (start_addr),
-      .start_next_row (start_next_row),
       .start_row_end  (start_row_end),
       .stride         (stride_q),
       .take           (take),

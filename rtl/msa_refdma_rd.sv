@@ -20,7 +20,6 @@ module msa_refdma_rd
     input  logic        [             SLOT_W-1:0] slot_last,
     input  logic        [          MSA_ROW_W-1:0] height_last,
     input  logic        [                   23:0] start_addr,
-    input  logic        [                   23:0] start_next_row,
     input  logic                                  start_row_end,
     input  logic        [                   15:0] stride,
     // head
@@ -75,7 +74,8 @@ module msa_refdma_rd
 
   // read pointer
   logic             [         23:0] rd_addr_q;
-  logic             [         23:0] rd_next_row_q;
+  logic             [         23:0] rd_base_q;
+  logic             [         23:0] rd_base_next;
   logic             [          4:0] rd_bcol_q;
   logic             [MSA_ROW_W-1:0] rd_row_q;
   slot_t                            rd_slot_q;
@@ -95,10 +95,13 @@ module msa_refdma_rd
   assign rd_want    = filtering & ~start & ~rd_done_q & ~busy_view[rd_slot_q];
   assign rd_demand  = ahead_q == '0;
 
+  // row base by accumulation
+  assign rd_base_next = rd_base_q + 24'(stride);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_addr_q     <= '0;
-      rd_next_row_q <= '0;
+      rd_base_q     <= '0;
       rd_bcol_q     <= '0;
       rd_row_q      <= '0;
       rd_slot_q     <= '0;
@@ -106,7 +109,7 @@ module msa_refdma_rd
       rd_done_q     <= 1'b1;
     end else if (start) begin
       rd_addr_q     <= start_addr;
-      rd_next_row_q <= start_next_row;
+      rd_base_q     <= start_addr;
       rd_bcol_q     <= '0;
       rd_row_q      <= '0;
       rd_slot_q     <= '0;
@@ -115,8 +118,8 @@ module msa_refdma_rd
     end else if (rd_grant) begin
       rd_slot_q <= next_slot(rd_slot_q, slot_last);
       if (rd_row_end_q) begin
-        rd_addr_q     <= rd_next_row_q;
-        rd_next_row_q <= rd_next_row_q + 24'(stride);
+        rd_addr_q     <= rd_base_next;
+        rd_base_q     <= rd_base_next;
         rd_bcol_q     <= '0;
         rd_row_q      <= rd_row_q + 1'b1;
         rd_row_end_q  <= last_bcol == '0;

@@ -12,7 +12,6 @@ module msa_refdma_wr
     input  logic        [                    4:0] last_bcol,
     input  logic        [                    3:0] last_len,
     input  logic        [                   23:0] start_addr,
-    input  logic        [                   23:0] start_next_row,
     input  logic                                  start_row_end,
     input  logic        [                   15:0] stride,
     // head
@@ -144,25 +143,28 @@ module msa_refdma_wr
 
   // address generation, by accumulation
   logic [23:0] wa_addr_q;
-  logic [23:0] wa_next_row_q;
+  logic [23:0] wa_base_q;
+  logic [23:0] wa_base_next;
   logic [ 4:0] wa_bcol_q;
   logic        wa_row_end_q;
+
+  assign wa_base_next = wa_base_q + 24'(stride);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wa_addr_q     <= '0;
-      wa_next_row_q <= '0;
+      wa_base_q     <= '0;
       wa_bcol_q     <= '0;
       wa_row_end_q  <= 1'b0;
     end else if (start) begin
       wa_addr_q     <= start_addr;
-      wa_next_row_q <= start_next_row;
+      wa_base_q     <= start_addr;
       wa_bcol_q     <= '0;
       wa_row_end_q  <= start_row_end;
     end else if (wr_grant) begin
       if (wa_row_end_q) begin
-        wa_addr_q     <= wa_next_row_q;
-        wa_next_row_q <= wa_next_row_q + 24'(stride);
+        wa_addr_q     <= wa_base_next;
+        wa_base_q     <= wa_base_next;
         wa_bcol_q     <= '0;
         wa_row_end_q  <= last_bcol == '0;
       end else begin
