@@ -92,7 +92,6 @@ module msa_refdma
   logic frame_on_q;
   logic filter_q;
   logic end_seen_q;
-  logic frame_done_q;
   logic filtering;
   logic read_error;
   logic write_error;
@@ -103,16 +102,15 @@ module msa_refdma
 
   assign filtering = filter_q & ~frame_bad;
   assign drained   = track_empty & rd_idle & wr_empty;
-  assign done_now  = frame_on_q & (end_seen_q | frame_end) & drained;
+  // The frame ends in the clock that finds it drained, so the clock gate closes right after it.
+  assign done_now  = frame_on_q & end_seen_q & drained;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_on_q   <= 1'b0;
       filter_q     <= 1'b0;
       end_seen_q   <= 1'b0;
-      frame_done_q <= 1'b0;
     end else begin
-      frame_done_q <= done_now;
       if (frame_start) begin
         frame_on_q <= 1'b1;
         filter_q   <= frame_filters & ~frame_bad;
@@ -127,8 +125,8 @@ module msa_refdma
   end
 
   assign filter     = filtering;
-  assign frame_done = frame_done_q;
-  assign busy       = frame_on_q | frame_done_q | rd_error | wr_error;
+  assign frame_done = done_now;
+  assign busy       = frame_on_q | rd_error | wr_error;
 
   // head position, with the flags of the pixel after it ready for a take
   logic [MSA_COL_W-1:0] head_col_q;
@@ -366,7 +364,7 @@ module msa_refdma
   else $error("%m: unknown frame or pixel control");
 
   a_pulses :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_done_q |=> !frame_done_q)
+  assert property (@(posedge clk) disable iff (!rst_n) frame_done |=> !frame_done)
   else $error("%m: frame_done longer than a clock");
 `endif
 

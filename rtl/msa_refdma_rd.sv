@@ -147,7 +147,9 @@ module msa_refdma_rd
   logic ar_valid_q;
   msa_axi_ax_t ar_q;
 
-  assign rd_room = ~ar_valid_q | ar_ready;
+  // A new request waits for the previous handshake, so that the port's ready reaches no more
+  // than its own valid register. One request per two clocks is far above the burst rate.
+  assign rd_room = ~ar_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ar_valid_q <= 1'b0;

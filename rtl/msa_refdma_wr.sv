@@ -180,7 +180,9 @@ module msa_refdma_wr
   msa_axi_ax_t aw_q;
 
   assign wr_want = pend_aw_q != '0;
-  assign wr_room = ~aw_valid_q | aw_ready;
+  // A new request waits for the previous handshake, so that the port's ready reaches no more
+  // than its own valid register. One request per two clocks is far above the burst rate.
+  assign wr_room = ~aw_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) aw_valid_q <= 1'b0;
