@@ -442,9 +442,12 @@ the output keeps one pixel per clock. At a constant latency of 1,000 clocks on b
 slows to the rate given in the README.
 
 A frame ends when its last output beat has been accepted and the tracker is empty, which means that
-every read has returned and every write response has arrived. Only then is ``FRAME_DONE`` raised
-and the next frame may enter the pipeline, so a frame never reads a row before the previous frame's
-write of that row has its response. No request is made in blanking.
+every read has returned and every write response has arrived. The tracker frees an entry two clocks
+after the handshake of its last read beat or its write response, so a frame that writes its
+reference ends two clocks after its last write response, or with its last output beat if that comes
+later. Only then is ``FRAME_DONE`` raised and the next frame may enter the pipeline, so a frame
+never reads a row before the previous frame's write of that row has its response. Blanking starts
+when the frame ends, and no request is made in blanking.
 
 Filtering and reference validity
 --------------------------------

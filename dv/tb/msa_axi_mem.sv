@@ -7,12 +7,12 @@ module msa_axi_mem (
   import msa_pkg::*;
   import msa_tb_pkg::*;
 
-  int unsigned latency_min = 50;
-  int unsigned latency_max = 1000;
+  int unsigned read_latency_min = 50;
+  int unsigned read_latency_max = 1000;
+  int unsigned write_latency_min = 50;
+  int unsigned write_latency_max = 1000;
   int unsigned ready_permille = 900;
   int unsigned beat_permille = 950;
-  int read_error_burst = -1;
-  int write_error_burst = -1;
 
   typedef struct {
     logic [MSA_AXI_ID_W-1:0] id;
@@ -20,6 +20,10 @@ module msa_axi_mem (
     int                      len;
     longint unsigned         due;
     bit                      error;
+    int                      frame;
+    int                      row;
+    int                      burst;
+    logic [127:0]            data[$];
   } burst_t;
 
   typedef struct {
@@ -28,11 +32,16 @@ module msa_axi_mem (
     logic                      last;
   } wbeat_t;
 
-  byte unsigned memory[longint unsigned];
+  logic [127:0] words[longint unsigned];
+  msa_ref_frame frames[$];
+  int current = -1;
+  bit current_closed;
+
   burst_t read_q[16][$];
   burst_t aw_q[$];
   wbeat_t w_q[$];
   burst_t b_q[16][$];
+  int id_owner[16];
   int read_bursts;
   int write_bursts;
   int r_id;
@@ -41,9 +50,59 @@ module msa_axi_mem (
   bit b_busy;
   int b_id;
   int w_beat;
+  longint unsigned ar_since;
+  bit ar_waiting;
+  int violations;
 
-  function automatic longint unsigned due_time();
-    return cycle + longint'($urandom_range(latency_min, latency_max));
+  // settings
+
+  function automatic void set_latency(int unsigned read_min, int unsigned read_max, int unsigned write_min,
+                                      int unsigned write_max);
+    read_latency_min = read_min;
+    read_latency_max = read_max;
+    write_latency_min = write_min;
+    write_latency_max = write_max;
+  endfunction
+
+  function automatic void expect_frame(msa_ref_frame frame);
+    axi_frames.push_back(frame);
+  endfunction
+
+  // memory contents
+
+  // unwritten memory holds an address pattern, so reading it never looks like a written reference
+  function automatic logic [127:0] blank_word(longint unsigned index);
+    logic [31:0] seed = 32'(index) * 32'h9E37_79B9;
+    return {seed, ~seed, seed ^ 32'h5A5A_A5A5, seed + 32'h1234_5678};
+  endfunction
+
+  function automatic logic [127:0] peek_word(longint unsigned addr);
+    longint unsigned index = addr >> 4;
+    return words.exists(index) ? words[index] : blank_word(index);
+  endfunction
+
+  function automatic logic [15:0] peek_code(longint unsigned addr);
+    logic [127:0] word = peek_word(addr);
+    return word[16*int'(addr[3:1])+:16];
+  endfunction
+
+  function automatic void poke_code(longint unsigned addr, logic [15:0] code);
+    logic [127:0] word = peek_word(addr);
+    word[16*int'(addr[3:1])+:16] = code;
+    words[addr>>4] = word;
+  endfunction
+
+  function automatic void snapshot(msa_ref_frame frame, output logic [15:0] codes[]);
+    codes = new[frame.width * frame.height];
+    for (int row = 0; row < frame.height; row++)
+      for (int col = 0; col < frame.width; col++) codes[row*frame.width+col] = peek_code(frame.pixel_addr(row, col));
+  endfunction
+
+  // port rules
+
+  function automatic void violation(string text);
+    violations++;
+    tb_error(text);
   endfunction
 
   function automatic void check_ax(msa_axi_ax_t ax, string channel);
@@ -58,13 +117,225 @@ module msa_axi_mem (
              $sformatf("AXI %s lock, cache, prot or qos not zero", channel));
   endfunction
 
-  function automatic logic [127:0] read_word(logic [31:0] addr);
-    logic [127:0] word;
-    for (int i = 0; i < 16; i++) begin
-      longint unsigned a = longint'(addr) + i;
-      word[8*i+:8] = memory.exists(a) ? memory[a] : 8'h00;
+  // The frame of a request. Every frame starts at row 0, burst 0 of its reference, and a frame
+  // reads that burst before it writes it, so a request there opens the next frame unless the
+  // current one has not yet used it in that direction.
+  function automatic int frame_of(bit write, logic [31:0] addr);
+    bit open_next;
+    msa_ref_frame frame;
+    if (axi_frames.size() != 0 && longint'(addr) == axi_frames[0].base) begin
+      if (current < 0 || current_closed) open_next = 1;
+      else if (write) open_next = frames[current].seen_write0;
+      else open_next = frames[current].seen_read0 || frames[current].seen_write0;
     end
-    return word;
+    if (!open_next) begin
+      if (current < 0 || current_closed) begin
+        violation($sformatf("AXI %s at %08h with no frame expected to access the reference", write ? "write" : "read",
+                            addr));
+        return -1;
+      end
+      return current;
+    end
+    tb_check(axi_outstanding == 0,
+             $sformatf("AXI: %s opens frame %s while %0d bursts of the previous frame are outstanding",
+                       write ? "write" : "read", axi_frames[0].name, axi_outstanding));
+    if (current >= 0 && !current_closed && frames[current].abandoned == 0)
+      $display("reference frame %s ended: read %0d bytes, wrote %0d bytes", frames[current].name,
+               frames[current].read_bytes, frames[current].write_bytes);
+    frame = axi_frames.pop_front();
+    snapshot(frame, frame.prev_ref);
+    frame.started = 1;
+    frame.start_cycle = cycle;
+    frames.push_back(frame);
+    current = frames.size() - 1;
+    current_closed = 0;
+    $display("reference frame %s starts at cycle %0d with a %s", frame.name, cycle, write ? "write" : "read");
+    return current;
+  endfunction
+
+  // position of a burst in its frame: raster index, or -1
+  function automatic int locate(msa_ref_frame frame, msa_axi_ax_t ax, string channel, output int row,
+                                output int burst);
+    longint offset = longint'(ax.addr) - longint'(frame.base);
+    longint in_row;
+    row = -1;
+    burst = -1;
+    if (offset < 0 || frame.stride == 0) begin
+      violation($sformatf("AXI %s at %08h below REF_BASE %08h of %s", channel, ax.addr, frame.base, frame.name));
+      return -1;
+    end
+    row = int'(offset / longint'(frame.stride));
+    in_row = offset % longint'(frame.stride);
+    burst = int'(in_row / 256);
+    if (row >= frame.height || in_row % 256 != 0 || burst >= frame.bursts) begin
+      violation($sformatf("AXI %s at %08h is not a burst start of %s (row %0d, offset %0d in the row)", channel,
+                          ax.addr, frame.name, row, in_row));
+      return -1;
+    end
+    tb_check(int'(ax.len) + 1 == frame.burst_beats(burst),
+             $sformatf("AXI %s of %s row %0d burst %0d has %0d beats, expected %0d", channel, frame.name, row, burst,
+                       ax.len + 1, frame.burst_beats(burst)));
+    return row * frame.bursts + burst;
+  endfunction
+
+  function automatic void take_id(logic [MSA_AXI_ID_W-1:0] id, bit write, int frame);
+    if (id_owner[id] != 0)
+      violation($sformatf("AXI %s reuses ID %0d while a %s with that ID is outstanding", write ? "write" : "read", id,
+                          id_owner[id] == 1 ? "read" : "write"));
+    id_owner[id] = write ? 2 : 1;
+    axi_outstanding++;
+    if (!write) axi_reads_outstanding++;
+    else axi_writes_outstanding++;
+    tb_check(axi_outstanding <= 16, $sformatf("AXI: %0d bursts outstanding", axi_outstanding));
+    if (frame >= 0) begin
+      msa_ref_frame f = frames[frame];
+      if (axi_reads_outstanding > f.max_reads_outstanding) f.max_reads_outstanding = axi_reads_outstanding;
+      if (axi_writes_outstanding > f.max_writes_outstanding) f.max_writes_outstanding = axi_writes_outstanding;
+      if (axi_outstanding > f.max_outstanding) f.max_outstanding = axi_outstanding;
+      if (write) begin
+        tb_check(axi_writes_outstanding <= f.wr_limit,
+                 $sformatf("AXI: %0d writes outstanding with WR_MAX %0d", axi_writes_outstanding, f.wr_limit));
+        tb_check(axi_outstanding <= 15, "AXI: a write took the last free tracker entry");
+      end else begin
+        tb_check(axi_reads_outstanding <= f.la_limit + 1,
+                 $sformatf("AXI: %0d reads outstanding with LA_MAX %0d and one demand read", axi_reads_outstanding,
+                           f.la_limit));
+        if (axi_outstanding == 16) f.full_tracker_reads++;
+      end
+    end
+  endfunction
+
+  function automatic void free_id(logic [MSA_AXI_ID_W-1:0] id, bit write);
+    if (id_owner[id] != (write ? 2 : 1))
+      violation($sformatf("AXI %s response with ID %0d, which has no outstanding %s", write ? "write" : "read", id,
+                          write ? "write" : "read"));
+    id_owner[id] = 0;
+    if (axi_outstanding != 0) axi_outstanding--;
+    if (!write && axi_reads_outstanding != 0) axi_reads_outstanding--;
+    if (write && axi_writes_outstanding != 0) axi_writes_outstanding--;
+  endfunction
+
+  function automatic void accept_read(msa_axi_ax_t ax);
+    burst_t burst;
+    int index;
+    check_ax(ax, "read");
+    burst.id = ax.id;
+    burst.addr = ax.addr;
+    burst.len = int'(ax.len);
+    burst.due = cycle + longint'($urandom_range(read_latency_min, read_latency_max));
+    burst.frame = frame_of(0, ax.addr);
+    burst.row = -1;
+    burst.burst = -1;
+    burst.error = 0;
+    if (burst.frame >= 0) begin
+      automatic msa_ref_frame f = frames[burst.frame];
+      index = locate(f, ax, "read", burst.row, burst.burst);
+      if (index == 0) f.seen_read0 = 1;
+      if (index >= 0) begin
+        tb_check(index == f.next_read, $sformatf("AXI read of %s row %0d burst %0d out of raster order (expected #%0d)",
+                                                 f.name, burst.row, burst.burst, f.next_read));
+        tb_check(!f.read_issued[index], $sformatf("AXI: %s row %0d burst %0d read twice", f.name, burst.row,
+                                                  burst.burst));
+        tb_check(!f.write_issued[index], $sformatf("AXI: %s row %0d burst %0d read after its write", f.name, burst.row,
+                                                   burst.burst));
+        f.read_issued[index] = 1;
+        f.next_read = index + 1;
+        burst.error = (burst.row == f.read_error_row && burst.burst == f.read_error_burst);
+      end
+      f.reads++;
+      // a request that was already waiting when the error response was taken must be held
+      if ((f.read_error_cycle >= 0 && longint'(ar_since) > f.read_error_cycle) ||
+          (f.write_error_cycle >= 0 && longint'(ar_since) > f.write_error_cycle)) begin
+        f.late_reads++;
+        violation($sformatf("AXI: %s requests row %0d burst %0d (valid since cycle %0d) after an error response",
+                            f.name, burst.row, burst.burst, ar_since));
+      end
+    end
+    take_id(ax.id, 0, burst.frame);
+    read_bursts++;
+    read_q[burst.id].push_back(burst);
+  endfunction
+
+  function automatic void accept_write(msa_axi_ax_t ax);
+    burst_t burst;
+    int index;
+    check_ax(ax, "write");
+    burst.id = ax.id;
+    burst.addr = ax.addr;
+    burst.len = int'(ax.len);
+    burst.frame = frame_of(1, ax.addr);
+    burst.row = -1;
+    burst.burst = -1;
+    burst.error = 0;
+    if (burst.frame >= 0) begin
+      automatic msa_ref_frame f = frames[burst.frame];
+      index = locate(f, ax, "write", burst.row, burst.burst);
+      if (index == 0) f.seen_write0 = 1;
+      if (index >= 0) begin
+        tb_check(index == f.next_write, $sformatf("AXI write of %s row %0d burst %0d out of raster order (expected #%0d)",
+                                                  f.name, burst.row, burst.burst, f.next_write));
+        tb_check(!f.write_issued[index], $sformatf("AXI: %s row %0d burst %0d written twice", f.name, burst.row,
+                                                   burst.burst));
+        f.write_issued[index] = 1;
+        f.next_write = index + 1;
+        burst.error = (burst.row == f.write_error_row && burst.burst == f.write_error_burst);
+      end
+      f.writes++;
+    end
+    take_id(ax.id, 1, burst.frame);
+    write_bursts++;
+    aw_q.push_back(burst);
+  endfunction
+
+  // one W beat against the oldest write address
+  function automatic void take_wbeat(wbeat_t beat);
+    burst_t burst = aw_q[0];
+    tb_check(beat.strb == '1, $sformatf("AXI WSTRB %04h on beat %0d of the burst at %08h", beat.strb, w_beat,
+                                        burst.addr));
+    tb_check(beat.last == (w_beat == burst.len),
+             $sformatf("AXI WLAST %0d on beat %0d of a %0d-beat burst", beat.last, w_beat, burst.len + 1));
+    axi_write_bytes += 16;
+    axi_w_pixels += 8;
+    if (burst.frame >= 0 && burst.row >= 0) begin
+      automatic msa_ref_frame f = frames[burst.frame];
+      int first = burst.row * f.width + 128 * burst.burst + 8 * w_beat;
+      f.write_bytes += 16;
+      for (int k = 0; k < 8; k++) begin
+        if (128 * burst.burst + 8 * w_beat + k < f.width) begin
+          tb_check(!f.written_mask[first+k], $sformatf("AXI: %s pixel %0d written twice", f.name, first + k));
+          f.written[first+k] = beat.data[16*k+:16];
+          f.written_mask[first+k] = 1;
+        end
+      end
+    end
+    aw_q[0].data.push_back(beat.data);
+    if (w_beat == burst.len) begin
+      burst = aw_q.pop_front();
+      burst.due = cycle + longint'($urandom_range(write_latency_min, write_latency_max));
+      b_q[burst.id].push_back(burst);
+      w_beat = 0;
+    end else w_beat++;
+  endfunction
+
+  function automatic void reset_state();
+    foreach (read_q[i]) read_q[i].delete();
+    foreach (b_q[i]) b_q[i].delete();
+    foreach (id_owner[i]) id_owner[i] = 0;
+    aw_q.delete();
+    w_q.delete();
+    r_busy = 0;
+    b_busy = 0;
+    w_beat = 0;
+    ar_waiting = 0;
+    axi_writes_outstanding = 0;
+    axi_reads_outstanding = 0;
+    axi_outstanding = 0;
+    // bursts of an abandoned frame never complete, so the next request opens a new frame
+    if (current >= 0 && !current_closed) begin
+      frames[current].abandoned = 1;
+      current_closed = 1;
+      $display("reference frame %s abandoned by the core reset at cycle %0d", frames[current].name, cycle);
+    end
   endfunction
 
   initial rsp = '0;
@@ -73,42 +344,47 @@ module msa_axi_mem (
     msa_axi_rsp_t next;
     next = rsp;
     if (!rst_n) begin
-      foreach (read_q[i]) read_q[i].delete();
-      foreach (b_q[i]) b_q[i].delete();
-      aw_q.delete();
-      w_q.delete();
-      r_busy = 0;
-      b_busy = 0;
-      w_beat = 0;
-      axi_writes_outstanding = 0;
+      reset_state();
       next = '0;
     end else begin
       if (req.ar_valid || req.aw_valid || req.w_valid) axi_requests++;
+      if (axi_quiet && (req.ar_valid || req.aw_valid))
+        violation($sformatf("AXI %s request between the end of a frame and the next start of frame",
+                            req.ar_valid ? "read" : "write"));
+      if (axi_forbidden && (req.ar_valid || req.aw_valid || req.w_valid))
+        violation("AXI request around a frame with TNR_EN clear");
 
       // read address
+      if (req.ar_valid && !ar_waiting) ar_since = cycle;
       if (req.ar_valid && rsp.ar_ready) begin
-        burst_t burst;
-        check_ax(req.ar, "read");
-        burst.id = req.ar.id;
-        burst.addr = req.ar.addr;
-        burst.len = int'(req.ar.len);
-        burst.due = due_time();
-        burst.error = (read_bursts == read_error_burst);
-        read_bursts++;
-        read_q[burst.id].push_back(burst);
-      end
+        accept_read(req.ar);
+        ar_waiting = 0;
+      end else ar_waiting = req.ar_valid;
       next.ar_ready = $urandom_range(0, 999) < ready_permille;
 
       // read data, whole bursts, in any order between ids
       if (r_busy && rsp.r_valid && req.r_ready) begin
+        automatic burst_t burst = read_q[r_id][0];
         axi_read_bytes += 16;
-        if (r_beat == read_q[r_id][0].len) begin
+        if (burst.frame >= 0) begin
+          automatic msa_ref_frame f = frames[burst.frame];
+          f.read_bytes += 16;
+          if (burst.error && r_beat == 0) begin
+            f.read_errors++;
+            if (f.read_error_cycle < 0) begin
+              f.read_error_cycle = cycle;
+              f.out_at_read_error = out_frame_beats;
+            end
+          end
+        end
+        if (r_beat == burst.len) begin
           void'(read_q[r_id].pop_front());
+          free_id(4'(r_id), 0);
           r_busy = 0;
         end else r_beat++;
       end
       if (!r_busy) begin
-        int ready_ids[$];
+        automatic int ready_ids[$];
         for (int id = 0; id < 16; id++)
           if (read_q[id].size() != 0 && read_q[id][0].due <= cycle) ready_ids.push_back(id);
         if (ready_ids.size() != 0) begin
@@ -122,60 +398,48 @@ module msa_axi_mem (
         automatic burst_t burst = read_q[r_id][0];
         next.r_valid = $urandom_range(0, 999) < beat_permille;
         next.r.id = burst.id;
-        next.r.data = read_word(burst.addr + 32'(16 * r_beat));
-        next.r.resp = burst.error ? 2'b10 : 2'b00;
+        next.r.data = burst.error ? {4{32'hDEAD_BEEF}} : peek_word(longint'(burst.addr) + 16 * r_beat);
+        next.r.resp = burst.error ? ((burst.frame >= 0) ? frames[burst.frame].error_resp : 2'b10) : 2'b00;
         next.r.last = (r_beat == burst.len);
       end
       if (!r_busy) next.r_valid = 1'b0;
 
       // write address and data, data in address order
-      if (req.aw_valid && rsp.aw_ready) begin
-        burst_t burst;
-        check_ax(req.aw, "write");
-        burst.id = req.aw.id;
-        burst.addr = req.aw.addr;
-        burst.len = int'(req.aw.len);
-        burst.error = (write_bursts == write_error_burst);
-        write_bursts++;
-        aw_q.push_back(burst);
-        axi_writes_outstanding++;
-      end
+      if (req.aw_valid && rsp.aw_ready) accept_write(req.aw);
       next.aw_ready = $urandom_range(0, 999) < ready_permille;
       if (req.w_valid && rsp.w_ready) begin
-        wbeat_t beat;
+        automatic wbeat_t beat;
         beat.data = req.w.data;
         beat.strb = req.w.strb;
         beat.last = req.w.last;
         w_q.push_back(beat);
       end
       next.w_ready = $urandom_range(0, 999) < ready_permille;
-      while (aw_q.size() != 0 && w_q.size() != 0) begin
-        automatic wbeat_t beat = w_q.pop_front();
-        automatic burst_t burst = aw_q[0];
-        for (int i = 0; i < 16; i++) begin
-          if (beat.strb[i]) begin
-            memory[longint'(burst.addr) + 16 * w_beat + i] = beat.data[8*i+:8];
-            axi_write_bytes++;
-          end
-        end
-        tb_check(beat.last == (w_beat == burst.len),
-                 $sformatf("AXI WLAST %0d on beat %0d of a %0d-beat burst", beat.last, w_beat, burst.len + 1));
-        if (w_beat == burst.len) begin
-          burst.due = due_time();
-          b_q[burst.id].push_back(burst);
-          void'(aw_q.pop_front());
-          w_beat = 0;
-        end else w_beat++;
+      while (aw_q.size() != 0 && w_q.size() != 0) take_wbeat(w_q.pop_front());
+      if (w_q.size() > 64) begin
+        violation($sformatf("AXI: %0d W beats without a write address", w_q.size()));
+        w_q.delete();
       end
 
       // write response
       if (b_busy && rsp.b_valid && req.b_ready) begin
-        void'(b_q[b_id].pop_front());
+        automatic burst_t burst = b_q[b_id].pop_front();
+        // data lands with its response, so a read that overtakes the response sees the old
+        // reference; a burst with an error response leaves memory as it was
+        if (!burst.error) foreach (burst.data[j]) words[(longint'(burst.addr)>>4)+j] = burst.data[j];
+        if (burst.frame >= 0 && burst.error) begin
+          automatic msa_ref_frame f = frames[burst.frame];
+          f.write_errors++;
+          if (f.write_error_cycle < 0) begin
+            f.write_error_cycle = cycle;
+            f.out_at_write_error = out_frame_beats;
+          end
+        end
+        free_id(4'(b_id), 1);
         b_busy = 0;
-        axi_writes_outstanding--;
       end
       if (!b_busy) begin
-        int ready_ids[$];
+        automatic int ready_ids[$];
         for (int id = 0; id < 16; id++)
           if (b_q[id].size() != 0 && b_q[id][0].due <= cycle) ready_ids.push_back(id);
         if (ready_ids.size() != 0) begin
@@ -186,7 +450,17 @@ module msa_axi_mem (
       next.b_valid = b_busy;
       if (b_busy) begin
         next.b.id = 4'(b_id);
-        next.b.resp = b_q[b_id][0].error ? 2'b10 : 2'b00;
+        next.b.resp = b_q[b_id][0].error ? ((b_q[b_id][0].frame >= 0) ? frames[b_q[b_id][0].frame].error_resp :
+                                            2'b10) : 2'b00;
+      end
+
+      // the head issues a pixel only when the write buffer of four bursts has room for it
+      if (axi_check_write_room && out_frame_beats > axi_w_pixels - axi_w_pixels_at_sof) begin
+        automatic longint unsigned ahead = out_frame_beats - (axi_w_pixels - axi_w_pixels_at_sof);
+        if (ahead > axi_write_room_worst) axi_write_room_worst = ahead;
+        if (ahead > 4 * 128)
+          violation($sformatf("%0d pixels of the frame sent, %0d more than were written, beyond the write buffer",
+                              out_frame_beats, ahead));
       end
     end
     rsp <= next;

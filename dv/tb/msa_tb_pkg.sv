@@ -729,4 +729,132 @@ package msa_tb_pkg;
     return int'((numerator + denominator - 1) / denominator);
   endfunction
 
+  // reference traffic
+
+  // one frame of reference traffic as the memory model sees it; tests queue one per frame with
+  // TNR_EN set, in the order the frames enter the pipeline
+  class msa_ref_frame;
+    string name;
+    int width;
+    int height;
+    longint unsigned base;
+    longint unsigned stride;
+    int la_limit;
+    int wr_limit;
+    int bursts;
+    bit abandoned;
+
+    // error injection, by row and burst index
+    int read_error_row = -1;
+    int read_error_burst = -1;
+    int write_error_row = -1;
+    int write_error_burst = -1;
+    logic [1:0] error_resp = 2'b10;
+
+    // what was seen
+    bit started;
+    longint unsigned start_cycle;
+    logic [15:0] prev_ref[];
+    logic [15:0] written[];
+    bit written_mask[];
+    bit read_issued[];
+    bit write_issued[];
+    int next_read;
+    int next_write;
+    bit seen_read0;
+    bit seen_write0;
+    longint unsigned read_bytes;
+    longint unsigned write_bytes;
+    int reads;
+    int writes;
+    int read_errors;
+    int write_errors;
+    longint read_error_cycle = -1;
+    longint write_error_cycle = -1;
+    longint out_at_read_error = -1;
+    longint out_at_write_error = -1;
+    int late_reads;
+    int max_reads_outstanding;
+    int max_writes_outstanding;
+    int max_outstanding;
+    int full_tracker_reads;
+
+    function new(string name, msa_cfg_t cfg);
+      this.name = name;
+      width = int'(cfg.width);
+      height = int'(cfg.height);
+      base = longint'(cfg.ref_base) & ~longint'(255);
+      stride = longint'(cfg.ref_stride) & ~longint'(255);
+      la_limit = (cfg.la_max == 0) ? 1 : int'(cfg.la_max);
+      wr_limit = (cfg.wr_max == 0) ? 1 : int'(cfg.wr_max);
+      bursts = (width + 127) / 128;
+      written = new[width * height];
+      written_mask = new[width * height];
+      read_issued = new[bursts * height];
+      write_issued = new[bursts * height];
+    endfunction
+
+    function int burst_beats(int burst);
+      if (burst == bursts - 1 && width % 128 != 0) return (width % 128) / 8;
+      return 16;
+    endfunction
+
+    function longint unsigned pixel_addr(int row, int col);
+      return base + longint'(row) * stride + 2 * longint'(col);
+    endfunction
+
+    function int written_count();
+      int count = 0;
+      foreach (written_mask[i]) count += written_mask[i];
+      return count;
+    endfunction
+  endclass
+
+  msa_ref_frame axi_frames[$];
+  bit axi_traffic_expected;
+  // no request may start while axi_quiet is set (from a frame end to the next start of frame) or
+  // while axi_forbidden is set (around a frame with TNR_EN clear)
+  bit axi_quiet;
+  bit axi_forbidden;
+  int unsigned axi_reads_outstanding;
+  int unsigned axi_outstanding;
+  longint unsigned out_frame_beats;
+  longint unsigned axi_w_pixels;
+  longint unsigned axi_w_pixels_at_sof;
+  bit axi_check_write_room;
+  longint unsigned axi_write_room_worst;
+
+  // clock gates and SRAMs of a unit, by a part of their instance path
+  function automatic int power_unit_instances(string unit, bit clock_gates);
+    int count = 0;
+    foreach (power_name[i]) if (contains(power_name[i], unit) && ((power_kind[i] == POWER_CLK_GATE) == clock_gates)) count++;
+    return count;
+  endfunction
+
+  // a frame of the temporal filter tests, with what the specification says it must do
+  typedef enum int {
+    FILTER_NONE,
+    FILTER_ALL,
+    FILTER_UNTIL_BYPASS
+  } msa_filter_e;
+
+  class msa_tnr_frame extends msa_frame;
+    msa_ref_frame ref_frame;
+    msa_filter_e filter;
+    int ref_valid_after;
+    bit cut;
+    int first_bypass;
+    int filtered;
+    logic [31:0] merged[];
+    logic [15:0] ref_expected[];
+
+    function new(string name, msa_cfg_t pending);
+      super.new(name, pending);
+      filter = FILTER_NONE;
+      ref_valid_after = -1;
+      first_bypass = -1;
+      if (cfg.enable && cfg.tnr_en) ref_frame = new(name, cfg);
+    endfunction
+  endclass
+
 endpackage

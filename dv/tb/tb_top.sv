@@ -213,6 +213,11 @@ module tb;
   bit power_end_pending;
   event power_frame_end;
   int power_awake_grace;
+  longint unsigned power_last_response = 0;
+
+  // the tracker takes a write response two clocks after its handshake (specification, Flow
+  // control), and the frame ends once it has
+  localparam int RESPONSE_CLOCKS = 2;
 
   always @(posedge aclk) begin
     if (m_tvalid && m_tready && power_sizes.size() != 0 && m_tuser) begin
@@ -227,7 +232,9 @@ module tb;
         power_end_pending = 1;
       end
     end
-    if (power_end_pending && axi_writes_outstanding == 0) begin
+    if (axi_req.b_ready && axi_rsp.b_valid) power_last_response = cycle;
+    if (power_end_pending && axi_writes_outstanding == 0 &&
+        cycle >= power_last_response + RESPONSE_CLOCKS) begin
       power_end_pending = 0;
       power_in_blanking <= 1'b1;
       power_awake_grace = 8;
@@ -240,6 +247,17 @@ module tb;
       if (power_awake_grace > 0) power_awake_grace--;
       else foreach (power_asleep_now[i]) if (power_kind[i] != POWER_CLK_GATE && !power_asleep_now[i]) power_blank_awake[i]++;
     end
+  end
+
+  // output beats of the frame in progress, and the reference pixels written since its start
+  always @(posedge aclk) begin
+    if (m_tvalid && m_tready && aresetn) begin
+      if (m_tuser) begin
+        out_frame_beats = 1;
+        axi_w_pixels_at_sof = axi_w_pixels;
+      end else out_frame_beats++;
+    end
+    if (s_tvalid && s_tuser[0]) axi_quiet = 0;
   end
 
   // infrastructure tasks
@@ -257,7 +275,7 @@ module tb;
   bit test_done;
 
   task automatic finish_test();
-    if (FRONT && axi_requests != 0)
+    if (FRONT && axi_requests != 0 && !axi_traffic_expected)
       tb_error($sformatf("AXI master issued requests in %0d clocks with the temporal filter off", axi_requests));
     $display("checks %0d, errors %0d, input beats %0d (lost %0d), output beats %0d, clocks %0d", checks, errors,
              in_beats, in_lost, out_beats.size(), cycle);
@@ -448,6 +466,7 @@ module tb;
   endfunction
 
   `include "tb_top_tests.svh"
+  `include "tb_top_tnr.svh"
 
   initial begin
     string name;
@@ -469,7 +488,8 @@ module tb;
     $asserton;
     powered_up = 1'b1;
     reset_all();
-    run_test(name);
+    if (is_tnr_test(name)) run_tnr_test(name);
+    else run_test(name);
     test_done = 1;
     finish_test();
   end
