@@ -118,7 +118,7 @@ for line in "${lines[@]}"; do
       +*) plusargs+=("$word") ;;
       seed=*) seed=${word#seed=} ;;
       timeout=*) limit=${word#timeout=} ;;
-      random_init=*) problem="random_init is a poppy option with no verilator equivalent here" ;;
+      random_init=*) problem="random_init is an option of the simulator with no verilator equivalent here" ;;
       *) problem="cannot parse '$word'" ;;
     esac
   done
