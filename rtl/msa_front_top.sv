@@ -38,10 +38,10 @@ module msa_front_top
   // output fifo depth
   // The head takes a credit one clock before its issue. The merge delivers the pixel 28 clocks
   // after the issue (8 line buffer, 13 motion with sat beside it, 7 blend) and the filter adds
-  // TNR_LATENCY (23), so a pixel reaches the FIFO 52 clocks after its credit was taken. The FIFO
-  // holds that plus 16 entries (68) and hands out as many credits. The filter refuses to elaborate
+  // TNR_LATENCY (24), so a pixel reaches the FIFO 53 clocks after its credit was taken. The FIFO
+  // holds that plus 16 entries (69) and hands out as many credits. The filter refuses to elaborate
   // when TNR_LATENCY differs from its own stages.
-  localparam int unsigned TNR_LATENCY = 23;
+  localparam int unsigned TNR_LATENCY = 24;
   localparam int unsigned HEAD_TO_MERGE = 29;
   localparam int unsigned HEAD_TO_FIFO = HEAD_TO_MERGE + TNR_LATENCY;
   localparam int unsigned FIFO_MARGIN = 16;

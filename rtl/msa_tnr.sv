@@ -1,7 +1,7 @@
 module msa_tnr
   import msa_pkg::*;
 #(
-    parameter int unsigned TNR_LATENCY = 23
+    parameter int unsigned TNR_LATENCY = 24
 ) (
     input  logic                             clk,
     // lint_off: the assertions read the reset in disable iff
@@ -40,7 +40,8 @@ module msa_tnr
   localparam int unsigned STAGE_GAIN = STAGE_SCALED + 1;
   localparam int unsigned STAGE_WEIGHT = STAGE_GAIN + 1;
   localparam int unsigned STAGE_PRODUCT = STAGE_WEIGHT + 1;
-  localparam int unsigned STAGE_PARTIAL = STAGE_PRODUCT + 1;
+  localparam int unsigned STAGE_HALF = STAGE_PRODUCT + 1;
+  localparam int unsigned STAGE_PARTIAL = STAGE_HALF + 1;
   localparam int unsigned STAGE_BLEND = STAGE_PARTIAL + 1;
   localparam int unsigned STAGE_ROUND = STAGE_BLEND + 1;
   localparam int unsigned STAGES = STAGE_ROUND + ENC_LATENCY;
@@ -48,6 +49,7 @@ module msa_tnr
   localparam int unsigned FRAC_W = MSA_REF_LIN_W - MSA_OUT_W;
   localparam int unsigned WORD_W = 24;
   localparam int unsigned HALVES = 2;
+  localparam int unsigned QUARTERS = 2 * HALVES;
   localparam int unsigned DIFF_W = MSA_OUT_W;
   localparam int unsigned TNR_A_W = 24;
   localparam int unsigned TNR_A_FRAC_W = 8;
@@ -67,6 +69,8 @@ module msa_tnr
   localparam int unsigned SCALED_W = EXCESS_W + GAIN_W;
   localparam int unsigned PREV_PIECE_W = MSA_REF_LIN_W / HALVES;
   localparam int unsigned CUR_PIECE_W = MSA_OUT_W / HALVES;
+  localparam int unsigned PREV_QUARTER_W = MSA_REF_LIN_W / QUARTERS;
+  localparam int unsigned CUR_QUARTER_W = MSA_OUT_W / QUARTERS;
   localparam int unsigned BLEND_W = MSA_WEIGHT_W - 1 + MSA_REF_LIN_W;
   localparam int unsigned BLEND_LOW_W = WORD_W + 2;
   localparam int unsigned BLEND_HIGH_W = BLEND_W - WORD_W;
@@ -90,6 +94,8 @@ module msa_tnr
   typedef logic [LOG_NOISE_W-1:0] log_noise_t;
   typedef logic signed [EXCESS_W-1:0] excess_t;
   typedef logic signed [SCALED_W-1:0] scaled_t;
+  typedef logic [PREV_QUARTER_W+MSA_WEIGHT_W-1:0] prev_part_t;
+  typedef logic [CUR_QUARTER_W+MSA_WEIGHT_W-1:0] cur_part_t;
   typedef logic [PREV_PIECE_W+MSA_WEIGHT_W-1:0] prev_piece_t;
   typedef logic [CUR_PIECE_W+MSA_WEIGHT_W-1:0] cur_piece_t;
   typedef logic [BLEND_W-1:0] blend_t;
@@ -150,20 +156,24 @@ module msa_tnr
   msa_weight_t                                         s14_weight_cur;
   msa_weight_t                                         s14_weight_prev;
 
-  // stage 15: weight times each half of the reference and the pixel
-  prev_piece_t  [              HALVES-1:0]             s15_prev_pieces;
-  cur_piece_t   [              HALVES-1:0]             s15_cur_pieces;
+  // stage 15: weight times each quarter of the reference and the pixel
+  prev_part_t   [            QUARTERS-1:0]             s15_prev_parts;
+  cur_part_t    [            QUARTERS-1:0]             s15_cur_parts;
 
-  // stages 16 and 17: blend in two words, then joined
-  blend_low_t                                          s16_blend_low;
-  blend_high_t                                         s16_blend_high;
-  blend_t                                              s17_blend;
+  // stage 16: quarter products joined into halves
+  prev_piece_t  [              HALVES-1:0]             s16_prev_pieces;
+  cur_piece_t   [              HALVES-1:0]             s16_cur_pieces;
 
-  // stage 18: both roundings
-  prev_t                                               s18_out4;
-  msa_out_t                                            s18_out;
+  // stages 17 and 18: blend in two words, then joined
+  blend_low_t                                          s17_blend_low;
+  blend_high_t                                         s17_blend_high;
+  blend_t                                              s18_blend;
 
-  // stages 19 to 23: reference encode
+  // stage 19: both roundings
+  prev_t                                               s19_out4;
+  msa_out_t                                            s19_out;
+
+  // stages 20 to 24: reference encode
   logic                                                code_valid;
 
   // valid pipe
@@ -239,7 +249,7 @@ module msa_tnr
     for (int stage = STAGE_NOISE + 2; stage <= STAGE_GAIN; stage++) begin
       if (valid[stage-1]) diff_zero_q[stage] <= diff_zero_q[stage-1];
     end
-    if (valid[STAGE_ROUND]) out_value_q[STAGE_ROUND+1] <= s18_out;
+    if (valid[STAGE_ROUND]) out_value_q[STAGE_ROUND+1] <= s19_out;
     for (int stage = STAGE_ROUND + 2; stage <= STAGES; stage++) begin
       if (valid[stage-1]) out_value_q[stage] <= out_value_q[stage-1];
     end
@@ -386,16 +396,28 @@ module msa_tnr
   // stage 15
   always_ff @(posedge clk) begin
     if (valid[STAGE_WEIGHT]) begin
-      for (int index = 0; index < HALVES; index++) begin
-        s15_prev_pieces[index] <= s14_weight_prev *
-            prev_q[STAGE_WEIGHT][index*PREV_PIECE_W+:PREV_PIECE_W];
-        s15_cur_pieces[index] <= s14_weight_cur *
-            value_q[STAGE_WEIGHT][index*CUR_PIECE_W+:CUR_PIECE_W];
+      for (int index = 0; index < QUARTERS; index++) begin
+        s15_prev_parts[index] <= s14_weight_prev *
+            prev_q[STAGE_WEIGHT][index*PREV_QUARTER_W+:PREV_QUARTER_W];
+        s15_cur_parts[index] <= s14_weight_cur *
+            value_q[STAGE_WEIGHT][index*CUR_QUARTER_W+:CUR_QUARTER_W];
       end
     end
   end
 
   // stage 16
+  always_ff @(posedge clk) begin
+    if (valid[STAGE_PRODUCT]) begin
+      for (int index = 0; index < HALVES; index++) begin
+        s16_prev_pieces[index] <= prev_piece_t'(s15_prev_parts[2*index]) +
+            (prev_piece_t'(s15_prev_parts[2*index+1]) << PREV_QUARTER_W);
+        s16_cur_pieces[index] <= cur_piece_t'(s15_cur_parts[2*index]) +
+            (cur_piece_t'(s15_cur_parts[2*index+1]) << CUR_QUARTER_W);
+      end
+    end
+  end
+
+  // stage 17
   blend_t blend_term;
   blend_low_t blend_low;
   blend_high_t blend_high;
@@ -404,47 +426,47 @@ module msa_tnr
     blend_low  = '0;
     blend_high = '0;
     for (int index = 0; index < HALVES; index++) begin
-      blend_term = blend_t'(s15_prev_pieces[index]) << (index * PREV_PIECE_W);
+      blend_term = blend_t'(s16_prev_pieces[index]) << (index * PREV_PIECE_W);
       blend_low  = blend_low + blend_low_t'(blend_term[WORD_W-1:0]);
       blend_high = blend_high + blend_high_t'(blend_term >> WORD_W);
-      blend_term = blend_t'(s15_cur_pieces[index]) << (FRAC_W + index * CUR_PIECE_W);
+      blend_term = blend_t'(s16_cur_pieces[index]) << (FRAC_W + index * CUR_PIECE_W);
       blend_low  = blend_low + blend_low_t'(blend_term[WORD_W-1:0]);
       blend_high = blend_high + blend_high_t'(blend_term >> WORD_W);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid[STAGE_PRODUCT]) begin
-      s16_blend_low  <= blend_low;
-      s16_blend_high <= blend_high;
+    if (valid[STAGE_HALF]) begin
+      s17_blend_low  <= blend_low;
+      s17_blend_high <= blend_high;
     end
   end
 
-  // stage 17
+  // stage 18
   always_ff @(posedge clk) begin
     if (valid[STAGE_PARTIAL]) begin
-      s17_blend <= {
-        s16_blend_high + blend_high_t'(s16_blend_low >> WORD_W), s16_blend_low[WORD_W-1:0]
+      s18_blend <= {
+        s17_blend_high + blend_high_t'(s17_blend_low >> WORD_W), s17_blend_low[WORD_W-1:0]
       };
     end
   end
 
-  // stage 18: half up for the reference, half to even for the stream
+  // stage 19: half up for the reference, half to even for the stream
   logic round_even;
   logic [MSA_OUT_W:0] out_rounded;
 
-  assign round_even = s17_blend[OUT_SHIFT-1] &&
-      (s17_blend[OUT_SHIFT] || (s17_blend[OUT_SHIFT-2:0] != '0));
-  assign out_rounded = {1'b0, s17_blend[BLEND_W-1:OUT_SHIFT]} + (MSA_OUT_W + 1)'(round_even);
+  assign round_even = s18_blend[OUT_SHIFT-1] &&
+      (s18_blend[OUT_SHIFT] || (s18_blend[OUT_SHIFT-2:0] != '0));
+  assign out_rounded = {1'b0, s18_blend[BLEND_W-1:OUT_SHIFT]} + (MSA_OUT_W + 1)'(round_even);
 
   always_ff @(posedge clk) begin
     if (valid[STAGE_BLEND]) begin
-      s18_out4 <= s17_blend[BLEND_W-1:REF_SHIFT] + prev_t'(s17_blend[REF_SHIFT-1]);
-      s18_out  <= out_rounded[MSA_OUT_W] ? '1 : out_rounded[MSA_OUT_W-1:0];
+      s19_out4 <= s18_blend[BLEND_W-1:REF_SHIFT] + prev_t'(s18_blend[REF_SHIFT-1]);
+      s19_out  <= out_rounded[MSA_OUT_W] ? '1 : out_rounded[MSA_OUT_W-1:0];
     end
   end
 
-  // stages 19 to 23
+  // stages 20 to 24
   msa_pwl_enc #(
       .CODE_W (MSA_REF_CODE_W),
       .VALUE_W(MSA_REF_LIN_W),
@@ -453,7 +475,7 @@ module msa_tnr
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (valid[STAGE_ROUND]),
-      .value    (s18_out4),
+      .value    (s19_out4),
       .pwl_table(cfg_pipe.refc),
       .nseg     (cfg_pipe.ref_nseg),
       .out_valid(code_valid),
@@ -529,7 +551,7 @@ module msa_tnr
   a_blend_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
     valid[STAGE_PARTIAL] |->
-        (BLEND_HIGH_W + 1)'(s16_blend_high) + (BLEND_HIGH_W + 1)'(s16_blend_low >> WORD_W) <
+        (BLEND_HIGH_W + 1)'(s17_blend_high) + (BLEND_HIGH_W + 1)'(s17_blend_low >> WORD_W) <
         (1 << BLEND_HIGH_W))
   else $error("msa_tnr: blend overflows %0d bits", BLEND_W);
 
