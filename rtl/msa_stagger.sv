@@ -101,6 +101,7 @@ module msa_stagger
   msa_col_idx_t                ic_width_q;
   msa_row_idx_t                ic_height_q;
   logic         [NUM_TAGS-1:0] bad_q;
+  logic                        ic_bad_q;
   logic         [NUM_TAGS-1:0] linear_q;
   logic                        head_active;
   logic                        head_tag;
@@ -119,7 +120,9 @@ module msa_stagger
   slot_t                       cand_slot;
   addr_t                       cand_base;
 
-  assign ic_bad = bad_q[ic_tag_q];
+  // The bad flag of the arriving frame is kept in its own register rather than selected by
+  // ic_tag_q, because it gates the store and every release that a fault starts.
+  assign ic_bad = ic_bad_q;
   assign ic_at_head = head_active & (head_tag == ic_tag_q) & ic_started_q;
   assign ic_left = ic_started_q & ~ic_at_head;
   assign new_tag = head_active ? ~head_tag : ~ic_tag_q;
@@ -129,7 +132,7 @@ module msa_stagger
   // A fault on the start-of-frame beat belongs to the new frame, everything else in that
   // clock to the frame being left.
   assign store = frame_start ? frame_enable & ~line_abort :
-                 line_start & line_store & ~bad_q[ic_tag_q] & ~line_abort;
+                 line_start & line_store & ~ic_bad & ~line_abort;
   assign overflow_line = store & ~cand_valid;
 
   assign bad_old = ic_valid & (early_sof | drop_ic | gap_err |
@@ -143,9 +146,13 @@ module msa_stagger
       ic_width_q   <= '0;
       ic_height_q  <= '0;
       bad_q        <= '0;
+      ic_bad_q     <= 1'b0;
       linear_q     <= '0;
     end else begin
-      if (bad_old) bad_q[ic_tag_q] <= 1'b1;
+      if (bad_old) begin
+        bad_q[ic_tag_q] <= 1'b1;
+        ic_bad_q        <= 1'b1;
+      end
       if (linear_enter) linear_q[ic_tag_q] <= 1'b1;
       if (frame_take) ic_started_q <= 1'b1;
       if (frame_start) begin
@@ -155,6 +162,7 @@ module msa_stagger
         if (frame_enable) begin
           ic_tag_q          <= new_tag;
           bad_q[new_tag]    <= bad_new;
+          ic_bad_q          <= bad_new;
           linear_q[new_tag] <= frame_linear;
         end
       end
@@ -353,7 +361,7 @@ module msa_stagger
 
   always_comb begin
     events_next             = '0;
-    events_next.frame_bad   = (bad_old & ~bad_q[ic_tag_q]) | bad_new;
+    events_next.frame_bad   = (bad_old & ~ic_bad) | bad_new;
     events_next.sof_err     = early_sof | extra_row;
     events_next.order_err   = order_err & ~ic_bad;
     events_next.gap_err     = gap_err;
@@ -406,6 +414,9 @@ module msa_stagger
 
   a_push_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !bad_q[ic_tag_q]);
+
+  a_ic_bad_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) ic_bad_q == bad_q[ic_tag_q]);
 
   a_no_write_asleep :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> !sleep_q);

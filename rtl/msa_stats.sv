@@ -116,6 +116,10 @@ module msa_stats
   bin_t                                         b_long_bin;
   bin_t                                         b_short_bin;
 
+  // stage c: reads of the count arrays
+  logic                                         c_valid;
+  logic                                         c_bank;
+
   // count arrays
   logic         [        ARRAYS-1:0]            array_hit;
   bin_t         [        ARRAYS-1:0]            array_bin;
@@ -126,6 +130,7 @@ module msa_stats
   // window read
   logic         [               4:0]            region;
   source_e                                      source;
+  logic         [         BANKS-1:0]            in_flight_q;
   logic                                         finished_in_flight;
   logic                                         window_match;
   logic                                         window_own;
@@ -268,6 +273,21 @@ module msa_stats
     end
   end
 
+  // stage c
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_valid <= 1'b0;
+    end else begin
+      c_valid <= b_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_valid) begin
+      c_bank <= b_bank;
+    end
+  end
+
   // count arrays
   always_comb begin
     array_hit[ARRAY_LONG_HIST]  = b_valid;
@@ -324,13 +344,23 @@ module msa_stats
   end
 
   // The finished bank can still have updates in flight when the next frame starts without
-  // blanking, so a read waits until they are written.
-  always_comb begin
-    finished_in_flight = (a_valid && a_bank == finished) || (b_valid && b_bank == finished);
-    for (int array = 0; array < ARRAYS; array++) begin
-      finished_in_flight |= array_pending[array][finished];
+  // blanking, so a read waits until they are written. The flag of each bank is registered from
+  // the stages that feed it, one clock ahead, because an OR over the pending flags of the count
+  // arrays sits too deep in front of the RAM read enables. The long histogram counts every pixel,
+  // so stages a to c and its own write stage cover the updates of all arrays.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        in_flight_q[bank] <= (counted && running_q == 1'(bank)) ||
+            (a_valid && a_bank == 1'(bank)) || (b_valid && b_bank == 1'(bank)) ||
+            (c_valid && c_bank == 1'(bank));
+      end
     end
   end
+
+  assign finished_in_flight = in_flight_q[finished];
 
   // A read takes the address into a register, reads the RAM from it and then answers, so no
   // path runs from the request port to a RAM enable. The clock can stop just after msa_ctrl
@@ -423,6 +453,19 @@ module msa_stats
   assert property (@(posedge clk) disable iff (!rst_n)
     !counted [* LATENCY] |=> !(a_valid || b_valid || (|array_pending)))
   else $error("msa_stats: update still in flight after LATENCY clocks");
+
+  logic pending_finished;
+
+  always_comb begin
+    pending_finished = (a_valid && a_bank == finished) || (b_valid && b_bank == finished);
+    for (int array = 0; array < ARRAYS; array++) begin
+      pending_finished |= array_pending[array][finished];
+    end
+  end
+
+  a_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) finished_in_flight == pending_finished)
+  else $error("msa_stats: in-flight flag of the finished bank differs from the pending updates");
 
   a_no_pixel_asleep :
   assert property (@(posedge clk) disable iff (!rst_n) !(sleep && (in_valid || a_valid || b_valid)))
