@@ -5,8 +5,7 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part in it and saw only
 the requirements and the plan. Each row gives the failing case they showed, its severity, the fix
 now in the design, and the test or run that covers it. Test names are lines of the ``*.tests``
-files and run in ``make test``. A row marked "not yet covered" has no test yet, and the README's
-known-issues list repeats it.
+files and run in ``make test``.
 
 First review
 ============
@@ -36,15 +35,20 @@ First review
      - serious
      - Frame end and Q-channel accept require an empty tracker. A bad frame stops look-ahead, and
        late read data is taken and dropped.
-     - Not yet covered: the reference DMA is not built. The rule stands in the specification.
+     - ``top_front_tnr_late_writes`` (slow write responses and a start of frame close behind:
+       nothing stale is read), ``top_front_tnr_q`` (a request while the tracker is busy is denied,
+       and accepted once it is empty), ``top_front_tnr_bad_mid_row`` and ``refdma_bad_*`` (late
+       read data taken and dropped), ``top_front_tnr_power`` (no DMA clock or SRAM access in
+       blanking).
    * - 3
      - Static scene, k = 1/4, reference step equal to the sensor sigma: residual noise 0.50 sigma
        against at most 0.416 sigma. Integer rounding of k(cur - prev) adds a further bias.
      - serious
      - Reference curve with a step of at most sigma/4, four fraction bits in the reference, the
        encoder rounds to nearest, the stream rounds half to even.
-     - Not yet covered: the temporal filter is not built. The reference encoder's rounding is
-       tested in ``pwl_*``, and the filter arithmetic in the model self-test ``model_*``.
+     - ``top_front_tnr_denoise`` (16 frames at k = 1/4, 3840 wide, residual within 10% of
+       sqrt(k / (2 - k))), ``model_tnr_ref_curve`` (the scene's reference curve has a step of at
+       most sigma/4 at every level), ``model_tnr_denoise``, ``tnr_*``.
    * - 4
      - Firmware reads the histograms after frame end: 512 macro reads in blanking.
      - serious
@@ -66,15 +70,20 @@ First review
      - serious
      - The head waits for reference words only while the frame filters, and for write room
        whenever the frame writes its reference.
-     - Not yet covered: the reference DMA is not built. The head's ``back_ready`` input is tied
-       high.
+     - ``top_front_tnr_invalid_commit`` (first frame after enable: bypassed, written, and the
+       next frame filters), ``top_front_tnr_bypass_writes`` (WR_MAX 1 and slow write responses:
+       exact written bytes, the head never issues past the write buffer),
+       ``top_front_tnr_read_error_last`` (a read error with 1,000-clock write latency: no hang, exact
+       written bytes, the next frame filters), ``stagger_*``.
    * - 7
      - The reference table changes between frames, and the next frame decodes old codes with the
        new table.
      - serious
      - Any commit that changes the filter enable, REF_BASE, REF_STRIDE, the size or the reference
        table invalidates the reference.
-     - Not yet covered: the temporal filter is not built.
+     - ``top_front_tnr_invalid_commit`` (a change of REF_BASE, REF_STRIDE, WIDTH, HEIGHT, the
+       REF table, PWL_NSEG.REF, TNR_EN, or a frame with ENABLE 0 bypasses the next frame, which
+       reads nothing, and filtering resumes after it), ``refdma_valid_*``, ``model_tnr``.
    * - 8
      - Quiesced at frame end, the first beats of the next frame are lost while the exit handshake
        runs.
@@ -109,12 +118,15 @@ First review
      - minor
      - 1.99 GB/s over active rows and 2.2 GB/s peak. 15 entries cover 1,000 cycles at 3.8 bytes
        per clock, and a constant 1,000-cycle latency slows the head to about 0.94 pixel per clock.
-     - Not yet covered: the reference DMA is not built.
+     - ``top_front_tnr_throughput`` (one pixel per clock at latency 50 to 1,000),
+       ``top_front_tnr_rate_1000`` and ``top_front_tnr_rate_1000_full_sink`` (the head's rate at a
+       constant 1,000-clock latency, in the README), ``refdma_rate*``.
    * - 13
      - ``prev + k (cur - prev)`` has a 25-bit signed difference and breaks the multiply rule.
      - minor
      - Computed as ``((256 - k) prev + k cur) / 256``.
-     - Not yet covered: the temporal filter is not built.
+     - ``tnr_*`` (the unit against the formulas), ``top_front_tnr_multi_*`` (bit-exact against
+       the model), and ``make synth``.
    * - 14
      - Flat field: one histogram bin every clock, and a 1R1W RAM without forwarding counts about
        half the pixels.
@@ -142,8 +154,8 @@ A second reading of the plan found the cases below, each of which held for the p
      - serious
      - A bad frame no longer filters: the head stops waiting for reference data, and fill pixels
        carry BYPASS.
-     - Not yet covered: the reference DMA is not built. The rule stands in the specification
-       (interface "Errors and recovery").
+     - ``top_front_tnr_bad_mid_row`` (LA_MAX 1 and reads stalled at the truncation: no hang,
+       fill pixels with BYPASS, the next frame runs), ``refdma_bad_*``, ``stagger_*``.
    * - 16
      - After quiescence the controller stops the clock, which is also the APB clock. An APB access
        then is lost or hangs, because QACTIVE ignores APB.
