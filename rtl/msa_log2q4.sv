@@ -96,6 +96,7 @@ module msa_log2q4 #(
     end
   end
 
+`ifndef SYNTHESIS
   // assertions
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(valid_q))
   else $error("msa_log2q4: valid pipe unknown");
@@ -106,5 +107,7 @@ module msa_log2q4 #(
 
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(log))
   else $error("msa_log2q4: unknown result with out_valid");
+
+`endif
 
 endmodule
