@@ -766,6 +766,28 @@ module tb_refdma;
   assert property (same_clock_ids_differ)
   else fail("one ID on a read and a write in one clock");
 
+  // admission rules of the tracker, the simulation form of the tracker proofs
+  property look_ahead_leaves_one;
+    @(posedge clk) disable iff (!rst_n)
+        dut.u_track.rd_grant && !dut.u_track.rd_demand |-> dut.u_track.free_q >= 2;
+  endproperty
+  assert property (look_ahead_leaves_one)
+  else fail("a look-ahead read took the last free entry");
+
+  property write_leaves_one;
+    @(posedge clk) disable iff (!rst_n)
+        dut.u_track.wr_grant |-> 32'(dut.u_track.free_q) >= 2 + 32'(dut.u_track.rd_grant);
+  endproperty
+  assert property (write_leaves_one)
+  else fail("a write took the last free entry");
+
+  property one_demand_read;
+    @(posedge clk) disable iff (!rst_n)
+        dut.u_track.rd_want && dut.u_track.rd_demand |-> dut.u_track.demand_count_q == '0;
+  endproperty
+  assert property (one_demand_read)
+  else fail("a demand read requested while another is outstanding");
+
   // drivers, a little after the falling edge so that the registered outputs have settled
 
   task automatic drive_slave();
