@@ -656,6 +656,40 @@ module tb_tnr;
     end
   end
 
+  // Data registers load only while their stage holds a pixel (specification, Power). The value
+  // carried beside the arithmetic is checked stage by stage on the unit's own clock.
+  localparam int unsigned VALUE_W = 24;
+  localparam int unsigned CARRY_W = $bits(dut.value_q);
+  logic [CARRY_W-1:0] carried_before;
+  logic [$bits(dut.valid)-1:0] valid_before;
+  logic [CARRY_W-1:0] carried_now;
+  logic history;
+  int unsigned hold_checked;
+
+  assign carried_now = dut.value_q;
+
+  always @(posedge dut.clk) begin
+    if (!rst_n) begin
+      history <= 1'b0;
+    end else begin
+      if (history) begin
+        for (int stage = 2; stage * VALUE_W <= CARRY_W; stage++) begin
+          if (!valid_before[stage-1]) begin
+            hold_checked++;
+            if (carried_now[(stage-1)*VALUE_W+:VALUE_W] !==
+                carried_before[(stage-1)*VALUE_W+:VALUE_W]) begin
+              errors++;
+              if (errors < 20) $error("stage %0d value register loaded without a pixel", stage);
+            end
+          end
+        end
+      end
+      carried_before <= carried_now;
+      valid_before <= dut.valid;
+      history <= 1'b1;
+    end
+  end
+
   // watchdog
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
@@ -670,6 +704,7 @@ module tb_tnr;
     out_checked = 0;
     wr_checked = 0;
     pop_checked = 0;
+    hold_checked = 0;
     cycle = 0;
     wr_latency_known = 1'b0;
     gap_percent = 25;
@@ -713,6 +748,11 @@ module tb_tnr;
              hit_out_sat, hit_prev_above, hit_prev_below, hit_decode_sat);
     $display("outcomes: filter 0 %0d, fill %0d, half to even %0d", hit_no_filter, hit_fill,
              hit_half_even);
+    $display("stage registers checked for holding %0d", hold_checked);
+    if (hold_checked == 0) begin
+      errors++;
+      $error("no clock found a stage without a pixel, so register holding was not checked");
+    end
     if (out_checked != sent || wr_checked != sent || sent == 0) begin
       errors++;
       $error("%0d pixels sent, %0d outputs and %0d writes checked", sent, out_checked, wr_checked);
