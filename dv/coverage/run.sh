@@ -1,10 +1,10 @@
 #!/usr/bin/env bash
 # line and branch coverage of the rtl in verilator: builds the top-level testbench in both
-# variants, runs the named tests of dv/top/top.tests, merges their coverage and prints the line
+# variants, runs the named tests of dv/top/*.tests, merges their coverage and prints the line
 # coverage of rtl/*.sv from verilator_coverage --annotate.
 #
 # usage: dv/coverage/run.sh [TEST_OR_PATTERN ...]
-#   with no names it runs basic, pairing, ecc and power on both variants.
+#   with no names it runs basic, pairing, ecc and power on both variants and four filter tests.
 #   OUT (build/coverage), JOBS (nproc), TIMEOUT (default seconds a test, 1800)
 # exits non-zero if a build fails or a test fails or cannot run.
 set -euo pipefail
@@ -14,12 +14,14 @@ cd "$root"
 out=${OUT:-build/coverage}
 jobs=${JOBS:-$(nproc)}
 default_timeout=${TIMEOUT:-1800}
-tests_file=dv/top/top.tests
+tests_files=(dv/top/*.tests)
 variants=(front companion)
 
 if [ $# -eq 0 ]; then
   set -- top_front_basic top_comp_basic top_front_pairing top_comp_pairing \
-    top_front_ecc top_comp_ecc top_front_power top_comp_power
+    top_front_ecc top_comp_ecc top_front_power top_comp_power \
+    top_front_tnr_multi_natural top_front_tnr_read_error_last top_front_tnr_write_error \
+    top_front_tnr_bad_mid_row
 fi
 
 # pure functions stay out of line and every test is a function of its own, which keeps the c++
@@ -49,9 +51,9 @@ for pattern in "$@"; do
         lines+=("$name $rest")
       fi
     fi
-  done < <(sed 's/#.*//' "$tests_file" | awk 'NF >= 3')
+  done < <(sed 's/#.*//' "${tests_files[@]}" | awk 'NF >= 3')
   if [ $found -eq 0 ]; then
-    echo "FAIL $pattern (no test of this name in $tests_file)"
+    echo "FAIL $pattern (no test of this name in dv/top/*.tests)"
     missing=$((missing + 1))
     status=1
   fi

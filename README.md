@@ -4,7 +4,9 @@ Meissa-ISP is a staggered-HDR merge and temporal noise-reduction subsystem for a
 automotive front camera (3840 x 2160 at 60 frames per second). It pairs the long and short lines
 of a staggered sensor, decodes the piecewise-linear companding of both, and merges each pixel by
 saturation and motion into 24-bit linear, one pixel per clock at 575 MHz. The design is written in
-SystemVerilog for the ASAP7 reference flow.
+SystemVerilog for the ASAP7 reference flow. In the front variant each merged pixel is then filtered
+recursively against a 16-bit reference frame in DRAM, which an AXI4 master reads ahead and writes
+back in place.
 
 ```
                      +--------------------------------- msa_core ---------------------------------+
@@ -18,7 +20,10 @@ SystemVerilog for the ASAP7 reference flow.
  Q-channel, irq <----|                                                                           |  |
                      +---------------------------------------------------------------------------+  |
                                                                                                     |
-   front:      -> output FIFO -> m_axis (32b: side byte, 24-bit value)  <---------------------------+
+   front:      -> msa_tnr (reference decode, gain, blend, reference encode) -> output FIFO -> m_axis
+                     ^ reference codes        | codes to write                      (32b: side byte,
+                     |                        v                                      24-bit value)
+                  msa_refdma (16-entry tracker, read buffer of two rows, write buffer) <-> AXI4 (128b)
    companion:  -> msa_pwl_enc (12-bit PWL) -> output FIFO -> m_axis (16b: 4 flags, 12-bit code)
 ```
 
@@ -39,6 +44,11 @@ SystemVerilog for the ASAP7 reference flow.
   its frame, saturating error counters, ECC error injection and a level interrupt.
 - Per-exposure 256-bin log histograms and clipped-pixel counts in an 8 x 8 zone grid, double
   buffered and read through an APB window.
+- Front variant: recursive temporal filter `((256 - k) prev + k cur) / 256` with the gain k
+  from the difference against a noise model, a 16-bit companded reference with four fraction bits,
+  and a reference DMA with a 16-entry tracker, look-ahead reads two rows ahead, per-register caps
+  on look-ahead reads and writes, and one entry kept for the read the pipeline needs now. An AXI
+  error bypasses the filter for the rest of the frame.
 - AMBA Q-channel for quiescence between frames.
 - A clock gate per unit, and enables on every pipeline register.
 
@@ -70,7 +80,7 @@ their reasons; they run, are named on the line before the totals, and do not fai
 | `make elab` | synthesis elaboration of each top, failing on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make synth` | synthesis of each top at the ASAP7 slow corner against `syn/msa.sdc` (not in CI) |
 | `make coverage` | line and branch coverage of the RTL in Verilator over a set of top-level tests (`TESTS=` to choose), not in CI |
-| `make formal` | SymbiYosys proofs of the line order, slot ownership and pair release at small sizes ([dv/formal/README.rst](dv/formal/README.rst)), not in CI |
+| `make formal` | SymbiYosys proofs of the line order, slot ownership, pair release, the reference tracker and the demand read at small sizes ([dv/formal/README.rst](dv/formal/README.rst)), not in CI |
 | `make mutants` | runs the deliberate test bugs of `dv/mutants/mutants.tsv` against their unit tests, one check each ([dv/mutants/README.rst](dv/mutants/README.rst)) |
 
 Python 3 with NumPy generates the scenes. The tools used are listed in tools/README.rst.
@@ -81,31 +91,51 @@ Python 3 with NumPy generates the scenes. The tools used are listed in tools/REA
 | --- | --- | --- | --- |
 | throughput, 3840-wide rows, STAGGER 32, sink ready 95% | one pixel per clock on every active line, no input loss | 1.0000 pixel per ready clock, 0 beats lost, both variants | `make test TESTS='top_*_throughput'` |
 | merge accuracy, noise-free static scenes | within 1 LSB or 2^-12 relative for 99.9% of pixels | 100% of 121,856 pixels | `make test TESTS=top_front_accuracy` |
+| throughput with the temporal filter on, 3840-wide rows, STAGGER 32, read latency uniform in 50 to 1,000 clocks, sink ready 95% (height cut to 40 rows for run time) | one pixel per clock on every active line, no input loss | 1.0000 pixel per ready clock, no bubble in 120 rows, 0 beats lost | `make test TESTS=top_front_tnr_throughput` |
+| head rate at a constant 1,000-clock latency on both channels, 3840 wide | measured and stated (the architecture estimates about 0.94) | 0.9886 pixel per clock with the sink always ready, 0.9493 with the sink ready 95% (the sink's own limit), 0 beats lost | `make test TESTS='top_front_tnr_rate_1000*'` |
+| denoising, static noisy scene, k = 1/4 (K_MIN = K_MAX = 64), 16 frames, 3840 x 40 | residual within 10% of sqrt(k / (2 - k)) = 0.378 of the input noise | 0.381 (ratio 1.008) | `make test TESTS=top_front_tnr_denoise` |
+| reference traffic from the memory model's byte counts | 2 bytes read and 2 written per pixel of a filtering frame | 2.000 read and 2.000 written per pixel; a bypassed frame with TNR_EN writes 2.000 and reads 0 | `make test TESTS=top_front_tnr_throughput` |
 | power, stopped units in linear frames | zero enables and SRAM accesses | zero | `make test TESTS='top_*_power'` |
 | power, blanking | zero enables and SRAM accesses | zero | `make test TESTS='top_*_power'` |
-| planted faults | every fault killed or proved equivalent, at most two waived | 25 drawn: 20 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| RTL line and branch coverage in Verilator, 8 top-level tests (basic, pairing, ecc, power on both variants) | 90% each | line 90.8%, branch 87.6% | `make coverage` |
-| synthesis at 575 MHz, ASAP7 slow corner, ideal clock | no negative slack | front +5.6 ps (99,572 cells, 51 SRAM macros), companion +60.4 ps (102,255 cells) | `make synth` |
+| power, filter and DMA in frames without TNR_EN, in blanking and in the companion | zero enables and SRAM accesses | zero | `make test TESTS='top_*_tnr_power'` |
+| planted faults | every fault killed or proved equivalent, at most two waived | 30 drawn: 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
+| RTL line and branch coverage in Verilator, 8 top-level tests (basic, pairing, ecc, power on both variants), measured before the filter and the DMA were added | 90% each | line 90.8%, branch 87.6% | `make coverage` |
+| synthesis at 575 MHz, ASAP7 slow corner, ideal clock | no negative slack | front +100.0 ps (130,011 cells, 57 SRAM macros), companion +193.0 ps (100,664 cells, 51 SRAM macros) | `make synth` |
 
 ## Known issues
 
-- The temporal filter (`msa_tnr`) and the reference DMA (`msa_refdma`) are not built. The front
-  variant marks every pixel BYPASS and its AXI4 master drives no valid. Review findings 2, 3, 6, 7,
-  12, 13 and 15 are therefore not yet covered by tests, and the denoising and reference-traffic
-  targets are not measured. Their five planted faults are not drawn.
+- `top_front_tnr_limits_demand` fails and is listed in `dv/known_failures.txt`: it asks for a
+  demand read that takes the sixteenth tracker entry while look-ahead reads and writes hold the
+  other fifteen, and its stimulus (LA_MAX 1, WR_MAX 15, reads at 1,000 clocks, writes at 20,000)
+  never produced that state: at most 15 bursts were outstanding. The tracker gives a read priority
+  over a write when both want an entry, which makes the state rare under this stimulus, and no
+  stimulus that reaches it at the top level was found. The state is reached by the cover
+  statements of the tracker proofs in `make formal`, and
+  the reserved entry is checked in every top-level test by the memory model and in every unit test
+  of the DMA by assertions.
 - Planted faults M03 and M22 survive and are waived with reasons (dv/mutants/waived.tsv); no proof
   of their equivalence was run.
-- The formal proofs (`make formal`) are not yet part of CI, cover the pairing logic unit by unit
-  with the neighbouring logic's rules as assumptions, and bound the progress of pair release only
-  to depth 40 with 8-pixel lines. The reserved tracker entry waits for the reference DMA.
-- Coverage is measured over eight top-level tests only, not the whole suite, and is not yet part
-  of CI. Branch coverage (87.6%) is below the 90% aim. No layout (`make pnr`) and no equivalence
-  check have been run.
-- The synthesis figures are ideal-clock slacks of synthesis alone. The margins are thin (front
-  +5.6 ps, on the APB read path to the port), and the layout will decide.
+- The formal proofs (`make formal`) are not part of CI. The tracker's safety and progress are
+  proved unbounded at 8 entries and bounded to depth 10 at 16 entries, and the demand read of the
+  whole DMA is proved bounded to depth 30 on frames of up to 3 rows of 8 or 16 pixels with its
+  SRAMs replaced by models. The progress of pair release is proved only to depth 40 with 8-pixel
+  lines. The bounds at full width and the real pipeline latency are covered by simulation only.
+- Coverage was last measured before the filter and the DMA were added, over eight top-level tests,
+  and is not part of CI. `make coverage` now also runs four filter tests by default. No layout
+  (`make pnr`), no equivalence check and no gate-level simulation have been run. The synthesis
+  figures are ideal-clock slacks of synthesis alone.
+- At a constant 1,000-clock latency on both channels the head keeps 0.9886 pixel per clock with an
+  always-ready sink. The unit testbench of the DMA, whose head takes pixels with no row gaps,
+  measures 0.91 pixel per clock in the same condition. Both are above the sensor's line rate, so no
+  input is lost, but they show that the tracker then runs nearly full.
+- Every register access takes one wait state, because the APB response is registered. `qactive`
+  stays combinational from `s_axis_tvalid` and `PSEL`, for the reason given in the specification's
+  Q-channel section.
 - The unit tests of `msa_ctrl`, `msa_rx` and `msa_stagger` were written by their designers. The
   top-level tests, written from the specification alone, are the independent check of these units.
 - Counter saturation at 0xFFFF and a counter access in the clock of an increment are checked only
   in the control unit test, not at the top level.
 - The reset synchronizers have no reset of their own, so the synchronized resets are unknown for
   the first three clocks after power-up. The testbenches switch assertions on only after that.
+- The filter's latency (`TNR_LATENCY`, 24 clocks) is stated both in `msa_tnr` and in the front top,
+  which sizes the output FIFO from it. The filter refuses to elaborate when the two differ.
