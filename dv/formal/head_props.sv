@@ -25,7 +25,10 @@ module head_props
     input logic [MSA_WORD_DATA_W-1:0] rsp_data,
     input logic                       rsp_err,
     input logic                       credit_return,
-    input logic                       back_ready,
+    input logic                       back_filter,
+    input logic                       back_ref_ready,
+    input logic                       back_wr_ready,
+    input logic                       back_drained,
     input logic                       frame_done
 );
 
@@ -62,6 +65,8 @@ module head_props
   msa_issue_t                 issue;
   logic                       credits_full;
   logic                       idle_next;
+  logic                       take;
+  logic                       take_filter;
 
   msa_stagger_head #(
       .CREDITS    (CREDITS),
@@ -103,7 +108,12 @@ module head_props
       .issue_valid    (issue_valid),
       .issue          (issue),
       .credit_return  (credit_return),
-      .back_ready     (back_ready),
+      .back_filter    (back_filter),
+      .back_ref_ready (back_ref_ready),
+      .back_wr_ready  (back_wr_ready),
+      .back_drained   (back_drained),
+      .take           (take),
+      .take_filter    (take_filter),
       .frame_done     (frame_done),
       .credits_full   (credits_full),
       .idle_next      (idle_next)
@@ -187,7 +197,9 @@ module head_props
       assume (!frame_wide);
 `endif
 `ifdef PROGRESS
-      assume (back_ready);
+      assume (back_ref_ready);
+      assume (back_wr_ready);
+      assume (back_drained);
       assume (!head_bad);
       assume (credit_return == credits_owed);
 `endif

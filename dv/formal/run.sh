@@ -10,7 +10,8 @@ rtl_dir=${RTL_DIR:-$root/rtl}
 build=$root/build/formal
 
 mkdir -p "$build/rtl"
-for unit in msa_pkg msa_stagger_order msa_stagger_slots msa_stagger_head; do
+for unit in msa_pkg msa_fifo msa_stagger_order msa_stagger_slots msa_stagger_head msa_refdma_track \
+    msa_refdma_rd msa_refdma_wr msa_refdma; do
   if ! sed '/^  \/\/ assertions$/,/^endmodule/{/^endmodule/!d}' "$rtl_dir/$unit.sv" \
       > "$build/rtl/$unit.sv"; then
     echo "FAIL sources: $rtl_dir/$unit.sv"
@@ -26,6 +27,13 @@ proofs=(
   "head safety"
   "head progress"
   "head cover"
+  "refdma track_safety"
+  "refdma track_progress"
+  "refdma track_cover"
+  "refdma track_full"
+  "refdma track_full_cover"
+  "refdma refdma_progress"
+  "refdma refdma_cover"
 )
 
 passed=0

@@ -1,0 +1,52 @@
+[tasks]
+track_safety
+track_full
+track_progress
+track_cover
+track_full_cover
+refdma_progress
+refdma_cover
+
+[options]
+track_safety: mode prove
+track_safety: depth 4
+track_full: mode bmc
+track_full: depth 10
+track_progress: mode prove
+track_progress: depth 8
+track_cover: mode cover
+track_cover: depth 24
+track_full_cover: mode cover
+track_full_cover: depth 10
+refdma_progress: mode bmc
+refdma_progress: depth 30
+refdma_cover: mode cover
+refdma_cover: depth 24
+
+[engines]
+smtbmc yices
+
+[script]
+track_safety: read_slang -G ENTRIES=8 --top track_props msa_refdma_track.sv refdma_props.sv
+track_full: read_slang -D PROGRESS -G ENTRIES=16 --top track_props msa_refdma_track.sv refdma_props.sv
+track_progress: read_slang -D PROGRESS -G ENTRIES=8 --top track_props msa_refdma_track.sv refdma_props.sv
+track_cover: read_slang -D PROGRESS -G ENTRIES=8 --top track_props msa_refdma_track.sv refdma_props.sv
+track_full_cover: read_slang -D PROGRESS -G ENTRIES=16 --top track_props msa_refdma_track.sv refdma_props.sv
+refdma_progress: read_slang -D REFDMA --top refdma_props msa_pkg.sv msa_fifo.sv msa_refdma_track.sv msa_refdma_rd.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
+refdma_cover: read_slang -D REFDMA --top refdma_props msa_pkg.sv msa_fifo.sv msa_refdma_track.sv msa_refdma_rd.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
+track_safety: prep -top track_props
+track_full: prep -top track_props
+track_progress: prep -top track_props
+track_cover: prep -top track_props
+track_full_cover: prep -top track_props
+refdma_progress: prep -top refdma_props
+refdma_cover: prep -top refdma_props
+
+[files]
+../../build/formal/rtl/msa_pkg.sv
+../../build/formal/rtl/msa_fifo.sv
+../../build/formal/rtl/msa_refdma_track.sv
+../../build/formal/rtl/msa_refdma_rd.sv
+../../build/formal/rtl/msa_refdma_wr.sv
+../../build/formal/rtl/msa_refdma.sv
+refdma_props.sv

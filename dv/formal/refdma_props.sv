@@ -1,0 +1,498 @@
+module track_props #(
+    parameter  int unsigned ENTRIES = 16,
+    parameter  int unsigned ROOM_WAIT = 4,
+    localparam int unsigned ID_W    = $clog2(ENTRIES),
+    localparam int unsigned COUNT_W = $clog2(ENTRIES + 1)
+) (
+    input logic            clk,
+    input logic [     3:0] la_max,
+    input logic [     3:0] wr_max,
+    input logic            rd_want,
+    input logic            rd_demand,
+    input logic            rd_room,
+    input logic            wr_want,
+    input logic            wr_room,
+    input logic            rd_release,
+    input logic [ID_W-1:0] rd_release_id,
+    input logic            wr_release,
+    input logic [ID_W-1:0] wr_release_id
+);
+
+  typedef logic [ENTRIES-1:0] mask_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge clk) rst_n <= 1'b1;
+
+  logic            rd_grant;
+  logic [ID_W-1:0] rd_id;
+  logic            wr_grant;
+  logic [ID_W-1:0] wr_id;
+  mask_t           read_busy;
+  mask_t           write_busy;
+  logic            empty;
+
+  msa_refdma_track #(
+      .ENTRIES(ENTRIES)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .la_max       (la_max),
+      .wr_max       (wr_max),
+      .rd_want      (rd_want),
+      .rd_demand    (rd_demand),
+      .rd_room      (rd_room),
+      .rd_grant     (rd_grant),
+      .rd_id        (rd_id),
+      .wr_want      (wr_want),
+      .wr_room      (wr_room),
+      .wr_grant     (wr_grant),
+      .wr_id        (wr_id),
+      .rd_release   (rd_release),
+      .rd_release_id(rd_release_id),
+      .wr_release   (wr_release),
+      .wr_release_id(wr_release_id),
+      .read_busy    (read_busy),
+      .write_busy   (write_busy),
+      .empty        (empty)
+  );
+
+  // outstanding bursts as the bus sees them
+  mask_t ahead_q;
+  mask_t demand_q;
+  mask_t write_q;
+  mask_t held;
+
+  assign held = ahead_q | demand_q | write_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_q  <= '0;
+      demand_q <= '0;
+      write_q  <= '0;
+    end else begin
+      if (rd_release) begin
+        ahead_q[rd_release_id]  <= 1'b0;
+        demand_q[rd_release_id] <= 1'b0;
+      end
+      if (wr_release) write_q[wr_release_id] <= 1'b0;
+      if (rd_grant && rd_demand) demand_q[rd_id] <= 1'b1;
+      if (rd_grant && !rd_demand) ahead_q[rd_id] <= 1'b1;
+      if (wr_grant) write_q[wr_id] <= 1'b1;
+    end
+  end
+
+  function automatic count_t ones(mask_t mask);
+    count_t total;
+    total = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) total += count_t'(mask[entry]);
+    return total;
+  endfunction
+
+  count_t held_count;
+  count_t free_count;
+  count_t ahead_count;
+  count_t demand_count;
+  count_t write_count;
+  logic   [4:0] ahead_limit;
+  logic   [4:0] write_limit;
+
+  assign ahead_count  = ones(ahead_q);
+  assign demand_count = ones(demand_q);
+  assign write_count  = ones(write_q);
+  assign held_count   = ahead_count + demand_count + write_count;
+  assign free_count   = count_t'(ENTRIES) - held_count;
+  assign ahead_limit  = (la_max == '0) ? 5'd1 : {1'b0, la_max};
+  assign write_limit  = (wr_max == '0) ? 5'd1 : {1'b0, wr_max};
+
+  // environment
+  // The limits change only while the tracker is empty, as they are loaded at a frame start.
+  // The read side asks for a demand read only while none is outstanding, which refdma_props
+  // checks on msa_refdma_rd to a bounded depth.
+  logic [3:0] la_max_q;
+  logic [3:0] wr_max_q;
+
+  always_ff @(posedge clk) begin
+    la_max_q <= la_max;
+    wr_max_q <= wr_max;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (held != '0) assume (la_max == la_max_q && wr_max == wr_max_q);
+      if (rd_release) assume (ahead_q[rd_release_id] || demand_q[rd_release_id]);
+      if (wr_release) assume (write_q[wr_release_id]);
+      if (rd_want && rd_demand) assume (demand_q == '0);
+    end
+  end
+
+  // entries and IDs
+  always_comb begin
+    if (rst_n) begin
+      a_read_id_free : assert (!rd_grant || !held[rd_id]);
+      a_write_id_free : assert (!wr_grant || !held[wr_id]);
+      a_ids_differ : assert (!(rd_grant && wr_grant) || rd_id != wr_id);
+      a_busy_match : assert (read_busy == (ahead_q | demand_q) && write_busy == write_q);
+      a_free_count : assert (u_dut.free_q == free_count && empty == (held == '0));
+      a_limits : assert (5'(ahead_count) <= ahead_limit && 5'(write_count) <= write_limit);
+      a_one_demand : assert (demand_count <= count_t'(1));
+    end
+  end
+
+  // tracker state agrees with the bus
+  always_comb begin
+    if (rst_n) begin
+      a_state_kinds : assert ((ahead_q & demand_q) == '0 && ((ahead_q | demand_q) & write_q) == '0);
+      a_state_busy : assert (u_dut.busy_q == held && (u_dut.write_q & held) == write_q);
+      a_state_ahead : assert ((u_dut.ahead_q & (ahead_q | demand_q)) == ahead_q);
+      a_state_counts :
+      assert (u_dut.ahead_count_q == ahead_count && u_dut.demand_count_q == demand_count &&
+          u_dut.write_count_q == write_count);
+    end
+  end
+
+  // the reserved entry
+  always_comb begin
+    if (rst_n) begin
+      a_ahead_spare : assert (!(rd_grant && !rd_demand) || free_count >= count_t'(2));
+      a_write_spare : assert (!wr_grant || free_count - count_t'(rd_grant) >= count_t'(2));
+      a_reserved : assert (32'(ahead_count) + 32'(write_count) <= ENTRIES - 1);
+      a_demand_free : assert (!(rd_want && rd_demand) || free_count != '0);
+      a_demand_served : assert (!(rd_want && rd_demand && rd_room) || rd_grant);
+    end
+  end
+
+  // progress
+  // rd_room stays low for fewer than ROOM_WAIT clocks in a row, and the read side holds a demand
+  // request until it is granted, as msa_refdma_rd does while the frame filters.
+  logic [3:0] room_wait_q;
+  logic [3:0] demand_wait_q;
+  logic       demand_asked_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      room_wait_q    <= '0;
+      demand_wait_q  <= '0;
+      demand_asked_q <= 1'b0;
+    end else begin
+      room_wait_q    <= rd_room ? '0 : room_wait_q + 1'b1;
+      demand_wait_q  <= rd_want && rd_demand && !rd_grant ? demand_wait_q + 1'b1 : '0;
+      demand_asked_q <= rd_want && rd_demand && !rd_grant;
+    end
+  end
+
+`ifdef PROGRESS
+  always_comb begin
+    if (rst_n) begin
+      assume (32'(room_wait_q) < ROOM_WAIT);
+      if (demand_asked_q) assume (rd_want && rd_demand);
+      a_demand_bound : assert (32'(demand_wait_q) < ROOM_WAIT);
+    end
+  end
+`endif
+
+  // reachability
+  always_comb begin
+    if (rst_n) begin
+      c_demand_last : cover (rd_grant && rd_demand && 32'(held_count) == ENTRIES - 1);
+      c_ahead_refused :
+      cover (rd_want && !rd_demand && rd_room && !rd_grant && free_count == count_t'(1) &&
+          5'(ahead_count) < ahead_limit);
+      c_write_refused :
+      cover (wr_want && wr_room && !wr_grant && !rd_grant && free_count == count_t'(1) &&
+          5'(write_count) < write_limit);
+      c_demand_wait : cover (rd_grant && rd_demand && 32'(demand_wait_q) == ROOM_WAIT - 1);
+      c_write_yields :
+      cover (wr_want && wr_room && !wr_grant && rd_grant && !rd_demand &&
+          free_count == count_t'(2) && 5'(write_count) < write_limit);
+    end
+  end
+
+endmodule
+
+`ifdef REFDMA
+module refdma_props
+  import msa_pkg::*;
+#(
+    parameter int unsigned HEIGHT_MAX   = 3,
+    parameter int unsigned POP_DELAY    = 8,
+    parameter int unsigned AR_WAIT      = 4,
+    parameter int unsigned DEMAND_BOUND = 8
+) (
+    input logic                    clk,
+    input logic                    frame_start,
+    input logic                    frame_filters,
+    input logic                    frame_wide,
+    input logic                    frame_end,
+    input logic [             1:0] frame_height,
+    input logic [             3:0] la_max,
+    input logic [             3:0] wr_max,
+    input logic                    take,
+    input logic                    ar_ready,
+    input logic                    aw_ready,
+    input logic                    w_ready,
+    input logic                    r_valid,
+    input logic [MSA_AXI_ID_W-1:0] r_id,
+    input logic [             1:0] r_resp,
+    input logic                    b_valid,
+    input logic [MSA_AXI_ID_W-1:0] b_id,
+    input logic [             1:0] b_resp
+);
+
+  localparam int unsigned ENTRIES = MSA_TRACKER_ENTRIES;
+
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge clk) rst_n <= 1'b1;
+
+  msa_cfg_t     cfg;
+  msa_axi_req_t axi_req;
+  msa_axi_rsp_t axi_rsp;
+  logic         frame_done;
+  logic         filter;
+  logic         ref_ready;
+  logic         wr_ready;
+  logic         take_filter;
+  logic         ref_pop;
+  logic [MSA_REF_CODE_W-1:0] ref_code;
+  logic         wr_valid;
+  logic         wr_row_end;
+  logic         rd_error;
+  logic         wr_error;
+  logic         drained;
+  logic         busy;
+
+  always_comb begin
+    cfg        = '0;
+    cfg.width  = frame_wide ? MSA_COL_W'(16) : MSA_COL_W'(8);
+    cfg.height = MSA_ROW_W'(frame_height);
+    cfg.la_max = la_max;
+    cfg.wr_max = wr_max;
+  end
+
+  msa_refdma u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_pipe     (cfg),
+      .frame_start  (frame_start),
+      .frame_filters(frame_filters),
+      .frame_bad    (1'b0),
+      .frame_end    (frame_end),
+      .frame_done   (frame_done),
+      .head_end     (1'b0),
+      .filter       (filter),
+      .ref_ready    (ref_ready),
+      .wr_ready     (wr_ready),
+      .take         (take),
+      .take_filter  (take_filter),
+      .ref_pop      (ref_pop),
+      .ref_code     (ref_code),
+      .wr_valid     (wr_valid),
+      .wr_code      ('0),
+      .wr_row_end   (wr_row_end),
+      .axi_req_o    (axi_req),
+      .axi_rsp_i    (axi_rsp),
+      .rd_error     (rd_error),
+      .wr_error     (wr_error),
+      .drained      (drained),
+      .busy         (busy)
+  );
+
+  // frame and head
+  logic [3:0] width_last_q;
+  logic [1:0] height_q;
+  logic       active_q;
+  logic       ended_q;
+  logic [3:0] col_q;
+  logic [1:0] row_q;
+  logic       row_end;
+  logic       rows_done;
+
+  assign take_filter = take & filter & ref_ready;
+  assign row_end     = col_q == width_last_q;
+  assign rows_done   = row_q == height_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      ended_q  <= 1'b0;
+      col_q    <= '0;
+      row_q    <= '0;
+    end else begin
+      if (frame_start) begin
+        active_q     <= 1'b1;
+        ended_q      <= 1'b0;
+        width_last_q <= frame_wide ? 4'd15 : 4'd7;
+        height_q     <= frame_height;
+        col_q        <= '0;
+        row_q        <= '0;
+      end else begin
+        if (frame_done) active_q <= 1'b0;
+        if (frame_end) ended_q <= 1'b1;
+        if (take) begin
+          col_q <= row_end ? '0 : col_q + 1'b1;
+          if (row_end) row_q <= row_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // filter pipeline of fixed latency
+  logic [POP_DELAY-1:0] pipe_filter_q;
+  logic [POP_DELAY-1:0] pipe_take_q;
+  logic [POP_DELAY-1:0] pipe_row_end_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pipe_filter_q  <= '0;
+      pipe_take_q    <= '0;
+      pipe_row_end_q <= '0;
+    end else begin
+      pipe_filter_q  <= {pipe_filter_q[POP_DELAY-2:0], take_filter};
+      pipe_take_q    <= {pipe_take_q[POP_DELAY-2:0], take};
+      pipe_row_end_q <= {pipe_row_end_q[POP_DELAY-2:0], take & row_end};
+    end
+  end
+
+  assign ref_pop    = pipe_filter_q[POP_DELAY-1];
+  assign wr_valid   = pipe_take_q[POP_DELAY-1];
+  assign wr_row_end = pipe_row_end_q[POP_DELAY-1];
+
+  // memory
+  // Beats of one read burst may interleave with other IDs, and a write response may come any
+  // time after its address, which is more than AXI allows.
+  logic [ENTRIES-1:0] rd_out_q;
+  logic [ENTRIES-1:0] wr_out_q;
+  logic [3:0]         rd_len_q [ENTRIES];
+  logic [3:0]         rd_beat_q[ENTRIES];
+  logic [3:0]         ar_wait_q;
+  logic               r_last;
+
+  assign r_last = rd_beat_q[r_id] == rd_len_q[r_id];
+
+  always_comb begin
+    axi_rsp          = '0;
+    axi_rsp.ar_ready = ar_ready;
+    axi_rsp.aw_ready = aw_ready;
+    axi_rsp.w_ready  = w_ready;
+    axi_rsp.r_valid  = r_valid;
+    axi_rsp.r.id     = r_id;
+    axi_rsp.r.resp   = r_resp;
+    axi_rsp.r.last   = r_last;
+    axi_rsp.b_valid  = b_valid;
+    axi_rsp.b.id     = b_id;
+    axi_rsp.b.resp   = b_resp;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_out_q  <= '0;
+      wr_out_q  <= '0;
+      ar_wait_q <= '0;
+    end else begin
+      ar_wait_q <= axi_req.ar_valid && !ar_ready ? ar_wait_q + 1'b1 : '0;
+      if (r_valid && axi_req.r_ready) begin
+        rd_beat_q[r_id] <= rd_beat_q[r_id] + 1'b1;
+        if (r_last) rd_out_q[r_id] <= 1'b0;
+      end
+      if (axi_req.ar_valid && ar_ready) begin
+        rd_out_q[axi_req.ar.id]  <= 1'b1;
+        rd_len_q[axi_req.ar.id]  <= axi_req.ar.len[3:0];
+        rd_beat_q[axi_req.ar.id] <= '0;
+      end
+      if (b_valid && axi_req.b_ready) wr_out_q[b_id] <= 1'b0;
+      if (axi_req.aw_valid && aw_ready) wr_out_q[axi_req.aw.id] <= 1'b1;
+    end
+  end
+
+  // environment
+  always_comb begin
+    if (rst_n) begin
+      if (frame_start) assume (!busy && drained && !active_q);
+      if (frame_start) assume (frame_height != '0 && 32'(frame_height) <= HEIGHT_MAX);
+      if (frame_end) assume (active_q && !ended_q && rows_done && pipe_take_q == '0);
+      if (take) begin
+        assume (active_q && !frame_start && !rows_done && wr_ready);
+        assume (!filter || ref_ready);
+      end
+      if (r_valid) assume (rd_out_q[r_id]);
+      if (b_valid) assume (wr_out_q[b_id]);
+      assume (32'(ar_wait_q) < AR_WAIT);
+    end
+  end
+
+  // the demand read
+  // The head needs the burst of its row until that burst is granted. Every row is one burst at
+  // these widths, so the grants since the frame start number the bursts.
+  logic [1:0] granted_q;
+  logic       need;
+  logic [4:0] demand_wait_q;
+
+  assign need = active_q && !frame_start && filter && !rows_done &&
+      granted_q == row_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      granted_q     <= '0;
+      demand_wait_q <= '0;
+    end else begin
+      if (frame_start) granted_q <= '0;
+      else if (u_dut.rd_grant) granted_q <= granted_q + 1'b1;
+      demand_wait_q <= need && !u_dut.rd_grant ? demand_wait_q + 1'b1 : '0;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_pop_ready : assert (!ref_pop || u_dut.u_rd.cur_valid_q);
+      a_need_demand : assert (!need || u_dut.rd_demand);
+      a_demand_needed : assert (!(u_dut.rd_grant && u_dut.rd_demand) || need);
+      a_one_demand_request :
+      assert (!(u_dut.rd_want && u_dut.rd_demand) || u_dut.u_track.demand_count_q == '0);
+      a_demand_bound : assert (32'(demand_wait_q) < DEMAND_BOUND);
+    end
+  end
+
+  // reachability
+  always_comb begin
+    if (rst_n) begin
+      c_demand_row2 : cover (u_dut.rd_grant && u_dut.rd_demand && row_q == 2'd2);
+    end
+  end
+
+endmodule
+
+module msa_ram_sp #(
+    parameter  int unsigned WIDTH  = 8,
+    parameter  int unsigned DEPTH  = 16,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              sleep,
+    input  logic              ce,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
+);
+  assign rdata = '0;
+endmodule
+
+module msa_ram_1r1w #(
+    parameter  int unsigned WIDTH  = 8,
+    parameter  int unsigned DEPTH  = 16,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              sleep,
+    input  logic              re,
+    input  logic [ADDR_W-1:0] raddr,
+    output logic [ WIDTH-1:0] rdata,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] waddr,
+    input  logic [ WIDTH-1:0] wdata
+);
+  assign rdata = '0;
+endmodule
+`endif
