@@ -57,14 +57,15 @@ scenes:
 	  { echo "scene generation failed (log $(BUILD)/scenes.log)"; exit 1; }
 
 ci:
-	@rm -f $(BUILD)/{lint,test,elab,mutants}/results.txt
+	@rm -f $(BUILD)/{lint,test,elab,mutants,formal}/results.txt
 	@$(MAKE) --no-print-directory lint KEEP_GOING=1
 	@$(MAKE) --no-print-directory test KEEP_GOING=1
 	@$(MAKE) --no-print-directory elab KEEP_GOING=1
 	@$(MAKE) --no-print-directory mutants KEEP_GOING=1
+	@$(MAKE) --no-print-directory formal KEEP_GOING=1
 	@echo "== total"
 	@$(call tally,$(BUILD)/lint/results.txt $(BUILD)/test/results.txt $(BUILD)/elab/results.txt \
-	  $(BUILD)/mutants/results.txt) | tee $(BUILD)/summary.txt
+	  $(BUILD)/mutants/results.txt $(BUILD)/formal/results.txt) | tee $(BUILD)/summary.txt
 
 lint:
 	@rm -rf $(BUILD)/lint && mkdir -p $(BUILD)/lint
@@ -107,10 +108,10 @@ coverage:
 	@echo "== coverage"
 	@bash dv/coverage/run.sh $(TESTS)
 
-# outside CI: SymbiYosys proofs of the pairing logic at small sizes
+# SymbiYosys proofs of the pairing logic and the reference tracker at small sizes
 formal:
 	@echo "== formal"
-	@bash dv/formal/run.sh
+	@JOBS=$(JOBS) bash dv/formal/run.sh $(if $(KEEP_GOING),|| true)
 
 versions:
 	@$(tool_versions)

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Runs every proof in dv/formal and prints one PASS or FAIL line per proof.
+# Runs every proof in dv/formal and prints one PASS or FAIL line per proof, which it also writes
+# to build/formal/results.txt.
 # RTL_DIR selects the sources (default rtl). The prover reads only immediate and single-expression
 # assertions, so the assertion section at the end of each module is left out of its copy.
 set -u
@@ -36,22 +37,52 @@ proofs=(
   "refdma refdma_cover"
 )
 
-passed=0
-failed=0
-cd "$here"
-for proof in "${proofs[@]}"; do
-  read -r name task <<< "$proof"
+# proofs run side by side, JOBS at a time, and report in list order
+run_one() {
+  local name=$1 task=$2 work start elapsed
   work=$build/${name}_$task
   start=$(date +%s)
   sby -f -d "$work" "$name.sby" "$task" > "$build/${name}_$task.log" 2>&1
-  elapsed=$(( $(date +%s) - start ))
+  elapsed=$(($(date +%s) - start))
   if [ -f "$work/PASS" ]; then
-    echo "PASS $name $task (${elapsed} s)"
-    passed=$((passed + 1))
+    echo "PASS formal-${name}-$task (${elapsed} s)" > "$build/${name}_$task.result"
   else
-    echo "FAIL $name $task (${elapsed} s, see build/formal/${name}_$task.log)"
-    failed=$((failed + 1))
+    echo "FAIL formal-${name}-$task (${elapsed} s, see build/formal/${name}_$task.log)" \
+      > "$build/${name}_$task.result"
   fi
+}
+
+cd "$here"
+jobs=${JOBS:-$(nproc)}
+running=0
+for proof in "${proofs[@]}"; do
+  read -r name task <<< "$proof"
+  rm -f "$build/${name}_$task.result"
+  run_one "$name" "$task" &
+  running=$((running + 1))
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+passed=0
+failed=0
+: > "$build/results.txt"
+for proof in "${proofs[@]}"; do
+  read -r name task <<< "$proof"
+  if [ -f "$build/${name}_$task.result" ]; then
+    line=$(cat "$build/${name}_$task.result")
+  else
+    line="FAIL formal-${name}-$task (no result)"
+  fi
+  echo "$line"
+  echo "${line%% (*}" >> "$build/results.txt"
+  case $line in
+    PASS*) passed=$((passed + 1)) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
 done
 
 echo "$passed passed, $failed failed"
