@@ -159,7 +159,10 @@ echo "merged ${#data[@]} runs: $(cd "$out/runs" && echo *.dat)"
 } > "$out/rtl.dat"
 verilator_coverage --annotate "$out/annotated" --annotate-all --annotate-min 1 "$out/rtl.dat" \
   > "$out/annotate.log" 2>&1 || { cat "$out/annotate.log"; exit 1; }
-summary() { awk -v kind="$1" '$1 == kind && $2 == ":" { print $3, $4 $5 }' "$out/annotate.log"; }
+summary() {
+  awk -v kind="$1" '$1 == kind && $2 == ":" { sub(/^[^:]*: */, ""); gsub(/ +\)/, ")"); gsub(/\( +/, "("); gsub(/\/ +/, "/"); print }' \
+    "$out/annotate.log"
+}
 line=$(summary line)
 branch=$(summary branch)
 if [ -z "$line" ]; then
