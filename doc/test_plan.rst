@@ -76,35 +76,51 @@ Targets
      - ``top_front_accuracy``
    * - power: enables and SRAM accesses in blanking and in stopped units
      - ``top_*_power``, ``stagger_power``, ``stats_sleep``, ``lbuf_linear``
-   * - denoising and reference traffic
-     - planned, below
+   * - throughput with the temporal filter on, read latency 50 to 1,000 clocks
+     - ``top_front_tnr_throughput``, ``refdma_rate*``
+   * - head rate at a constant 1,000-clock latency (stated, not a pass limit)
+     - ``top_front_tnr_rate_1000``, ``top_front_tnr_rate_1000_full_sink``, ``refdma_rate_1000``
+   * - denoising: static noisy scene, k = 1/4, 16 frames, residual within 10% of
+       sqrt(k / (2 - k)) of the input noise
+     - ``top_front_tnr_denoise``, ``model_tnr_denoise``, ``model_tnr_ref_curve``
+   * - reference traffic of exactly 2 bytes read and 2 written per pixel
+     - ``top_front_tnr_throughput`` and every ``top_front_tnr_*`` test (byte counts of the AXI4
+       memory model per frame)
+   * - power of the filter and the DMA in frames without TNR_EN, in blanking and in the companion
+     - ``top_front_tnr_power``, ``top_comp_tnr_power``, ``tnr_*`` (stage registers hold while
+       their stage is empty)
 
-Planned tests
-=============
-
-These parts are not built yet. Their rules stand in the specification, and each case below gets a
-test when its unit lands.
+Temporal filter and reference DMA
+=================================
 
 .. list-table::
    :header-rows: 1
 
    * - case
-     - planned test
-   * - denoising: static noisy scene, k = 1/4, 16 frames, residual within 10% of
-       sqrt(k / (2 - k)) of the input noise
-     - top-level denoising test on the noisy scenes of the scene generator
-   * - reference traffic of exactly 2 bytes read and 2 written per pixel
-     - byte counts of the AXI4 memory model over a filtering frame
-   * - first frame after enable with filtering on reads nothing and does not hang
-     - top-level test with filtering enabled from reset
-   * - an AXI read error mid-frame with 1,000-cycle write latency, and an error on the last burst
-       of a line
-     - AXI memory model with error injection and fixed latency
-   * - a bad filtering frame whose reference data is dropped: the head must not wait for it, and
-       fill pixels carry BYPASS
-     - missing short line in a filtering frame with LA_MAX 1 and 1,000-cycle read latency
-   * - a truncated line with an outstanding look-ahead read, then a Q-channel request: accepted only
-       after the last R beat, no SRAM access in blanking
-     - Q-channel test with the AXI memory model at 1,000-cycle latency
-   * - a reference table change between frames: next frame bypassed, no reads, then filtering
-     - top-level test changing REF_SEG between frames
+     - tests
+   * - the filter's arithmetic against the specification's formulas, k = 256, K_MIN above K_MAX,
+       d = 0, saturation
+     - ``tnr_*``, ``model_tnr``, ``top_front_tnr_multi_*``
+   * - reference validity: first frame, write error, bad frame, a commit that changes TNR_EN,
+       REF_BASE, REF_STRIDE, WIDTH, HEIGHT or the REF table, a frame with ENABLE 0
+     - ``top_front_tnr_invalid_commit``, ``top_front_tnr_invalid_bad``, ``refdma_valid_*``,
+       ``model_tnr``
+   * - an AXI read error on the last burst of a line and in mid-row, and a write error
+     - ``top_front_tnr_read_error_last``, ``top_front_tnr_read_error_mid``,
+       ``top_front_tnr_write_error``, ``refdma_rd_error_*``, ``refdma_wr_error*``
+   * - frame end with writes outstanding and the next start of frame close behind
+     - ``top_front_tnr_late_writes``
+   * - a bad filtering frame in mid-row with LA_MAX 1 and slow memory
+     - ``top_front_tnr_bad_mid_row``, ``refdma_bad_*``
+   * - a bypassed frame that still writes, with WR_MAX 1 and slow write responses
+     - ``top_front_tnr_bypass_writes``
+   * - LA_MAX and WR_MAX at 0, 1 and 15, and the reserved entry
+     - ``top_front_tnr_limits_*``, ``refdma_limits_*``, ``refdma_reserved_*``, the tracker proofs
+       of ``make formal``
+   * - a core reset in mid-burst, an APB reset while filtering, an access in the first clock after
+       each
+     - ``top_front_tnr_reset_core``, ``top_front_tnr_reset_apb``
+   * - the Q-channel with the tracker busy and empty
+     - ``top_front_tnr_q``
+   * - responses out of order, short last bursts, 4 KB, slot reuse
+     - ``refdma_out_of_order``, ``refdma_width_*``, ``refdma_stride_*``, ``refdma_slot_reuse``

@@ -69,8 +69,8 @@ and the review of the architecture with the test of each finding is
 
 ## Running
 
-The test command is `make ci`, which runs `make lint`, `make test`, `make elab` and `make mutants`
-and ends with a line `N passed, N failed`. Known failures are listed in `dv/known_failures.txt` with
+The test command is `make ci`, which runs `make lint`, `make test`, `make elab`, `make mutants` and
+`make formal` and ends with a line `N passed, N failed`. Known failures are listed in `dv/known_failures.txt` with
 their reasons; they run, are named on the line before the totals, and do not fail the run. `.ci/run` installs what is missing and calls it.
 
 | target | what it does |
@@ -80,7 +80,7 @@ their reasons; they run, are named on the line before the totals, and do not fai
 | `make elab` | synthesis elaboration of each top, failing on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make synth` | synthesis of each top at the ASAP7 slow corner against `syn/msa.sdc` (not in CI) |
 | `make coverage` | line and branch coverage of the RTL in Verilator over a set of top-level tests (`TESTS=` to choose), not in CI |
-| `make formal` | SymbiYosys proofs of the line order, slot ownership, pair release, the reference tracker and the demand read at small sizes ([dv/formal/README.rst](dv/formal/README.rst)), not in CI |
+| `make formal` | SymbiYosys proofs of the line order, slot ownership, pair release, the reference tracker and the demand read at small sizes ([dv/formal/README.rst](dv/formal/README.rst)), side by side |
 | `make mutants` | runs the deliberate test bugs of `dv/mutants/mutants.tsv` against their unit tests, one check each ([dv/mutants/README.rst](dv/mutants/README.rst)) |
 
 Python 3 with NumPy generates the scenes. The tools used are listed in tools/README.rst.
@@ -99,7 +99,7 @@ Python 3 with NumPy generates the scenes. The tools used are listed in tools/REA
 | power, blanking | zero enables and SRAM accesses | zero | `make test TESTS='top_*_power'` |
 | power, filter and DMA in frames without TNR_EN, in blanking and in the companion | zero enables and SRAM accesses | zero | `make test TESTS='top_*_tnr_power'` |
 | planted faults | every fault killed or proved equivalent, at most two waived | 30 drawn: 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| RTL line and branch coverage in Verilator, 8 top-level tests (basic, pairing, ecc, power on both variants), measured before the filter and the DMA were added | 90% each | line 90.8%, branch 87.6% | `make coverage` |
+| RTL line and branch coverage in Verilator, 12 top-level tests (basic, pairing, ecc and power on both variants, and four filter tests) | 90% each | line 92.7%, branch 91.1% | `make coverage` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock | no negative slack | front +100.0 ps (130,011 cells, 57 SRAM macros), companion +193.0 ps (100,664 cells, 51 SRAM macros) | `make synth` |
 
 ## Known issues
@@ -115,13 +115,13 @@ Python 3 with NumPy generates the scenes. The tools used are listed in tools/REA
   of the DMA by assertions.
 - Planted faults M03 and M22 survive and are waived with reasons (dv/mutants/waived.tsv); no proof
   of their equivalence was run.
-- The formal proofs (`make formal`) are not part of CI. The tracker's safety and progress are
+- The tracker's safety and progress are
   proved unbounded at 8 entries and bounded to depth 10 at 16 entries, and the demand read of the
   whole DMA is proved bounded to depth 30 on frames of up to 3 rows of 8 or 16 pixels with its
   SRAMs replaced by models. The progress of pair release is proved only to depth 40 with 8-pixel
   lines. The bounds at full width and the real pipeline latency are covered by simulation only.
-- Coverage was last measured before the filter and the DMA were added, over eight top-level tests,
-  and is not part of CI. `make coverage` now also runs four filter tests by default. No layout
+- Coverage is measured over twelve top-level tests, not the whole suite, and is not part of CI,
+  because the Verilator build of each variant's testbench takes about 25 minutes. No layout
   (`make pnr`), no equivalence check and no gate-level simulation have been run. The synthesis
   figures are ideal-clock slacks of synthesis alone.
 - At a constant 1,000-clock latency on both channels the head keeps 0.9886 pixel per clock with an
