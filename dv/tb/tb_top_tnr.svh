@@ -584,9 +584,13 @@ task automatic test_tnr_limits();
   int wr;
   msa_cfg_t cfg;
   msa_tnr_frame frames[$];
+  bit narrow;
   if (!$value$plusargs("la=%d", la)) la = 1;
   if (!$value$plusargs("wr=%d", wr)) wr = 1;
-  cfg = tnr_cfg(1024, 12, 3);
+  // With rows of one burst the read buffer holds only two bursts, so look-ahead stops early and
+  // the writes, far slower still, can take fifteen entries before the head needs its next burst.
+  narrow = $test$plusargs("narrow");
+  cfg = narrow ? tnr_cfg(128, 40, 3) : tnr_cfg(1024, 12, 3);
   cfg.la_max = 4'(la);
   cfg.wr_max = 4'(wr);
   tnr_begin();
@@ -594,9 +598,11 @@ task automatic test_tnr_limits();
   // look-ahead, so that the head has to ask for its burst with the last free entry. The head then
   // runs at about 0.1 pixel a clock, and the sensor slows down to match.
   if ($test$plusargs("slow")) u_mem.set_latency(1000, 1000, 20000, 20000);
+  if (narrow) u_mem.set_latency(1000, 1000, 60000, 60000);
   for (int i = 0; i < 3; i++) begin
     msa_tnr_frame f = tnr_frame($sformatf("limits%0d", i), cfg, "natural", i,
-                                $test$plusargs("slow") ? 12000 : 4 * 1024, i == 0 ? FILTER_NONE : FILTER_ALL, 1);
+                                narrow ? 2000 : $test$plusargs("slow") ? 12000 : 4 * 1024,
+                                i == 0 ? FILTER_NONE : FILTER_ALL, 1);
     tnr_run(f);
     frames.push_back(f);
   end
@@ -605,7 +611,7 @@ task automatic test_tnr_limits();
     $display("%s: LA_MAX %0d WR_MAX %0d, at most %0d reads, %0d writes and %0d bursts outstanding, %0d reads took the last entry",
              frames[i].name, la, wr, r.max_reads_outstanding, r.max_writes_outstanding, r.max_outstanding,
              r.full_tracker_reads);
-    if (i != 0 && $test$plusargs("slow"))
+    if (i != 0 && ($test$plusargs("slow") || narrow))
       tb_check(r.max_outstanding == 16 && r.full_tracker_reads != 0,
                $sformatf("%s: the tracker never filled with a read in its last entry, so the case was not exercised",
                          frames[i].name));

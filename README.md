@@ -105,14 +105,12 @@ Python 3 with NumPy generates the scenes. The tools used are listed in tools/REA
 ## Known issues
 
 - `top_front_tnr_limits_demand` fails and is listed in `dv/known_failures.txt`: it asks for a
-  demand read that takes the sixteenth tracker entry while look-ahead reads and writes hold the
-  other fifteen, and its stimulus (LA_MAX 1, WR_MAX 15, reads at 1,000 clocks, writes at 20,000)
-  never produced that state: at most 15 bursts were outstanding. The tracker gives a read priority
-  over a write when both want an entry, which makes the state rare under this stimulus, and no
-  stimulus that reaches it at the top level was found. The state is reached by the cover
-  statements of the tracker proofs in `make formal`, and
-  the reserved entry is checked in every top-level test by the memory model and in every unit test
-  of the DMA by assertions.
+  demand read that takes the sixteenth tracker entry while writes hold the other fifteen, and its
+  stimulus (1,024-wide rows, LA_MAX 1, WR_MAX 15, reads at 1,000 clocks, writes at 20,000) never
+  produced that state: at most 15 bursts were outstanding. With rows of eight beats the read buffer
+  holds only two bursts, so look-ahead stops and the writes take fifteen entries, and
+  `top_front_tnr_limits_demand_narrow` reaches the state (16 outstanding, 3 demand reads in the
+  last entry per frame) and passes.
 - Planted faults M03 and M22 survive and are waived with reasons (dv/mutants/waived.tsv); no proof
   of their equivalence was run.
 - The tracker's safety and progress are
