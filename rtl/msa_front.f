@@ -34,6 +34,7 @@ rtl/msa_stats.sv
 rtl/msa_tnr_ref_dec.sv
 rtl/msa_tnr.sv
 rtl/msa_refdma_track.sv
+rtl/msa_refdma_walk.sv
 rtl/msa_refdma_rd.sv
 rtl/msa_refdma_wr.sv
 rtl/msa_refdma.sv

@@ -129,32 +129,31 @@ module msa_refdma
   assign busy       = frame_on_q | rd_error | wr_error;
 
   // head position, with the flags of the pixel after it ready for a take
-  logic [MSA_COL_W-1:0] head_col_q;
+  logic [MSA_COL_W-1:0] head_col;
   logic                 head_first_q;
-  logic                 head_burst_last_q;
-  logic                 head_row_last_q;
+  logic                 head_burst_last;
   logic                 head_word_first;
 
-  assign head_word_first = head_col_q[2:0] == 3'h0;
+  msa_refdma_walk u_head (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (frame_start),
+      .step       (take),
+      .width_less2(width_less2_q),
+      .col        (head_col),
+      .burst_last (head_burst_last),
+      // lint_off: the head only needs the burst end
+      /* verilator lint_off PINCONNECTEMPTY */
+      .row_last   ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign head_word_first = head_col[2:0] == 3'h0;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_col_q        <= '0;
-      head_first_q      <= 1'b1;
-      head_burst_last_q <= 1'b0;
-      head_row_last_q   <= 1'b0;
-    end else if (frame_start) begin
-      head_col_q        <= '0;
-      head_first_q      <= 1'b1;
-      head_burst_last_q <= 1'b0;
-      head_row_last_q   <= 1'b0;
-    end else if (take) begin
-      head_col_q <= head_row_last_q ? '0 : head_col_q + 1'b1;
-      head_first_q <= head_burst_last_q;
-      head_burst_last_q <= ~head_row_last_q &
-          (head_col_q[6:0] == 7'h7E | head_col_q == width_less2_q);
-      head_row_last_q <= ~head_row_last_q & (head_col_q == width_less2_q);
-    end
+    if (!rst_n) head_first_q <= 1'b1;
+    else if (frame_start) head_first_q <= 1'b1;
+    else if (take) head_first_q <= head_burst_last;
   end
 
   // tracker
@@ -224,7 +223,7 @@ module msa_refdma
       .take           (take),
       .take_filter    (take_filter),
       .head_word_first(head_word_first),
-      .head_burst_last(head_burst_last_q),
+      .head_burst_last(head_burst_last),
       .ref_ready      (ref_ready),
       .ref_pop        (ref_pop),
       .ref_code       (ref_code),
@@ -266,7 +265,7 @@ module msa_refdma
       .stride         (stride_q),
       .take           (take),
       .head_first     (head_first_q),
-      .head_burst_last(head_burst_last_q),
+      .head_burst_last(head_burst_last),
       .wr_ready       (wr_ready),
       .wr_valid       (wr_valid),
       .wr_code        (wr_code),
@@ -330,8 +329,8 @@ module msa_refdma
   else $error("%m: pixel taken outside a frame");
 
   a_head_in_row :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_on_q |-> head_col_q <= width_last_q)
-  else $error("%m: head column %0d beyond the row", head_col_q);
+  assert property (@(posedge clk) disable iff (!rst_n) frame_on_q |-> head_col <= width_last_q)
+  else $error("%m: head column %0d beyond the row", head_col);
 
   a_filter_stays_off :
   assert property (@(posedge clk) disable iff (!rst_n) !filter_q && !frame_start |=> !filter_q)

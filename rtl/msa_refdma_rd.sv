@@ -269,33 +269,36 @@ module msa_refdma_rd
   assign ref_ready = ref_ready_q;
 
   // filter position
-  logic  [MSA_COL_W-1:0] pop_col_q;
+  // lint_off: the filter side reads only the pixel's place in its word
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [MSA_COL_W-1:0] pop_col;
+  /* verilator lint_on UNUSEDSIGNAL */
   slot_t                 pop_slot_q;
-  logic                  pop_burst_last_q;
-  logic                  pop_row_last_q;
+  logic                  pop_burst_last;
   logic                  pop_word_last;
   logic                  pop_free;
 
-  assign pop_word_last = pop_col_q[2:0] == 3'h7;
-  assign pop_free      = ref_pop & pop_burst_last_q;
+  msa_refdma_walk u_pop (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (start),
+      .step       (ref_pop),
+      .width_less2(width_less2),
+      .col        (pop_col),
+      .burst_last (pop_burst_last),
+      // lint_off: the filter side only needs the burst end
+      /* verilator lint_off PINCONNECTEMPTY */
+      .row_last   ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign pop_word_last = pop_col[2:0] == 3'h7;
+  assign pop_free      = ref_pop & pop_burst_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pop_col_q        <= '0;
-      pop_slot_q       <= '0;
-      pop_burst_last_q <= 1'b0;
-      pop_row_last_q   <= 1'b0;
-    end else if (start) begin
-      pop_col_q        <= '0;
-      pop_slot_q       <= '0;
-      pop_burst_last_q <= 1'b0;
-      pop_row_last_q   <= 1'b0;
-    end else if (ref_pop) begin
-      pop_col_q        <= pop_row_last_q ? '0 : pop_col_q + 1'b1;
-      pop_burst_last_q <= ~pop_row_last_q & (pop_col_q[6:0] == 7'h7E | pop_col_q == width_less2);
-      pop_row_last_q   <= ~pop_row_last_q & (pop_col_q == width_less2);
-      if (pop_burst_last_q) pop_slot_q <= next_slot(pop_slot_q, slot_last);
-    end
+    if (!rst_n) pop_slot_q <= '0;
+    else if (start) pop_slot_q <= '0;
+    else if (pop_free) pop_slot_q <= next_slot(pop_slot_q, slot_last);
   end
 
   // slot state

@@ -25,6 +25,7 @@ rtl/msa_ram_1r1w.sv
 rtl/msa_clk_gate.sv
 rtl/msa_fifo.sv
 rtl/msa_refdma_track.sv
+rtl/msa_refdma_walk.sv
 rtl/msa_refdma_rd.sv
 rtl/msa_refdma_wr.sv
 rtl/msa_refdma.sv
