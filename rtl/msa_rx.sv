@@ -58,6 +58,8 @@ module msa_rx
   logic          [MSA_IN_DATA_W-1:0] half_q;
 
   logic                              lost;
+  logic                              in_disabled;
+  logic                              lost_report;
   logic                              take_sof;
   logic                              orphan;
   logic                              stray;
@@ -140,13 +142,17 @@ module msa_rx
   // beats outside a frame
   // After a core reset, and after a beat is lost while stopped, every beat up to the next start
   // of frame is discarded. The first lost or discarded beat of each such stretch is reported.
-  assign stray = (lost | orphan) & ~stray_seen_q;
+  // A beat of a disabled frame would be dropped anyway, so its loss is silent unless it starts a
+  // new frame.
+  assign in_disabled = take_sof ? ~cfg_frame.enable : ~frame_on_q & ~outside_q;
+  assign lost_report = lost & ~(in_disabled & ~s_axis_tuser[0]);
+  assign stray       = (lost_report | orphan) & ~stray_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outside_q    <= 1'b1;
       stray_seen_q <= 1'b0;
-    end else if (lost) begin
+    end else if (lost_report) begin
       outside_q    <= 1'b1;
       stray_seen_q <= 1'b1;
     end else if (take_sof) begin
