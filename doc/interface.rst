@@ -123,7 +123,9 @@ when it is committed is accepted and dropped without any SRAM access.
 Beats that arrive outside a frame are discarded up to the next start of frame. This happens after a
 core reset in the middle of a sensor frame, and to a frame whose start of frame was lost while the
 block was stopped (a beat offered while ``TREADY`` is low is lost). The first lost or discarded beat
-raises ``SOF_ERR`` and ``FRAME_BAD`` once, and a frame that loses a beat is bad.
+raises ``SOF_ERR`` and ``FRAME_BAD`` once, and a frame that loses a beat is bad. The beats of a
+frame committed with ``ENABLE`` 0 are dropped in any case, so losing one raises nothing unless it
+carries a start of frame.
 
 Line order
 ----------
@@ -898,7 +900,7 @@ clock running.
      - what it resets
      - behaviour while asserted and after release
    * - ``aresetn`` alone
-     - stream ports, every buffer, frame and pipeline sets, AXI master, Q-channel, statistics
+     - stream ports, every buffer, frame and pipeline sets, AXI master, statistics
      - ``TREADY`` and ``TVALID`` low, AXI ``VALID`` and ``READY`` low. APB accesses to STATUS and
        the statistics window end with ``PSLVERR`` and zero data, including one already waiting.
        Other registers work. An output row in progress is cut short. After release the core waits
@@ -907,6 +909,9 @@ clock running.
      - pending set, SHADOW, EVENT, IRQ_ENABLE, ECC_INJECT, counters
      - ``PREADY`` low, so no APB transfer completes. The running frame continues on its frame and
        pipeline sets, and the next commit takes the reset values (so ``ENABLE`` is 0).
+
+The Q-channel is reset only while both pins are low. A reset of one domain alone leaves its state
+as it is, so a block that was stopped stays stopped, with ``qacceptn`` low, until ``qreqn`` rises.
 
 ``PREADY`` is held low from the early copy of ``presetn``, one clock before the reset reaches the
 registers, so a transfer in progress then completes after the release. A STATUS or window access
@@ -921,7 +926,8 @@ Q-channel
 
 The block is quiescent between frames when the output frame has ended (last beat accepted and, in
 the front variant, every write response returned), the reference tracker is empty, no input frame
-has started and no APB transfer is in progress. A falling ``qreqn`` that meets quiescence, with ``s_axis_tvalid`` low in the same clock, is
+has started and no APB transfer is in progress. A frame committed with ``ENABLE`` 0 never counts as
+started, so a request can be accepted between its lines. A falling ``qreqn`` that meets quiescence, with ``s_axis_tvalid`` low in the same clock, is
 accepted (``qacceptn`` falls) and the block enters the stopped state. A falling ``qreqn`` at any
 other time is denied (``qdeny`` rises and a ``Q_DENY`` event is raised) and ``qdeny`` falls after
 ``qreqn`` rises. While stopped, ``TREADY`` and ``PREADY`` are low and no SRAM is accessed. A read

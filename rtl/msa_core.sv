@@ -14,6 +14,7 @@ module msa_core
     input logic core_rst_early_n,
     input logic apb_rst_n,
     input logic apb_rst_early_n,
+    input logic qch_rst_n,
 
     input  logic [MSA_IN_DATA_W-1:0] s_axis_tdata,
     input  logic [              1:0] s_axis_tuser,
@@ -151,6 +152,7 @@ module msa_core
       .apb_rst_early_n (apb_rst_early_n),
       .core_rst_n      (core_rst_n),
       .core_rst_early_n(core_rst_early_n),
+      .qch_rst_n       (qch_rst_n),
       .apb_req_i       (apb_req_i),
       .apb_rsp_o       (apb_rsp_o),
       .cfg_pending     (cfg_pending),

@@ -13,6 +13,7 @@ module msa_ctrl
     input  logic                   core_rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                   core_rst_early_n,
+    input  logic                   qch_rst_n,
     // lint_off: PPROT is not decoded, every register is open to every master
     /* verilator lint_off UNUSEDSIGNAL */
     input  apb_req_t               apb_req_i,
@@ -653,7 +654,7 @@ module msa_ctrl
   // q-channel
   msa_ctrl_qch u_qch (
       .clk         (clk),
-      .rst_n       (core_rst_n),
+      .rst_n       (qch_rst_n),
       .qreqn       (qreqn),
       .quiescent   (quiescent),
       .apb_busy    (psel),

@@ -51,6 +51,8 @@ module msa_front_top
   logic                              core_rst_early_n;
   logic                              apb_rst_n;
   logic                              apb_rst_early_n;
+  logic                              qch_rst_pin_n;
+  logic                              qch_rst_n;
 
   // core
   msa_cfg_t                          cfg_pipe;
@@ -131,6 +133,20 @@ module msa_front_top
       .rst_early_n(apb_rst_early_n)
   );
 
+  // The Q-channel is reset only while both pins are low, so that a reset of one domain leaves a
+  // stopped block stopped until qreqn rises.
+  assign qch_rst_pin_n = aresetn | presetn;
+
+  msa_reset_sync u_qch_reset (
+      .clk        (aclk),
+      .rst_pin_n  (qch_rst_pin_n),
+      .rst_n      (qch_rst_n),
+      // lint_off: no transfer crosses into the q-channel's reset domain
+      /* verilator lint_off PINCONNECTEMPTY */
+      .rst_early_n()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
   msa_core #(
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t),
@@ -142,6 +158,7 @@ module msa_front_top
       .core_rst_early_n(core_rst_early_n),
       .apb_rst_n       (apb_rst_n),
       .apb_rst_early_n (apb_rst_early_n),
+      .qch_rst_n       (qch_rst_n),
       .s_axis_tdata    (s_axis_tdata),
       .s_axis_tuser    (s_axis_tuser),
       .s_axis_tlast    (s_axis_tlast),

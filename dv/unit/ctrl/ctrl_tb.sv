@@ -35,6 +35,15 @@ module tb;
       .rst_early_n(core_rst_early_n)
   );
 
+  logic qch_rst_n;
+
+  msa_reset_sync u_qch_reset (
+      .clk        (clk),
+      .rst_pin_n  (aresetn | presetn),
+      .rst_n      (qch_rst_n),
+      .rst_early_n()
+  );
+
   // device under test
   msa_apb_req_t           apb_req;
   msa_apb_rsp_t           apb_rsp;
@@ -70,6 +79,7 @@ module tb;
       .apb_rst_n       (apb_rst_n),
       .apb_rst_early_n (apb_rst_early_n),
       .core_rst_n      (core_rst_n),
+      .qch_rst_n       (qch_rst_n),
       .core_rst_early_n(core_rst_early_n),
       .apb_req_i       (apb_req),
       .apb_rsp_o       (apb_rsp),
@@ -653,7 +663,7 @@ module tb;
 
   always @(posedge clk) begin : qch_check
     bit quiet;
-    if (core_rst_n !== 1'b1) begin
+    if (qch_rst_n !== 1'b1) begin
       q_age           = 0;
       q_decided       = 1'b0;
       q_all_quiet     = 1'b1;
