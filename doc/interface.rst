@@ -927,12 +927,17 @@ Q-channel
 The block is quiescent between frames when the output frame has ended (last beat accepted and, in
 the front variant, every write response returned), the reference tracker is empty, no input frame
 has started and no APB transfer is in progress. A frame committed with ``ENABLE`` 0 never counts as
-started, so a request can be accepted between its lines. A falling ``qreqn`` that meets quiescence, with ``s_axis_tvalid`` low in the same clock, is
-accepted (``qacceptn`` falls) and the block enters the stopped state. A falling ``qreqn`` at any
-other time is denied (``qdeny`` rises and a ``Q_DENY`` event is raised) and ``qdeny`` falls after
-``qreqn`` rises. While stopped, ``TREADY`` and ``PREADY`` are low and no SRAM is accessed. A read
-held through the stopped state is sampled after the exit, so ``STATUS.STOPPED`` always reads 0. A
-rising ``qreqn`` ends the stopped state and ``qacceptn`` rises one clock later.
+started, so a request can be accepted between its lines.
+
+``qreqn`` passes a two-stage synchronizer, so the block acts on a change of ``qreqn`` in the second
+clock after the clock edge that samples it (the decision clock). A request that meets quiescence
+with ``s_axis_tvalid`` low in the decision clock is accepted: ``qacceptn`` falls at the end of that
+clock, three edges after the sampling edge, and the block enters the stopped state. A request at any
+other time is denied (``qdeny`` rises at the same point and a ``Q_DENY`` event is raised), and
+``qdeny`` falls after ``qreqn`` rises. While stopped, ``TREADY`` and ``PREADY`` are low and no SRAM
+is accessed. A read held through the stopped state is sampled after the exit, so ``STATUS.STOPPED``
+always reads 0. A rising ``qreqn`` ends the stopped state at the end of its decision clock, so
+``TREADY`` rises three edges after the sampling edge, and ``qacceptn`` rises one clock later.
 
 ``qactive`` is high while ``s_axis_tvalid`` or ``PSEL`` is high or a frame is in flight. A frame is
 in flight while any condition of quiescence other than the APB one is unmet, and this term reaches
