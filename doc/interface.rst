@@ -932,12 +932,14 @@ started, so a request can be accepted between its lines.
 ``qreqn`` passes a two-stage synchronizer, so the block acts on a change of ``qreqn`` in the second
 clock after the clock edge that samples it (the decision clock). A request that meets quiescence
 with ``s_axis_tvalid`` low in the decision clock is accepted: ``qacceptn`` falls at the end of that
-clock, three edges after the sampling edge, and the block enters the stopped state. A request at any
-other time is denied (``qdeny`` rises at the same point and a ``Q_DENY`` event is raised), and
-``qdeny`` falls after ``qreqn`` rises. While stopped, ``TREADY`` and ``PREADY`` are low and no SRAM
-is accessed. A read held through the stopped state is sampled after the exit, so ``STATUS.STOPPED``
-always reads 0. A rising ``qreqn`` ends the stopped state at the end of its decision clock, so
-``TREADY`` rises three edges after the sampling edge, and ``qacceptn`` rises one clock later.
+clock, and the block enters the stopped state. Quiescence also needs the intake empty, so a beat
+taken in the clock before the decision clock denies the request, and so does a beat taken two
+clocks before it, unless that beat belongs to a frame committed with ``ENABLE`` 0 and carries no
+start of frame. Any other request is denied (``qdeny`` rises at the end of the decision clock and
+a ``Q_DENY`` event is raised), and ``qdeny`` falls after ``qreqn`` rises. While stopped, ``TREADY``
+and ``PREADY`` are low and no SRAM is accessed. A read held through the stopped state is sampled
+after the exit, so ``STATUS.STOPPED`` always reads 0. A rising ``qreqn`` ends the stopped state at
+the end of its decision clock, and ``qacceptn`` rises one clock later.
 
 ``qactive`` is high while ``s_axis_tvalid`` or ``PSEL`` is high or a frame is in flight. A frame is
 in flight while any condition of quiescence other than the APB one is unmet, and this term reaches
