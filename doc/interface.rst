@@ -935,7 +935,8 @@ with ``s_axis_tvalid`` low in the decision clock is accepted: ``qacceptn`` falls
 clock, and the block enters the stopped state. Quiescence also needs the intake empty, so a beat
 taken in the clock before the decision clock denies the request, and so does a beat taken two
 clocks before it, unless that beat belongs to a frame committed with ``ENABLE`` 0 and carries no
-start of frame. Any other request is denied (``qdeny`` rises at the end of the decision clock and
+start of frame. The intake is not empty while the core is in reset either, so a request is denied
+then, and ``qactive`` is high in the first clock after a core reset ends. Any other request is denied (``qdeny`` rises at the end of the decision clock and
 a ``Q_DENY`` event is raised), and ``qdeny`` falls after ``qreqn`` rises. While stopped, ``TREADY``
 and ``PREADY`` are low and no SRAM is accessed. A read held through the stopped state is sampled
 after the exit, so ``STATUS.STOPPED`` always reads 0. A rising ``qreqn`` ends the stopped state at
