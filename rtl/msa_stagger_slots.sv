@@ -268,17 +268,35 @@ module msa_stagger_slots
   a_push_not_queued :
   assert property (@(posedge clk) disable iff (!rst_n) push && !drop_input |-> !live_mask[push_slot]);
 
+  // The hold checks start from registered antecedents, which the reset clears, because a reset
+  // can fall between two edges of the gated clock, and a simulator that samples disable iff only
+  // at the clock would keep an attempt from before the reset.
+  logic              long_hold_q;
+  logic              short_hold_q;
+  logic [SLOT_W-1:0] long_front_q;
+  logic [SLOT_W-1:0] short_front_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      long_hold_q   <= 1'b0;
+      short_hold_q  <= 1'b0;
+      long_front_q  <= '0;
+      short_front_q <= '0;
+    end else begin
+      long_hold_q   <= long_avail && !pop && !flush_head && !drop_input;
+      short_hold_q  <= short_avail && !(pop && pop_short) && !flush_head && !drop_input;
+      long_front_q  <= long_front;
+      short_front_q <= short_front;
+    end
+  end
+
   a_long_front_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      long_avail && !pop && !flush_head && !drop_input |=> long_avail && $stable(
-      long_front
-  ));
+      long_hold_q |-> long_avail && long_front == long_front_q);
 
   a_short_front_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      short_avail && !(pop && pop_short) && !flush_head && !drop_input |=> short_avail && $stable(
-      short_front
-  ));
+      short_hold_q |-> short_avail && short_front == short_front_q);
 `endif
 
 endmodule
