@@ -67,19 +67,48 @@ module msa_out_stage
       .count(count)
   );
 
+  // port register
+  // The port is driven from a register, because the clock tree's latency and the read mux of the
+  // FIFO together take more than the output budget. The register is one more entry, so it pops
+  // the FIFO whenever it is empty or being emptied and keeps one pixel per clock.
+  entry_t port_q;
+  logic   port_valid_q;
+  logic   port_take;
+  logic   port_done;
+
+  assign port_take = ~port_valid_q | m_axis_tready;
+  assign pop       = ~empty & port_take;
+  assign port_done = port_valid_q & m_axis_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_valid_q <= 1'b0;
+    end else if (port_take) begin
+      port_valid_q <= ~empty;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_q <= '0;
+    end else if (pop) begin
+      port_q <= head_entry;
+    end
+  end
+
   // stream port
-  assign m_axis_tvalid = ~empty;
-  assign m_axis_tdata  = head_entry.data;
-  assign m_axis_tuser  = head_entry.sof;
-  assign m_axis_tlast  = head_entry.eol;
-  assign pop           = m_axis_tvalid & m_axis_tready;
+  assign m_axis_tvalid = port_valid_q;
+  assign m_axis_tdata  = port_q.data;
+  assign m_axis_tuser  = port_q.sof;
+  assign m_axis_tlast  = port_q.eol;
 
   // credits and frame end
-  // Both pulses are taken straight from the handshake, because registering them would keep the
-  // output clock running into blanking for the clock that clears them.
+  // Both pulses are taken straight from the handshakes, because registering them would keep the
+  // output clock running into blanking for the clock that clears them. A credit returns as its
+  // pixel leaves the FIFO, and the frame ends as its last pixel leaves the port.
   assign credit_return = pop;
-  assign frame_done    = pop & head_entry.frame_end;
-  assign busy          = ~empty;
+  assign frame_done    = port_done & port_q.frame_end;
+  assign busy          = ~empty | port_valid_q;
 
 `ifndef SYNTHESIS
   // assertions
