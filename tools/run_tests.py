@@ -62,9 +62,10 @@ def parse_line(words, origin, default_timeout):
     return test
 
 
-def read_tests(root, default_timeout):
+def read_tests(root, default_timeout, files=None):
     tests = []
-    for path in sorted((root / "dv").rglob("*.tests")):
+    paths = [root / f for f in files] if files else sorted((root / "dv").rglob("*.tests"))
+    for path in paths:
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             words = text.split("#", 1)[0].split()
             if words:
@@ -165,12 +166,13 @@ def main():
     parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT, help="default wall-clock limit, s")
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--list", action="store_true", help="print the test names and stop")
+    parser.add_argument("--tests-file", action="append", help="read the test lines of this file instead of dv/**/*.tests")
     parser.add_argument("tests", nargs="*", help="names or patterns, comma or space separated")
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
     out = Path(args.out).resolve()
-    tests = read_tests(root, args.timeout)
+    tests = read_tests(root, args.timeout, args.tests_file)
     patterns = [p for word in args.tests for p in word.split(",") if p]
     tests, unknown = select(tests, patterns)
     if args.list:

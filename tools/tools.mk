@@ -39,3 +39,6 @@ team-tools:
 	@for tool in $(TEAM_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "$$tool is not installed; it comes with the machine image"; exit 1; }; \
 	done
+
+include tools/pnr.mk
+include tools/gates.mk
