@@ -50,7 +50,8 @@ Corner cases
    * - single-exposure and forced linear frames
      - ``top_*_single_exposure``, ``top_*_linear_forced``, ``stagger_linear``
    * - overflow, ECC injection, short blanking with a configuration change
-     - ``top_*_overflow``, ``top_*_ecc``, ``top_*_short_blank``, ``lbuf_ecc_*``, ``stagger_ecc``
+     - ``top_*_overflow``, ``top_*_ecc``, ``top_*_cover_ecc_short``, ``top_*_short_blank``,
+       ``lbuf_ecc_*``, ``stagger_ecc``
    * - each reset alone in mid-traffic, an access in the first clock after each reset
      - ``top_*_reset_core``, ``top_*_reset_apb``, ``top_*_reset_stats``, ``top_*_reset_at_commit``,
        ``ctrl_*``
@@ -124,3 +125,128 @@ Temporal filter and reference DMA
      - ``top_front_tnr_q``
    * - responses out of order, short last bursts, 4 KB, slot reuse
      - ``refdma_out_of_order``, ``refdma_width_*``, ``refdma_stride_*``, ``refdma_slot_reuse``
+
+Cover points
+============
+
+The cover points are ``cover property`` statements in ``dv/tb/msa_cover.sv``, a module that the
+top-level testbench instantiates and that reads the design's state by hierarchical reference. Each
+point stands on its own source line, because Verilator merges the counts of one line. At the end of
+a run every point prints its count (``cover NAME COUNT``), since the simulator reports no cover
+statistics of its own, and ``make coverage`` reads the same points from Verilator's data. Points of
+the temporal filter, the DMA and the reference encoder exist only in the front build, and those of
+the output encoder only in the companion build. Every point must be hit by the coverage set
+(``dv/coverage/tests.txt``), and ``make coverage`` fails on a point whose count is zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - observes
+     - test
+   * - ``stagger_1``, ``stagger_17``, ``stagger_32``
+     - short row 0 taken as a legal line at STAGGER 1, 17 and 32
+     - ``top_*_pairing`` (1 and 32), ``top_*_stagger_change`` (all three)
+   * - ``ratio_1``, ``ratio_256``
+     - a merging pixel normalized with a committed RATIO of 0x0080 and 0x8000
+     - ``top_*_ratio_edges``
+   * - ``dec_segment_0`` to ``dec_segment_15``
+     - the segment chosen by the long centre-row decoder with a table of 16 segments
+     - ``top_*_cover_pwl``
+   * - ``dec_code_0``, ``dec_code_4095``
+     - codes 0 and 4095 entering that decoder
+     - ``top_*_cover_pwl``
+   * - ``enc_segment_0`` to ``enc_segment_15``
+     - the segment chosen by the companion output encoder with a table of 16 segments
+     - ``top_comp_cover_pwl``
+   * - ``enc_code_0``, ``enc_code_4095``
+     - output codes 0 and 4095 of the companion encoder
+     - ``top_comp_cover_pwl``
+   * - ``ref_segment_0`` to ``ref_segment_15``
+     - the segment chosen by the reference encoder with a table of 16 segments
+     - ``top_front_cover_pwl``
+   * - ``clip_below``, ``clip_ramp``, ``clip_above``
+     - the 3x3 long maximum at or below T_lo, between the thresholds, and at or above T_hi
+     - ``top_*_basic``
+   * - ``clip_border_top``, ``clip_border_bottom``, ``clip_border_left``, ``clip_border_right``
+     - a pixel in the first or last row or column with c = 256 from a neighbour, while its own long value is below T_hi
+     - ``top_*_basic``
+   * - ``motion_0``, ``motion_63``
+     - motion confidence 0 and 63 of a merging pixel with MOTION set
+     - ``top_*_basic``
+   * - ``weight_0``, ``weight_full``
+     - short weight 0 and 256 of a merging pixel
+     - ``top_*_basic``
+   * - ``line_truncated``, ``line_over_long``
+     - the TRUNC_LINE and LONG_LINE events
+     - ``top_*_line_length``
+   * - ``line_missing_tail``
+     - a line-gap error after a short line was lost in the tail
+     - ``top_*_drop_short_tail``
+   * - ``line_missing_at_sof``
+     - a start of frame before the frame had all its lines
+     - ``top_*_line_length``
+   * - ``line_extra``
+     - a line after the frame was complete
+     - ``top_*_order_faults``
+   * - ``order_short_for_long``, ``order_long_for_short``
+     - an order error on a short line where a long line was due, and the reverse
+     - ``top_*_line_length``
+   * - ``overflow``
+     - the OVERFLOW event
+     - ``top_*_overflow``
+   * - ``stagger_ecc_single``, ``stagger_ecc_double``
+     - a corrected and an uncorrectable word read from the stagger buffer
+     - ``top_*_ecc``
+   * - ``lbuf_long_ecc_single``, ``lbuf_long_ecc_double``
+     - a corrected and an uncorrectable word read from the long half of the line buffers
+     - ``top_*_ecc``
+   * - ``lbuf_short_ecc_single``
+     - a corrected word read from the short half of the line buffers
+     - ``top_*_cover_ecc_short``
+   * - ``out_fifo_full``
+     - the output FIFO full while TREADY is low
+     - ``top_*_overflow``
+   * - ``q_accept``, ``q_deny``, ``q_exit``
+     - QACCEPTn falling, a denied request, and QREQn rising while stopped
+     - ``top_*_q_apb_deny``
+   * - ``q_wake``
+     - QACTIVE high while stopped
+     - ``top_*_q_apb_wake``
+   * - ``reset_core_mid_frame``, ``reset_apb_mid_frame``
+     - ARESETn or PRESETn falling while an input frame or the head is active
+     - ``top_*_reset_stats`` (core), ``top_*_reset_apb``
+   * - ``reset_core_stats_read``
+     - ARESETn falling while a statistics window read waits
+     - ``top_*_reset_stats``
+   * - ``axi_read_error``, ``axi_write_error``
+     - an AXI read error and a write error response
+     - ``top_front_tnr_read_error_last``, ``top_front_tnr_write_error``
+   * - ``axi_read_error_row_end``
+     - an error beat of a read burst that was requested as the last burst of its row
+     - ``top_front_tnr_read_error_last``
+   * - ``tracker_full_demand``
+     - a demand read granted the last free tracker entry, so that all 16 are busy
+     - ``top_front_tnr_limits_demand_narrow``
+   * - ``la_max_reached``, ``wr_max_reached``
+     - a look-ahead read or a write held back by LA_MAX or WR_MAX (above 1) while the buffer has room
+     - ``top_front_tnr_limits_4``
+   * - ``read_out_of_order``
+     - the last beat of a read burst that is not the oldest outstanding read
+     - ``top_front_tnr_multi_natural``
+   * - ``read_page_end``, ``write_page_end``
+     - a read or write burst that ends exactly at a 4 KB boundary
+     - ``top_front_tnr_bad_mid_row``
+   * - ``read_short_burst``, ``write_short_burst``
+     - a read or write burst of fewer than 16 beats, the last of a row
+     - ``top_front_tnr_read_error_last``
+   * - ``frame_end_writes_outstanding``
+     - the last output beat of a frame taken while write bursts are outstanding
+     - ``top_front_tnr_multi_natural``
+
+The short half of the line buffers has no point for a double error, because it cannot take one
+by injection. The line buffers write the long and the short word of a column in one clock, and an
+armed double error always goes to the long word. The design has no reset of the statistics of
+their own, so the statistics reset is covered as a core reset while a window read waits. Note that
+a short weight of 256 comes only from a clipped pixel, because the lean adds
+``((256 - c) x m) >> 6`` with m at most 63.

@@ -8,4 +8,5 @@ dv/tb/msa_apb_bfm.sv
 dv/tb/msa_stream_sink.sv
 dv/tb/msa_axi_mem.sv
 dv/tb/msa_power_mon.sv
+dv/tb/msa_cover.sv
 dv/tb/tb_top.sv
