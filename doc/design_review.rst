@@ -185,3 +185,43 @@ A second reading of the plan found the cases below, each of which held for the p
      - ``top_*_motion_noise_*`` (a static noisy scene at ratios 1, 16 and 256 reads as still with
        the scaled registers and as moving with the plain ones), ``top_*_motion_edge``,
        ``motion_*``.
+
+Found in verification
+=====================
+
+The randomized top-level tests found the cases below after the design was complete. Each held for
+the specification as it then stood.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 20
+     - A quiescence request is accepted and ``aresetn`` is pulsed with ``qreqn`` held low, as the
+       specification advises before a core reset. The core reset also reset the Q-channel, so
+       ``qacceptn`` rose with ``qreqn`` low, ``TREADY`` was high for two clocks after the release,
+       and the block then stopped again on its own.
+     - serious
+     - The Q-channel has its own reset synchronizer, asserted only while both reset pins are low,
+       so a reset of one domain leaves a stopped block stopped until ``qreqn`` rises.
+     - ``top_*_stress_q_reset``, ``ctrl_*``.
+   * - 21
+     - A request between the lines of a frame committed with ``ENABLE`` 0 was accepted or denied
+       depending on the line timing, and the beats lost while stopped raised ``SOF_ERR`` and
+       ``FRAME_BAD`` for a frame that raises nothing.
+     - minor
+     - A disabled frame never counts as started, and its lost beats raise nothing unless one
+       carries a start of frame (interface "Input stream" and "Q-channel").
+     - ``top_*_stress_q_disabled_*``.
+   * - 22
+     - The specification did not say in which clock the request and ``s_axis_tvalid`` are sampled,
+       so a controller could not time its exit before a start of frame.
+     - minor
+     - The decision clock after the request synchronizer and the intake condition are specified
+       (interface "Q-channel").
+     - ``top_*_stress_q_edges``.
