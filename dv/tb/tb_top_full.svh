@@ -1,0 +1,506 @@
+// whole frames at 3840 wide, checked row by row as they leave the pipeline
+
+localparam int FULL_WIDTH = 3840;
+localparam int FULL_STAGGER = 32;
+// line time of a 2250-row frame at 60 frames per second and 575 MHz
+localparam int FULL_SLOT = 4259;
+localparam int FULL_ROW_KEYS = 8192;
+
+class msa_full_row;
+  msa_code_t code[];
+  msa_lin_t lin[];
+endclass
+
+class msa_full_frame;
+  string name;
+  int index;
+  msa_cfg_t pending;
+  msa_cfg_t cfg;
+  int width;
+  int height;
+  bit tnr;
+  bit filter;
+  msa_ref_frame ref_frame;
+
+  // expected beats of the current output row, and reference codes not yet compared with the writes
+  int expect_row = -1;
+  logic [31:0] expected[];
+  logic [15:0] ref_rows[int][];
+
+  longint unsigned beats;
+  longint unsigned mismatches;
+  longint unsigned ref_checked;
+  longint unsigned ref_mismatches;
+  longint unsigned filter_changed;
+
+  function new(string name, int index, msa_cfg_t pending);
+    bit err;
+    this.name = name;
+    this.index = index;
+    this.pending = pending;
+    cfg = msa_model_commit(pending, err);
+    if (err) tb_error($sformatf("%s: configuration refused by the model", name));
+    width = int'(cfg.width);
+    height = int'(cfg.height);
+    expected = new[width];
+  endfunction
+endclass
+
+// code rows sent and not yet used by the checker, by frame, exposure and row
+msa_full_row full_code_rows[longint];
+msa_full_frame full_frames[$];
+int full_out_frame = -1;
+longint unsigned full_out_pixel;
+bit full_checking;
+longint unsigned full_extra_beats;
+longint unsigned full_peak_rows;
+
+// output rows, pixels per ready clock of each
+bit full_row_open;
+longint unsigned full_row_ready;
+longint unsigned full_row_beats;
+longint unsigned full_rows;
+longint unsigned full_rows_short;
+real full_row_rate_min = 1.0e9;
+longint unsigned full_ready_total;
+longint unsigned full_beats_total;
+
+function automatic longint full_key(int frame, bit short_exp, int row);
+  return (longint'(frame) * 2 + short_exp) * FULL_ROW_KEYS + row;
+endfunction
+
+function automatic bit is_full_test(string name);
+  return name.len() > 5 && name.substr(0, 4) == "full_";
+endfunction
+
+// scene
+
+// gradient, texture, a saturated disc and a bar that moves between the exposures, with fresh
+// noise in every frame; the noise is uniform with the variance of the sensor model
+function automatic msa_full_row full_scene_row(msa_scene scene, msa_full_frame f, bit short_exp, int row);
+  msa_full_row line = new;
+  real ratio = ratio_real(f.cfg);
+  int bar = 700 + 37 * f.index;
+  int shift = short_exp ? 5 : 0;
+  line.code = new[f.width];
+  for (int col = 0; col < f.width; col++) begin
+    int ch = int'(msa_model_channel(f.cfg, row, col));
+    real rad = 4000.0 + 20000.0 * real'(col) / real'(f.width) + 3000.0 * $sin(0.7 * col + 0.3 * row) +
+               1500.0 * $cos(0.011 * row);
+    real dx = real'(col % 960) - 480.0;
+    real dy = real'(row % 270) - 135.0;
+    real noise = (real'($urandom_range(0, 65535)) / 32768.0 - 1.0) * 1.7320508;
+    if (dx * dx + dy * dy <= 400.0) rad = 150000.0;
+    if (col >= bar + shift && col < bar + shift + 6) rad += 30000.0;
+    if (short_exp) rad = rad / ratio;
+    rad += noise * $sqrt(4.0 + rad / 16.0);
+    if (rad < 0.0) rad = 0.0;
+    line.code[col] = scene.code_for(ch, rad);
+  end
+  return line;
+endfunction
+
+// sensor
+
+task automatic full_beat(logic [47:0] data, bit short_exp, bit sof, bit last);
+  @(posedge aclk);
+  u_sensor.tvalid <= 1'b1;
+  u_sensor.tdata <= data;
+  u_sensor.tuser <= {short_exp, sof};
+  u_sensor.tlast <= last;
+endtask
+
+// the line order of build_lines: a short line at the start of each slot, the long line half a slot on
+task automatic full_send(msa_full_frame f, int vblank);
+  msa_scene scene = new(f.cfg);
+  int stagger = int'(f.cfg.stagger);
+  longint unsigned start = cycle;
+  bit first = 1;
+  for (int slot = 0; slot < f.height + stagger; slot++) begin
+    for (int half = 0; half < 2; half++) begin
+      bit short_exp = (half == 0);
+      int row = short_exp ? slot - stagger : slot;
+      longint offset;
+      msa_full_row line;
+      if (short_exp ? (slot < stagger || row >= f.height) : (slot >= f.height)) continue;
+      offset = longint'(slot) * FULL_SLOT + ((!short_exp && slot >= stagger) ? FULL_SLOT / 2 : 0);
+      line = full_scene_row(scene, f, short_exp, row);
+      full_code_rows[full_key(f.index, short_exp, row)] = line;
+      if (full_code_rows.num() > full_peak_rows) full_peak_rows = full_code_rows.num();
+      while (longint'(cycle - start) < offset) u_sensor.idle(1);
+      for (int beat = 0; beat < f.width / 4; beat++) begin
+        logic [47:0] data;
+        for (int i = 0; i < 4; i++) data[12*i+:12] = line.code[4*beat+i];
+        if (first) begin
+          in_sof_count++;
+          in_sof_cycles.push_back(cycle + 1);
+        end
+        full_beat(data, short_exp, first, beat == f.width / 4 - 1);
+        first = 0;
+      end
+      u_sensor.idle(4);
+    end
+  end
+  u_sensor.idle(vblank);
+endtask
+
+// model
+
+function automatic msa_full_row full_decoded(msa_full_frame f, bit short_exp, int row);
+  msa_full_row line;
+  longint key = full_key(f.index, short_exp, row);
+  if (!full_code_rows.exists(key)) return null;
+  line = full_code_rows[key];
+  if (line.lin.size() == 0) begin
+    line.lin = new[f.width];
+    for (int col = 0; col < f.width; col++)
+      line.lin[col] = msa_model_decode(f.cfg, line.code[col], msa_model_channel(f.cfg, row, col));
+  end
+  return line;
+endfunction
+
+// expected beats and reference codes of one output row, from rows row - 2 to row + 2
+function automatic void full_expect(msa_full_frame f, int row);
+  msa_full_row long_rows[3];
+  msa_full_row short_rows[3];
+  logic [15:0] codes[];
+  for (int i = 0; i < 3; i++) begin
+    int tap_row = msa_model_mirror(row + 2 * i - 2, f.height);
+    long_rows[i] = full_decoded(f, 1'b0, tap_row);
+    short_rows[i] = full_decoded(f, 1'b1, tap_row);
+    if (long_rows[i] == null || short_rows[i] == null) begin
+      tb_error($sformatf("%s: output row %0d left before input row %0d arrived", f.name, row, tap_row));
+      foreach (f.expected[col]) f.expected[col] = 'x;
+      f.expect_row = row;
+      return;
+    end
+  end
+  if (f.tnr) codes = new[f.width];
+  if (f.filter && (f.ref_frame == null || !f.ref_frame.started))
+    tb_error($sformatf("%s: row %0d leaves a filtering frame before any reference access", f.name, row));
+  for (int col = 0; col < f.width; col++) begin
+    msa_tap3_t taps_long;
+    msa_tap3_t taps_short;
+    msa_model_pixel_t pixel;
+    for (int j = 0; j < 3; j++) begin
+      int tap_col = msa_model_mirror(col + 2 * j - 2, f.width);
+      for (int i = 0; i < 3; i++) begin
+        taps_long[i][j] = long_rows[i].lin[tap_col];
+        taps_short[i][j] = short_rows[i].lin[tap_col];
+      end
+    end
+    pixel = msa_model_pixel(f.cfg, f.cfg.linear_force, msa_model_channel(f.cfg, row, col), taps_long, taps_short);
+    if (!FRONT) begin
+      f.expected[col] = {16'h0000, pixel.side[7:4], msa_model_encode12(f.cfg, pixel.value)};
+    end else if (!f.tnr) begin
+      f.expected[col] = {pixel.side | 8'(1 << MSA_SIDE_BYPASS), pixel.value};
+    end else begin
+      msa_model_tnr_t result;
+      logic [7:0] side = pixel.side;
+      logic [15:0] prev = 16'h0000;
+      if (f.filter && f.ref_frame != null && f.ref_frame.started) prev = f.ref_frame.prev_ref[row*f.width+col];
+      result = msa_model_tnr_pixel(f.cfg, pixel.value, prev, f.filter);
+      side[MSA_SIDE_BYPASS] = result.bypass;
+      f.expected[col] = {side, result.value};
+      codes[col] = result.ref_code;
+      f.filter_changed += (result.value != pixel.value);
+    end
+  end
+  if (f.tnr) f.ref_rows[row] = codes;
+  f.expect_row = row;
+endfunction
+
+// the reference codes the frame wrote for one row
+function automatic void full_check_ref_row(msa_full_frame f, int row);
+  msa_ref_frame r = f.ref_frame;
+  int wrong = 0;
+  if (!f.ref_rows.exists(row)) return;
+  if (r == null || !r.started) begin
+    tb_error($sformatf("%s: row %0d sent but the frame never wrote its reference", f.name, row));
+    f.ref_rows.delete(row);
+    return;
+  end
+  for (int col = 0; col < f.width; col++) begin
+    int i = row * f.width + col;
+    f.ref_checked++;
+    checks++;
+    if (!r.written_mask[i] || r.written[i] !== f.ref_rows[row][col]) begin
+      wrong++;
+      f.ref_mismatches++;
+      if (f.ref_mismatches <= 8)
+        tb_error($sformatf("%s: reference pixel (%0d, %0d) %s, expected %04h", f.name, row, col,
+                           r.written_mask[i] ? $sformatf("written %04h", r.written[i]) : "not written",
+                           f.ref_rows[row][col]));
+    end
+  end
+  f.ref_rows.delete(row);
+endfunction
+
+// free the rows that no later output row of the frame reads
+function automatic void full_release(msa_full_frame f, int below);
+  for (int row = below - 1; row >= 0; row--) begin
+    bit any = 0;
+    for (int e = 0; e < 2; e++) begin
+      longint key = full_key(f.index, e[0], row);
+      if (full_code_rows.exists(key)) begin
+        full_code_rows.delete(key);
+        any = 1;
+      end
+    end
+    if (!any) break;
+  end
+endfunction
+
+// scoreboard
+
+function automatic void full_take(msa_beat_t beat);
+  msa_full_frame f;
+  int row;
+  int col;
+  if (beat.sof) begin
+    if (full_out_frame >= 0) begin
+      f = full_frames[full_out_frame];
+      tb_check(f.beats == longint'(f.width) * f.height,
+               $sformatf("%s: %0d beats before the next start of frame", f.name, f.beats));
+      full_release(f, f.height);
+    end
+    full_out_frame++;
+    full_out_pixel = 0;
+  end
+  if (full_out_frame < 0 || full_out_frame >= full_frames.size()) begin
+    full_extra_beats++;
+    if (full_extra_beats == 1) tb_error("output beat outside the expected frames");
+    return;
+  end
+  f = full_frames[full_out_frame];
+  if (full_out_pixel >= longint'(f.width) * f.height) begin
+    full_extra_beats++;
+    if (full_extra_beats == 1) tb_error($sformatf("%s: more than %0dx%0d beats", f.name, f.width, f.height));
+    return;
+  end
+  row = int'(full_out_pixel / f.width);
+  col = int'(full_out_pixel % f.width);
+  if (row != f.expect_row) begin
+    full_expect(f, row);
+    if (f.tnr) full_check_ref_row(f, row - 2);
+    full_release(f, row - 2);
+  end
+  checks++;
+  if (beat.sof != (full_out_pixel == 0) || beat.last != (col == f.width - 1) || beat.data !== f.expected[col]) begin
+    f.mismatches++;
+    if (f.mismatches <= 8)
+      tb_error($sformatf("%s pixel (%0d, %0d): expected %s, seen %s, sof %0d last %0d", f.name, row, col,
+                         beat_text(f.expected[col], FRONT), beat_text(beat.data, FRONT), beat.sof, beat.last));
+  end
+  f.beats++;
+  full_out_pixel++;
+endfunction
+
+always @(posedge aclk) begin
+  if (full_checking) while (out_beats.size() != 0) full_take(out_beats.pop_front());
+end
+
+// pixels per ready clock of every output row: a row runs from its first beat to its last
+always @(posedge aclk) begin
+  real rate;
+  if (full_checking && aresetn) begin
+    if ((full_row_open || m_tvalid) && m_tready) full_row_ready++;
+    if (m_tvalid && m_tready) begin
+      full_row_beats++;
+      full_row_open = !m_tlast;
+      if (m_tlast) begin
+        rate = real'(full_row_beats) / real'(full_row_ready);
+        full_rows++;
+        full_ready_total += full_row_ready;
+        full_beats_total += full_row_beats;
+        if (full_row_beats != full_row_ready) full_rows_short++;
+        if (rate < full_row_rate_min) full_row_rate_min = rate;
+        full_row_beats = 0;
+        full_row_ready = 0;
+      end
+    end
+  end
+end
+
+// run
+
+// a lost beat leaves the count short, so give up once the output has been idle for 16 line slots
+task automatic full_wait_output(longint unsigned total);
+  longint unsigned checked;
+  int quiet = 0;
+  do begin
+    @(posedge aclk);
+    checked = 0;
+    foreach (full_frames[i]) checked += full_frames[i].beats;
+    if (m_tvalid && m_tready) quiet = 0;
+    else quiet++;
+  end while (checked < total && quiet < 16 * FULL_SLOT);
+  if (checked < total) tb_error($sformatf("output idle with %0d of %0d beats seen", checked, total));
+  quiet = 0;
+  while (quiet < 64) begin
+    @(posedge aclk);
+    if (m_tvalid && m_tready) quiet = 0;
+    else quiet++;
+  end
+endtask
+
+function automatic void full_power_figures();
+  longint unsigned gates = 0;
+  longint unsigned gates_exempt = 0;
+  longint unsigned rams = 0;
+  longint unsigned awake = 0;
+  foreach (power_name[i]) begin
+    if (power_kind[i] == POWER_CLK_GATE) begin
+      if (contains(power_name[i], "rx") || contains(power_name[i], "ctrl")) gates_exempt += power_blank[i];
+      else begin
+        gates += power_blank[i];
+        tb_check(power_blank[i] == 0, $sformatf("%s enabled for %0d clocks in blanking", power_name[i],
+                                                power_blank[i]));
+      end
+    end else begin
+      rams += power_blank[i];
+      awake += power_blank_awake[i];
+      tb_check(power_blank[i] == 0, $sformatf("%s accessed %0d times in blanking", power_name[i], power_blank[i]));
+      tb_check(power_blank_awake[i] == 0, $sformatf("%s awake for %0d clocks in blanking", power_name[i],
+                                                    power_blank_awake[i]));
+    end
+  end
+  tb_check(power_name.size() != 0, "no power monitor is bound");
+  $display("FIGURE full_blank_gate_enables %0d", gates);
+  $display("FIGURE full_blank_sram_accesses %0d", rams);
+  $display("FIGURE full_blank_sram_awake_clocks %0d", awake);
+  $display("clock gates of the receiver and the registers, which stay on in blanking: %0d enabled clocks",
+           gates_exempt);
+endfunction
+
+// Front: two frames with TNR_EN, the second filtering against the reference the first wrote.
+// Companion: one frame. Read and write latency 50 to 1,000 clocks, sink ready 95%.
+task automatic test_full();
+  int height;
+  int frames = FRONT ? 2 : 1;
+  msa_cfg_t cfg;
+  longint unsigned total = 0;
+  longint unsigned start_cycle;
+  if (!$value$plusargs("height=%d", height)) height = 2160;
+  cfg = FRONT ? tnr_cfg(FULL_WIDTH, height, FULL_STAGGER) : base_cfg(FULL_WIDTH, height, FULL_STAGGER);
+  cfg.stats_en = 1;
+  $display("full frames: %0dx%0d, STAGGER %0d, %0d frame(s), read and write latency 50 to 1,000, sink ready 95%%",
+           FULL_WIDTH, height, FULL_STAGGER, frames);
+  tnr_begin(950);
+  axi_traffic_expected = FRONT;
+  u_mem.set_latency(50, 1000, 50, 1000);
+
+  // reference validity of the sequence, assuming every frame ends good
+  for (int n = 0; n < frames; n++) begin
+    msa_full_frame f = new($sformatf("full%0d", n), n, cfg);
+    f.tnr = FRONT && f.cfg.enable && f.cfg.tnr_en;
+    if (f.tnr) begin
+      f.filter = msa_model_ref_start(tnr_state, f.cfg, 1'b0);
+      msa_model_ref_event(tnr_state, 1'b0, 1'b0, 1'b0);
+      msa_model_ref_end(tnr_state, 1'b1);
+      f.ref_frame = new(f.name, f.cfg);
+      u_mem.expect_frame(f.ref_frame);
+    end
+    tb_check(f.filter == (FRONT && n == 1),
+             $sformatf("model: %s %s", f.name, f.filter ? "filters" : "does not filter"));
+    full_frames.push_back(f);
+    power_sizes.push_back(f.width * f.height);
+    total += longint'(f.width) * f.height;
+  end
+
+  full_checking = 1;
+  throughput_enable = 1;
+  start_cycle = cycle;
+  write_cfg(full_frames[0].pending);
+  foreach (full_frames[n]) begin
+    longint unsigned sofs = in_sof_count;
+    bit sending = 1;
+    fork
+      begin
+        // blanking of 8 line times instead of the sensor's 58, so the next frame comes early
+        full_send(full_frames[n], 8 * FULL_SLOT);
+        sending = 0;
+      end
+      if (n + 1 < full_frames.size()) begin
+        while (in_sof_count == sofs && sending) @(posedge aclk);
+        write_cfg(full_frames[n+1].pending);
+      end
+    join
+    $display("%s sent at cycle %0d", full_frames[n].name, cycle);
+  end
+  full_wait_output(total);
+  throughput_enable = 0;
+  if (FRONT) tnr_settle();
+  full_checking = 0;
+  $display("output checked at cycle %0d, %0d clocks after the first register write", cycle, cycle - start_cycle);
+
+  // every beat against the model, and what is left of the reference rows
+  foreach (full_frames[n]) begin
+    msa_full_frame f = full_frames[n];
+    int rows[$];
+    foreach (f.ref_rows[row]) rows.push_back(row);
+    foreach (rows[i]) full_check_ref_row(f, rows[i]);
+    full_release(f, f.height);
+    tb_check(f.beats == longint'(f.width) * f.height, $sformatf("%s: %0d of %0dx%0d beats", f.name, f.beats, f.width,
+                                                               f.height));
+    tb_check(f.mismatches == 0, $sformatf("%s: %0d beats differ from the model", f.name, f.mismatches));
+    tb_check(f.ref_mismatches == 0, $sformatf("%s: %0d reference codes wrong or missing", f.name, f.ref_mismatches));
+    $display("%s: %0d beats checked, %0d differ, %0d reference codes checked, %0d wrong", f.name, f.beats,
+             f.mismatches, f.ref_checked, f.ref_mismatches);
+    $display("%s: the filter changes %0d pixels in the model", f.name, f.filter_changed);
+    if (f.filter) tb_check(f.filter_changed != 0, $sformatf("%s: the model's filter changes no pixel", f.name));
+  end
+  tb_check(full_extra_beats == 0, $sformatf("%0d output beats outside the expected frames", full_extra_beats));
+  tb_check(out_beats.size() == 0, $sformatf("%0d output beats left unchecked", out_beats.size()));
+  $display("code rows held at most %0d, %0d left", full_peak_rows, full_code_rows.num());
+
+  // throughput
+  $display("a row is counted from its first beat to its last; a ready clock without a beat in a row is a bubble");
+  $display("FIGURE full_rows %0d", full_rows);
+  $display("FIGURE full_rows_below_one_pixel_per_ready_clock %0d", full_rows_short);
+  $display("FIGURE full_worst_row_pixels_per_ready_clock %0.6f", full_rows == 0 ? 0.0 : full_row_rate_min);
+  $display("FIGURE full_pixels_per_ready_clock %0.6f",
+           full_ready_total == 0 ? 0.0 : real'(full_beats_total) / real'(full_ready_total));
+  $display("FIGURE full_input_beats %0d", in_beats);
+  $display("FIGURE full_input_beats_lost %0d", in_lost);
+  tb_check(full_rows == longint'(frames) * height, $sformatf("%0d rows measured", full_rows));
+  tb_check(full_rows_short == 0, $sformatf("%0d rows below one pixel per ready clock", full_rows_short));
+  tb_check(throughput_bubbles == 0,
+           $sformatf("sink: %0d ready clocks without a pixel inside rows", throughput_bubbles));
+  tb_check(in_lost == 0, $sformatf("%0d input beats lost", in_lost));
+
+  // reference traffic from the memory model's byte counts
+  foreach (full_frames[n]) begin
+    msa_full_frame f = full_frames[n];
+    longint pixels = longint'(f.width) * f.height;
+    if (f.ref_frame == null) continue;
+    $display("FIGURE full_%s_read_bytes_per_pixel %0.4f", f.name, real'(f.ref_frame.read_bytes) / real'(pixels));
+    $display("FIGURE full_%s_write_bytes_per_pixel %0.4f", f.name, real'(f.ref_frame.write_bytes) / real'(pixels));
+    $display("%s: %s, %0d bytes read and %0d written for %0d pixels", f.name, f.filter ? "filtering" : "not filtering",
+             f.ref_frame.read_bytes, f.ref_frame.write_bytes, pixels);
+    $display("%s: at most %0d reads, %0d writes and %0d bursts outstanding", f.name,
+             f.ref_frame.max_reads_outstanding, f.ref_frame.max_writes_outstanding, f.ref_frame.max_outstanding);
+    tb_check(f.ref_frame.write_bytes == 2 * pixels,
+             $sformatf("%s: %0d bytes written", f.name, f.ref_frame.write_bytes));
+    tb_check(f.ref_frame.read_bytes == (f.filter ? 2 * pixels : 0), $sformatf("%s: %0d bytes read", f.name,
+                                                                             f.ref_frame.read_bytes));
+  end
+  if (FRONT) $display("AXI port violations %0d", u_mem.violations);
+
+  // blanking
+  power_report("full frames");
+  full_power_figures();
+
+  expect_counter(MSA_CNT_FRAME, frames, frames);
+  expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
+  expect_counter(MSA_CNT_OVERFLOW, 0, 0);
+  expect_events(event_bit(MSA_EV_FRAME_DONE), ERROR_EVENTS);
+  if (FRONT) tb_check(axi_frames.size() == 0, $sformatf("%0d frames never accessed the reference", axi_frames.size()));
+endtask
+
+task automatic run_full_test(string name);
+  case (name)
+    "full_frames": fork test_full(); join
+    default: tb_error($sformatf("no test named %s", name));
+  endcase
+endtask
