@@ -49,7 +49,7 @@ done | awk -v keep_going="$(KEEP_GOING)" ' \
         printf "%d passed, %d failed\n", passed, failed; exit (failed > 0 && keep_going == "") }'
 endef
 
-.PHONY: ci lint test scenes elab synth mutants formal coverage versions clean
+.PHONY: ci lint test scenes elab synth pnr mutants formal coverage fullframe versions clean
 
 # scenes of the accuracy tests, generated at test time by a fixed-seed script
 scenes:
@@ -57,15 +57,17 @@ scenes:
 	  { echo "scene generation failed (log $(BUILD)/scenes.log)"; exit 1; }
 
 ci:
-	@rm -f $(BUILD)/{lint,test,elab,mutants,formal}/results.txt
+	@rm -f $(BUILD)/{lint,test,elab,mutants,formal,coverage}/results.txt
 	@$(MAKE) --no-print-directory lint KEEP_GOING=1
 	@$(MAKE) --no-print-directory test KEEP_GOING=1
 	@$(MAKE) --no-print-directory elab KEEP_GOING=1
 	@$(MAKE) --no-print-directory mutants KEEP_GOING=1
 	@$(MAKE) --no-print-directory formal KEEP_GOING=1
+	@$(MAKE) --no-print-directory coverage KEEP_GOING=1 OUT=$(BUILD)/coverage
 	@echo "== total"
 	@$(call tally,$(BUILD)/lint/results.txt $(BUILD)/test/results.txt $(BUILD)/elab/results.txt \
-	  $(BUILD)/mutants/results.txt $(BUILD)/formal/results.txt) | tee $(BUILD)/summary.txt
+	  $(BUILD)/mutants/results.txt $(BUILD)/formal/results.txt $(BUILD)/coverage/results.txt) \
+	  | tee $(BUILD)/summary.txt
 
 lint:
 	@rm -rf $(BUILD)/lint && mkdir -p $(BUILD)/lint
@@ -98,20 +100,84 @@ synth:
 	  $(call synth_summary,$(BUILD)/synth/$(t).log);)
 	@$(call tally,$(BUILD)/synth/results.txt)
 
+# outside CI: synthesis and layout of each top (PNR_TOPS= to choose), failing on an unrouted net, a
+# router DRC violation or negative setup or hold slack at either corner
+pnr:
+	@mkdir -p $(BUILD)/pnr && rm -f $(BUILD)/pnr/results.txt
+	@echo "== pnr"
+	@$(foreach t,$(PNR_TOPS), rm -rf $(BUILD)/pnr/$(t) && mkdir -p $(BUILD)/pnr/$(t)/synth; \
+	  $(call check,pnr,$(t),$(call need_list,$($(t).f)) && \
+	    $(call synth_command,$(t),$($(t).f),$(BUILD)/pnr/$(t)/synth) && \
+	    $(call pnr_flow_command,$(t),$(BUILD)/pnr/$(t)) && \
+	    $(call pnr_check_command,$(t),$(BUILD)/pnr/$(t))) \
+	  $(call pnr_summary,$(BUILD)/pnr/$(t).log);)
+	@$(call tally,$(BUILD)/pnr/results.txt)
+
 # the one-line faults of dv/mutants/mutants.tsv against their unit tests, one check each
 mutants:
 	@echo "== mutants"
 	@JOBS=$(JOBS) bash dv/mutants/run.sh $(if $(KEEP_GOING),|| true)
 
-# outside CI: line and branch coverage of the RTL in Verilator over a few top-level tests
+# line and branch coverage of rtl/*.sv and the cover points in Verilator, over the tests of
+# dv/coverage/tests.txt (TESTS= to choose); OUT= moves the results from $(BUILD)/coverage
 coverage:
 	@echo "== coverage"
-	@bash dv/coverage/run.sh $(TESTS)
+	@OUT=$(or $(OUT),$(BUILD)/coverage) JOBS=$(JOBS) bash dv/coverage/run.sh $(TESTS) $(if $(KEEP_GOING),|| true)
+
+# outside CI: the throughput, traffic and power targets on whole 3840 x 2160 frames; TESTS= chooses
+# lines of dv/top/full_frame.list, which holds cut heights as well
+FULL_TESTS := full_front full_comp
+
+fullframe:
+	@mkdir -p $(BUILD)/fullframe
+	@echo "== fullframe"
+	@$(call test_command,$(BUILD)/fullframe,--tests-file dv/top/full_frame.list $(or $(TESTS),$(FULL_TESTS)))
 
 # SymbiYosys proofs of the pairing logic and the reference tracker at small sizes
 formal:
 	@echo "== formal"
 	@JOBS=$(JOBS) bash dv/formal/run.sh $(if $(KEEP_GOING),|| true)
+
+# gate-level checks, outside CI. NETLIST=routed takes the layout's netlists in place of those of
+# make gate-synth, and a missing netlist fails.
+.PHONY: gate-synth lec gates
+msa_front_top.gate_f := dv/gate/front.f
+msa_companion_top.gate_f := dv/gate/companion.f
+msa_front_top.reset_f := dv/gate/reset_front.f
+msa_companion_top.reset_f := dv/gate/reset_companion.f
+msa_front_top.gate_test := top_front_basic
+msa_companion_top.gate_test := top_comp_basic
+
+# synthesis as for make synth that also keeps the stages which guide the equivalence check
+gate-synth:
+	@rm -rf $(BUILD)/gate-synth && mkdir -p $(BUILD)/gate-synth
+	@echo "== gate-synth"
+	@$(foreach t,$(TOPS), mkdir -p $(BUILD)/gate-synth/$(t); \
+	  $(call check,gate-synth,$(t),$(call need_list,$($(t).f)) && \
+	    $(call stage_synth_command,$(t),$($(t).f),$(BUILD)/gate-synth/$(t))) \
+	  $(call synth_summary,$(BUILD)/gate-synth/$(t).log);)
+	@$(call tally,$(BUILD)/gate-synth/results.txt)
+
+# each netlist proved equal to its RTL; only a proof passes, no answer fails
+lec:
+	@rm -rf $(BUILD)/lec-$(NETLIST) && mkdir -p $(BUILD)/lec-$(NETLIST)
+	@echo "== lec ($(NETLIST))"
+	@$(foreach t,$(TOPS), \
+	  $(call check,lec-$(NETLIST),$(t),$(call need_netlist,$(t)) && \
+	    $(call lec_command,$(t),$($(t).f),$(BUILD)/lec-$(NETLIST)/$(t))) \
+	  tail -n 2 $(BUILD)/lec-$(NETLIST)/$(t).log | sed 's/^/    /';)
+	@$(call tally,$(BUILD)/lec-$(NETLIST)/results.txt)
+
+# each netlist from unknown values through reset, then the basic test of its variant
+gates:
+	@rm -rf $(BUILD)/gates-$(NETLIST) && mkdir -p $(BUILD)/gates-$(NETLIST)
+	@echo "== gates ($(NETLIST))"
+	@$(foreach t,$(TOPS), \
+	  $(call check,gates-$(NETLIST),reset-$(t),$(call need_netlist,$(t)) && \
+	    $(call gate_sim_command,$(t),$($(t).reset_f),tb_gate_reset,$(BUILD)/gates-$(NETLIST)/reset-$(t))) \
+	  $(call check,gates-$(NETLIST),$($(t).gate_test),$(call need_netlist,$(t)) && \
+	    $(call gate_sim_command,$(t),$($(t).gate_f),tb,$(BUILD)/gates-$(NETLIST)/$($(t).gate_test),$($(t).gate_test))))
+	@$(call tally,$(BUILD)/gates-$(NETLIST)/results.txt)
 
 versions:
 	@$(tool_versions)

@@ -37,7 +37,10 @@ module tb;
   logic             qactive;
   logic             irq;
 
-`ifdef MSA_TB_COMPANION
+  // a netlist has no parameters
+`ifdef MSA_TB_NETLIST
+  `include "tb_gate_dut.svh"
+`elsif MSA_TB_COMPANION
   msa_companion_top #(
       .apb_req_t(msa_apb_req_t),
       .apb_rsp_t(msa_apb_rsp_t)
@@ -130,6 +133,8 @@ module tb;
       .rsp  (axi_rsp)
   );
 
+  // power monitors, left out of a netlist, which has none of these modules
+`ifndef MSA_TB_NETLIST
   bind msa_ram_sp msa_ram_sp_mon u_power_mon (
       .clk  (clk),
       .sleep(sleep),
@@ -145,6 +150,7 @@ module tb;
       .clk(clk),
       .en (en)
   );
+`endif
 
   // clock, cycle count and watchdog
   longint unsigned max_cycles;
@@ -467,6 +473,9 @@ module tb;
 
   `include "tb_top_tests.svh"
   `include "tb_top_tnr.svh"
+  `include "tb_top_cover.svh"
+  `include "tb_top_full.svh"
+  `include "tb_top_stress.svh"
 
   initial begin
     string name;
@@ -488,7 +497,10 @@ module tb;
     $asserton;
     powered_up = 1'b1;
     reset_all();
-    if (is_tnr_test(name)) run_tnr_test(name);
+    if (is_full_test(name)) run_full_test(name);
+    else if (is_tnr_test(name)) run_tnr_test(name);
+    else if (is_cover_test(name)) run_cover_test(name);
+    else if (is_stress_test(name)) run_stress_test(name);
     else run_test(name);
     test_done = 1;
     finish_test();
