@@ -120,11 +120,25 @@ module msa_out_stage
   assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH))
   else $error("msa_out_stage: FIFO count beyond its depth");
 
+  // The stall check starts from a registered antecedent, which the reset clears, because a reset
+  // can fall between two edges of the gated clock, and a simulator that samples disable iff only
+  // at the clock would keep an attempt from before the reset.
+  logic   stalled_q;
+  entry_t stalled_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stalled_q       <= 1'b0;
+      stalled_entry_q <= '0;
+    end else begin
+      stalled_q       <= m_axis_tvalid && !m_axis_tready;
+      stalled_entry_q <= port_q;
+    end
+  end
+
   a_tdata_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
-      {m_axis_tdata, m_axis_tuser, m_axis_tlast}
-  ))
+      stalled_q |-> m_axis_tvalid && port_q == stalled_entry_q)
   else $error("msa_out_stage: output changed while stalled");
 
   a_in_known :
