@@ -1,34 +1,4 @@
 --timescale 1ps/1ps
 +define+MSA_TB_NETLIST
 +define+MSA_TB_COMPANION
-rtl/msa_pkg.sv
-dv/macros/msa_macro_sp_model.sv
-dv/macros/msa_macro_rf_model.sv
-dv/macros/fakeram7_128x64.sv
-dv/macros/fakeram7_2048x39.sv
-dv/macros/fakeram7_256x256.sv
-dv/macros/fakeram7_256x32.sv
-dv/macros/fakeram7_256x34.sv
-dv/macros/fakeram7_64x21.sv
-dv/macros/fakeram7_64x25.sv
-dv/macros/fakeram7_64x256.sv
-dv/macros/fakeram7_64x28.sv
-dv/macros/fakeram_256x128.sv
-dv/macros/fakeram_256x64.sv
-dv/macros/fakeram_32x46.sv
-dv/macros/fakeram_512x8.sv
-dv/macros/fakeram_64x20.sv
-dv/macros/fakeram_64x22.sv
-dv/macros/fakeregfile_128x64.sv
-dv/macros/fakeregfile_32x46.sv
-dv/macros/fakeregfile_64x64.sv
-dv/model/msa_model_pkg.sv
-+incdir+dv/tb
-+incdir+dv/gate
-dv/tb/msa_tb_pkg.sv
-dv/tb/msa_sensor_bfm.sv
-dv/tb/msa_apb_bfm.sv
-dv/tb/msa_stream_sink.sv
-dv/tb/msa_axi_mem.sv
-dv/tb/msa_power_mon.sv
-dv/tb/tb_top.sv
+-f dv/gate/testbench.f
