@@ -1,12 +1,5 @@
 #!/usr/bin/env bash
-# line and branch coverage of the rtl in verilator: builds the top-level testbench in both
-# variants, runs the named tests of dv/top/*.tests, merges their coverage and prints the line
-# coverage of rtl/*.sv from verilator_coverage --annotate.
-#
-# usage: dv/coverage/run.sh [TEST_OR_PATTERN ...]
-#   with no names it runs basic, pairing, ecc and power on both variants and four filter tests.
-#   OUT (build/coverage), JOBS (nproc), TIMEOUT (default seconds a test, 1800)
-# exits non-zero if a build fails or a test fails or cannot run.
+# dv/coverage/run.sh [TEST_OR_PATTERN ...], with OUT (build/coverage), JOBS and TIMEOUT (s a test)
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -14,33 +7,53 @@ cd "$root"
 out=${OUT:-build/coverage}
 jobs=${JOBS:-$(nproc)}
 default_timeout=${TIMEOUT:-1800}
-tests_files=(dv/top/*.tests)
-variants=(front companion)
+results=$out/results.txt
+TIMEFORMAT='%R %U %S'
 
-if [ $# -eq 0 ]; then
-  set -- top_front_basic top_comp_basic top_front_pairing top_comp_pairing \
-    top_front_ecc top_comp_ecc top_front_power top_comp_power \
-    top_front_tnr_multi_natural top_front_tnr_read_error_last top_front_tnr_write_error \
-    top_front_tnr_bad_mid_row
-fi
+mkdir -p "$out"
+: > "$results"
+rm -rf "$out/runs" "$out/merged.dat" "$out/rtl.dat" "$out/annotated" "$out/times.txt"
+mkdir -p "$out/runs"
 
-# pure functions stay out of line and every test is a function of its own, which keeps the c++
-# small enough to compile in minutes; -O1 for the same reason
-verilate() {
-  local variant=$1
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --top-module tb -f "dv/top/$variant.f" --Mdir "$out/$variant" \
-    --coverage-line -fno-inline-funcs-eager \
-    --output-split 20000 --output-split-cfuncs 2000 \
-    -j "$(((jobs + 1) / 2))" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+# a verdict line, echoed and kept as VERDICT NAME
+record() {
+  local verdict name
+  read -r verdict name _ <<< "$1"
+  echo "$1"
+  echo "$verdict $name" >> "$results"
 }
 
-# the tests to run, as lines of top.tests
+# NAME LOG COMMAND...: runs COMMAND into LOG and appends "NAME WALL USER SYSTEM" to times.txt
+timed() {
+  local step=$1 log=$2 figures status=0
+  shift 2
+  figures=$({ time "$@" > "$log" 2>&1; } 2>&1) || status=$?
+  echo "$step ${figures##*$'\n'}" >> "$out/times.txt"
+  return $status
+}
+
+# known failures of the coverage runs: "test NAME reason" or "cover POINT reason"
+declare -A known=()
+while read -r kind name reason; do
+  known[$kind:$name]=$reason
+done < <(sed 's/#.*//' dv/coverage/known_failures.txt | awk 'NF >= 3')
+
+# the coverage set
+declare -a patterns=()
+if [ $# -gt 0 ]; then
+  patterns=("$@")
+else
+  while read -r pattern _; do
+    patterns+=("$pattern")
+  done < <(sed 's/#.*//' dv/coverage/tests.txt | awk 'NF')
+fi
+if [ ${#patterns[@]} -eq 0 ]; then
+  record "FAIL coverage-set (no test named)"
+fi
+
 declare -a lines=()
 declare -A chosen=()
-status=0
-missing=0
-for pattern in "$@"; do
+for pattern in "${patterns[@]}"; do
   found=0
   while read -r name rest; do
     # shellcheck disable=SC2053
@@ -51,64 +64,106 @@ for pattern in "$@"; do
         lines+=("$name $rest")
       fi
     fi
-  done < <(sed 's/#.*//' "${tests_files[@]}" | awk 'NF >= 3')
+  done < <(sed 's/#.*//' dv/top/*.tests | awk 'NF >= 3')
   if [ $found -eq 0 ]; then
-    echo "FAIL $pattern (no test of this name in dv/top/*.tests)"
-    missing=$((missing + 1))
-    status=1
+    record "FAIL $pattern (no test of this name in dv/top/*.tests)"
   fi
 done
 
-mkdir -p "$out"
-rm -rf "$out/runs" "$out/annotated" "$out/merged.dat" "$out/rtl.dat"
-mkdir -p "$out/runs"
+# only the variants that the chosen tests run on are built
+declare -a variants=()
+for variant in front companion; do
+  for line in "${lines[@]}"; do
+    read -r _ _ filelist _ <<< "$line"
+    if [ "$filelist" = "dv/top/$variant.f" ]; then
+      variants+=("$variant")
+      break
+    fi
+  done
+done
+
+# Gate optimization is switched off because on this design with line coverage it took ten minutes
+# of the verilation, against half a minute for everything else. The testbench is left out of the
+# line points by coverage.vlt, and the C++ is compiled at -O0: a run costs less than the
+# compile it would save.
+verilate() {
+  verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --top-module tb dv/coverage/coverage.vlt -f "dv/top/$1.f" --Mdir "$out/$1" \
+    --coverage-line --coverage-user -fno-gate -fno-inline-funcs-eager \
+    --output-split 20000 --output-split-cfuncs 2000
+}
 
 echo "== build"
-# the two variants build side by side, each with half of the jobs
+start=$SECONDS
 declare -A built=()
+declare -a verilated=()
 for variant in "${variants[@]}"; do
   rm -rf "${out:?}/$variant"
-  (
-    start=$SECONDS
-    if verilate "$variant" > "$out/build_$variant.log" 2>&1 && [ -x "$out/$variant/Vtb" ]; then
-      echo "PASS build $variant $((SECONDS - start))s" > "$out/build_$variant.result"
-    else
-      echo "FAIL build $variant $((SECONDS - start))s (log $out/build_$variant.log)" > "$out/build_$variant.result"
-    fi
-  ) &
+  timed "verilate-$variant" "$out/verilate_$variant.log" verilate "$variant" &
 done
-wait
+wait || true
 for variant in "${variants[@]}"; do
-  cat "$out/build_$variant.result"
-  if grep -q '^PASS' "$out/build_$variant.result"; then
-    built[$variant]=1
+  if [ -f "$out/$variant/Vtb.mk" ]; then
+    verilated+=("$variant")
   else
-    grep -E '^%Error' "$out/build_$variant.log" | head -n 10 | sed 's/^/    /' || true
-    status=1
+    record "FAIL build-$variant (verilation, log $out/verilate_$variant.log)"
+    grep -E '^%Error' "$out/verilate_$variant.log" | head -n 5 | sed 's/^/    /' || true
   fi
 done
 
-# one test: NAME VARIANT SEED TIMEOUT PLUSARGS...; writes runs/NAME.result
+# both compiles draw on one pool of jobs
+if [ ${#verilated[@]} -gt 0 ]; then
+  {
+    echo "SHELL := /bin/bash"
+    echo "all: ${verilated[*]}"
+    for variant in "${verilated[@]}"; do
+      build="\$(MAKE) -C $out/$variant -f Vtb.mk OPT_FAST=-O0 OPT_SLOW=-O0 Vtb > $out/compile_$variant.log 2>&1"
+      echo "$variant:"
+      echo "	+@TIMEFORMAT='compile-$variant %R %U %S'; { time $build; } 2> $out/compile_$variant.time"
+    done
+    echo ".PHONY: all ${verilated[*]}"
+  } > "$out/compile.mk"
+  timed compile "$out/compile.log" make -k -j "$jobs" -f "$out/compile.mk" || true
+  cat "$out"/compile_*.time >> "$out/times.txt" 2> /dev/null || true
+fi
+for variant in "${verilated[@]}"; do
+  if [ -x "$out/$variant/Vtb" ]; then
+    built[$variant]=1
+    record "PASS build-$variant"
+  else
+    record "FAIL build-$variant (C++, log $out/compile_$variant.log)"
+    grep -E 'error' "$out/compile_$variant.log" | head -n 5 | sed 's/^/    /' || true
+  fi
+done
+echo "build $((SECONDS - start))s"
+
+# NAME VARIANT SEED TIMEOUT PLUSARGS...: one test, into runs/NAME.result
 run_one() {
-  local name=$1 variant=$2 seed=$3 limit=$4
+  local name=$1 variant=$2 seed=$3 limit=$4 code=0 reason figures
   shift 4
-  local log=$out/runs/$name.log start=$SECONDS code=0 reason
-  timeout "$limit" "$out/$variant/Vtb" "+verilator+seed+$seed" \
-    "+verilator+coverage+file+$out/runs/$name.dat" "$@" > "$log" 2>&1 || code=$?
-  if [ $code -eq 0 ] && grep -q '^TEST PASSED *$' "$log"; then
-    echo "PASS $name $((SECONDS - start))s ($variant, seed $seed, $*)" > "$out/runs/$name.result"
+  local log=$out/runs/$name.log
+  figures=$({ time timeout "$limit" "$out/$variant/Vtb" "+verilator+seed+$seed" \
+    "+verilator+coverage+file+$out/runs/$name.dat" "$@" > "$log" 2>&1; } 2>&1) || code=$?
+  figures=${figures##*$'\n'}
+  echo "$name $figures" > "$out/runs/$name.time"
+  if [ $code -eq 0 ] && grep -q '^TEST PASSED *$' "$log" && [ -s "$out/runs/$name.dat" ]; then
+    echo "PASS $name ${figures%% *}s ($variant, seed $seed, $*)" > "$out/runs/$name.result"
+  elif [ -n "${known[test:$name]:-}" ]; then
+    echo "KNOWN-FAIL $name ${figures%% *}s (exit $code, log $log; ${known[test:$name]})" > "$out/runs/$name.result"
   else
     reason="exit $code"
     [ $code -eq 124 ] && reason="time-out after ${limit}s"
     [ $code -eq 0 ] && reason="no 'TEST PASSED' line"
+    [ $code -eq 0 ] && grep -q '^TEST PASSED *$' "$log" && reason="no coverage file"
     {
-      echo "FAIL $name $((SECONDS - start))s ($reason) log $log"
+      echo "FAIL $name ${figures%% *}s ($reason, log $log)"
       grep -E 'ERROR|Error|Assertion' "$log" | head -n 5 | sed 's/^/    /' || true
     } > "$out/runs/$name.result"
   fi
 }
 
-echo "== test"
+echo "== run"
+start=$SECONDS
 declare -a ran=()
 for line in "${lines[@]}"; do
   read -r -a words <<< "$line"
@@ -120,7 +175,7 @@ for line in "${lines[@]}"; do
       +*) plusargs+=("$word") ;;
       seed=*) seed=${word#seed=} ;;
       timeout=*) limit=${word#timeout=} ;;
-      random_init=*) problem="random_init is an option of the simulator with no verilator equivalent here" ;;
+      random_init=*) problem="random_init is an option of the simulator with no Verilator equivalent here" ;;
       *) problem="cannot parse '$word'" ;;
     esac
   done
@@ -134,44 +189,42 @@ for line in "${lines[@]}"; do
   fi
   ran+=("$name")
 done
-wait
+wait || true
 for name in "${ran[@]}"; do
-  cat "$out/runs/$name.result"
-  grep -q '^PASS' "$out/runs/$name.result" || status=1
+  result=$(cat "$out/runs/$name.result")
+  record "$(head -n 1 <<< "$result")"
+  tail -n +2 <<< "$result"
 done
-passed=$(cat "$out"/runs/*.result 2> /dev/null | grep -c '^PASS' || true)
-echo "$passed passed, $((${#ran[@]} - passed + missing)) failed"
+cat "$out"/runs/*.time >> "$out/times.txt" 2> /dev/null || true
+echo "run $((SECONDS - start))s"
 
-echo "== coverage"
-shopt -s nullglob
-data=("$out"/runs/*.dat)
+# the data of passing runs only
+echo "== figures"
+declare -a data=()
+for name in "${ran[@]}"; do
+  if grep -q '^PASS' "$out/runs/$name.result"; then
+    data+=("$out/runs/$name.dat")
+  fi
+done
 if [ ${#data[@]} -eq 0 ]; then
-  echo "no coverage data was written"
-  exit 1
+  record "FAIL coverage-data (no run wrote coverage)"
+elif ! verilator_coverage --write "$out/merged.dat" "${data[@]}" > "$out/merge.log" 2>&1; then
+  record "FAIL coverage-data (merge, log $out/merge.log)"
+else
+  echo "merged ${#data[@]} runs"
+  python3 dv/coverage/figures.py --root . --exclusions dv/coverage/exclusions.txt \
+    --known dv/coverage/known_failures.txt --out "$out" "$out/merged.dat" > "$out/figures.log" 2>&1 || true
+  grep -v -E '^(PASS|FAIL|KNOWN-FAIL) ' "$out/figures.log" || true
+  if ! grep -q -E '^(PASS|FAIL) ' "$out/figures.log"; then
+    record "FAIL coverage-data (no verdict, log $out/figures.log)"
+  fi
+  while read -r verdict; do
+    record "$verdict"
+  done < <(grep -E '^(PASS|FAIL|KNOWN-FAIL) ' "$out/figures.log")
 fi
-verilator_coverage --write "$out/merged.dat" "${data[@]}"
-echo "merged ${#data[@]} runs: $(cd "$out/runs" && echo *.dat)"
 
-# the points of rtl/*.sv alone, annotated against the sources
-{
-  head -n 1 "$out/merged.dat"
-  grep -a "^C '"$'\x01'"f"$'\x02'"rtl/" "$out/merged.dat" || true
-} > "$out/rtl.dat"
-verilator_coverage --annotate "$out/annotated" --annotate-all --annotate-min 1 "$out/rtl.dat" \
-  > "$out/annotate.log" 2>&1 || { cat "$out/annotate.log"; exit 1; }
-summary() {
-  awk -v kind="$1" '$1 == kind && $2 == ":" { sub(/^[^:]*: */, ""); gsub(/ +\)/, ")"); gsub(/\( +/, "("); gsub(/\/ +/, "/"); print }' \
-    "$out/annotate.log"
-}
-line=$(summary line)
-branch=$(summary branch)
-if [ -z "$line" ]; then
-  echo "no rtl line coverage in $out/annotate.log"
-  exit 1
-fi
-echo "rtl line coverage: $line"
-echo "rtl branch coverage: $branch"
-grep 'lines with all attached points covered' "$out/annotate.log" | sed 's/^ */rtl source /'
-echo "annotated sources in $out/annotated"
-
-exit $status
+echo "times, s (wall user system):"
+sed 's/^/  /' "$out/times.txt"
+awk '$1 == "PASS" { passed++ } $1 == "FAIL" { failed++ } $1 == "KNOWN-FAIL" { known = known (known ? ", " : "") $2 }
+  END { if (known) print "known failures: " known
+        printf "%d passed, %d failed\n", passed, failed; exit failed > 0 }' "$results"

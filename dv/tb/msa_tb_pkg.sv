@@ -8,15 +8,27 @@ package msa_tb_pkg;
   int unsigned error_print_limit = 40;
   longint unsigned cycle;
 
+  // A Verilator build copies a function into every caller, and these have thousands of callers.
+  // The methods of a class are compiled once, so the package functions only forward to them.
+  class msa_tb_report;
+    static function void error(string text);
+      errors++;
+      if (errors <= error_print_limit) $display("ERROR at cycle %0d: %s", cycle, text);
+      if (errors == error_print_limit) $display("further errors are counted but not printed");
+    endfunction
+
+    static function void check(bit condition, string text);
+      checks++;
+      if (!condition) error(text);
+    endfunction
+  endclass
+
   function automatic void tb_error(string text);
-    errors++;
-    if (errors <= error_print_limit) $display("ERROR at cycle %0d: %s", cycle, text);
-    if (errors == error_print_limit) $display("further errors are counted but not printed");
+    msa_tb_report::error(text);
   endfunction
 
   function automatic void tb_check(bit condition, string text);
-    checks++;
-    if (!condition) tb_error(text);
+    msa_tb_report::check(condition, text);
   endfunction
 
   // output beats, in order of acceptance
@@ -287,89 +299,112 @@ package msa_tb_pkg;
     return real'(cfg.ratio) / 128.0;
   endfunction
 
-  // radiance in long linear units: gradient, texture, bright discs and a bar that moves between
-  // the two exposures
-  function automatic void fill_natural(msa_frame f, bit with_motion, bit with_noise, bit border_disc);
-    msa_scene scene = new(f.cfg);
-    real ratio = ratio_real(f.cfg);
-    real base = real'($urandom_range(0, 20000));
-    real slope_x = (real'($urandom_range(0, 60000)) - 20000.0) / real'(f.width);
-    real slope_y = (real'($urandom_range(0, 40000)) - 10000.0) / real'(f.height);
-    real disc_r = real'($urandom_range(2, 8));
-    real disc_x = border_disc ? 0.0 : real'($urandom_range(0, f.width - 1));
-    real disc_y = border_disc ? real'(f.height - 1) : real'($urandom_range(0, f.height - 1));
-    int bar_x = $urandom_range(0, f.width - 1);
-    int bar_w = $urandom_range(2, 6);
-    int shift = with_motion ? $urandom_range(1, 6) : 0;
-    for (int row = 0; row < f.height; row++) begin
-      for (int col = 0; col < f.width; col++) begin
-        int ch = int'(msa_channel(f.cfg.cfa_phase, msa_row_idx_t'(row), msa_col_idx_t'(col)));
-        real long_rad = base + slope_x * col + slope_y * row + 3000.0 * $sin(0.7 * col + 0.3 * row);
-        real short_rad;
-        real dx = col - disc_x;
-        real dy = row - disc_y;
-        if (dx * dx + dy * dy <= disc_r * disc_r) long_rad = 150000.0;
-        short_rad = long_rad;
-        if (col >= bar_x && col < bar_x + bar_w) long_rad += 30000.0;
-        if (col >= bar_x + shift && col < bar_x + shift + bar_w) short_rad += 30000.0;
-        if (long_rad < 0) long_rad = 0;
-        if (short_rad < 0) short_rad = 0;
-        short_rad = short_rad / ratio;
-        if (with_noise) begin
-          long_rad += gauss() * $sqrt(4.0 + long_rad / 16.0);
-          short_rad += gauss() * $sqrt(4.0 + short_rad / 16.0);
+  // the scene generators, compiled once as the report functions above
+  class msa_scene_fill;
+    // radiance in long linear units: gradient, texture, bright discs and a bar that moves between
+    // the two exposures
+    static function void fill_natural(msa_frame f, bit with_motion, bit with_noise, bit border_disc);
+      msa_scene scene = new(f.cfg);
+      real ratio = ratio_real(f.cfg);
+      real base = real'($urandom_range(0, 20000));
+      real slope_x = (real'($urandom_range(0, 60000)) - 20000.0) / real'(f.width);
+      real slope_y = (real'($urandom_range(0, 40000)) - 10000.0) / real'(f.height);
+      real disc_r = real'($urandom_range(2, 8));
+      real disc_x = border_disc ? 0.0 : real'($urandom_range(0, f.width - 1));
+      real disc_y = border_disc ? real'(f.height - 1) : real'($urandom_range(0, f.height - 1));
+      int bar_x = $urandom_range(0, f.width - 1);
+      int bar_w = $urandom_range(2, 6);
+      int shift = with_motion ? $urandom_range(1, 6) : 0;
+      for (int row = 0; row < f.height; row++) begin
+        for (int col = 0; col < f.width; col++) begin
+          int ch = int'(msa_channel(f.cfg.cfa_phase, msa_row_idx_t'(row), msa_col_idx_t'(col)));
+          real long_rad = base + slope_x * col + slope_y * row + 3000.0 * $sin(0.7 * col + 0.3 * row);
+          real short_rad;
+          real dx = col - disc_x;
+          real dy = row - disc_y;
+          if (dx * dx + dy * dy <= disc_r * disc_r) long_rad = 150000.0;
+          short_rad = long_rad;
+          if (col >= bar_x && col < bar_x + bar_w) long_rad += 30000.0;
+          if (col >= bar_x + shift && col < bar_x + shift + bar_w) short_rad += 30000.0;
+          if (long_rad < 0) long_rad = 0;
+          if (short_rad < 0) short_rad = 0;
+          short_rad = short_rad / ratio;
+          if (with_noise) begin
+            long_rad += gauss() * $sqrt(4.0 + long_rad / 16.0);
+            short_rad += gauss() * $sqrt(4.0 + short_rad / 16.0);
+          end
+          f.long_px[row*f.width+col] = scene.code_for(ch, long_rad);
+          f.short_px[row*f.width+col] = scene.code_for(ch, short_rad);
         end
-        f.long_px[row*f.width+col] = scene.code_for(ch, long_rad);
-        f.short_px[row*f.width+col] = scene.code_for(ch, short_rad);
       end
-    end
+    endfunction
+
+    // noise-free static scene: the short is the long radiance divided by the ratio
+    static function void fill_static(msa_frame f, real peak);
+      msa_scene scene = new(f.cfg);
+      real ratio = ratio_real(f.cfg);
+      for (int row = 0; row < f.height; row++) begin
+        for (int col = 0; col < f.width; col++) begin
+          int ch = int'(msa_channel(f.cfg.cfa_phase, msa_row_idx_t'(row), msa_col_idx_t'(col)));
+          real rad = peak * (0.5 + 0.5 * $sin(0.05 * col + 0.11 * row));
+          f.long_px[row*f.width+col] = scene.code_for(ch, rad);
+          f.short_px[row*f.width+col] = scene.code_for(ch, rad / ratio);
+        end
+      end
+    endfunction
+
+    static function void fill_random(msa_frame f, int high_permille);
+      foreach (f.long_px[i]) begin
+        f.long_px[i] = ($urandom_range(0, 999) < high_permille) ? msa_code_t'($urandom_range(3900, 4095)) :
+                                                                  msa_code_t'($urandom_range(0, 4095));
+        f.short_px[i] = msa_code_t'($urandom_range(0, 4095));
+      end
+    endfunction
+
+    // every row of each exposure differs from every other row at every column
+    static function void fill_row_unique(msa_frame f);
+      for (int row = 0; row < f.height; row++) begin
+        for (int col = 0; col < f.width; col++) begin
+          f.long_px[row*f.width+col] = msa_code_t'((200 + 97 * row + 3 * (col % 5)) % 4096);
+          f.short_px[row*f.width+col] = msa_code_t'((3900 - 61 * row + 5 * (col % 3)) % 4096);
+        end
+      end
+    endfunction
+
+    static function void fill_scene(msa_frame f, msa_scene_e kind);
+      case (kind)
+        SCENE_RANDOM: fill_random(f, 100);
+        SCENE_NATURAL: fill_natural(f, 1, 1, $urandom_range(0, 3) == 0);
+        SCENE_ROW_UNIQUE: fill_row_unique(f);
+        SCENE_STATIC: fill_static(f, 60000.0);
+        default: begin
+          foreach (f.long_px[i]) begin
+            f.long_px[i] = 12'd1000;
+            f.short_px[i] = 12'd500;
+          end
+        end
+      endcase
+    endfunction
+  endclass
+
+  function automatic void fill_natural(msa_frame f, bit with_motion, bit with_noise, bit border_disc);
+    msa_scene_fill::fill_natural(f, with_motion, with_noise, border_disc);
   endfunction
 
-  // noise-free static scene: the short is the long radiance divided by the ratio
   function automatic void fill_static(msa_frame f, real peak);
-    msa_scene scene = new(f.cfg);
-    real ratio = ratio_real(f.cfg);
-    for (int row = 0; row < f.height; row++) begin
-      for (int col = 0; col < f.width; col++) begin
-        int ch = int'(msa_channel(f.cfg.cfa_phase, msa_row_idx_t'(row), msa_col_idx_t'(col)));
-        real rad = peak * (0.5 + 0.5 * $sin(0.05 * col + 0.11 * row));
-        f.long_px[row*f.width+col] = scene.code_for(ch, rad);
-        f.short_px[row*f.width+col] = scene.code_for(ch, rad / ratio);
-      end
-    end
+    msa_scene_fill::fill_static(f, peak);
   endfunction
 
   function automatic void fill_random(msa_frame f, int high_permille);
-    foreach (f.long_px[i]) begin
-      f.long_px[i] = ($urandom_range(0, 999) < high_permille) ? msa_code_t'($urandom_range(3900, 4095)) :
-                                                                msa_code_t'($urandom_range(0, 4095));
-      f.short_px[i] = msa_code_t'($urandom_range(0, 4095));
-    end
+    msa_scene_fill::fill_random(f, high_permille);
   endfunction
 
-  // every row of each exposure differs from every other row at every column
   function automatic void fill_row_unique(msa_frame f);
-    for (int row = 0; row < f.height; row++) begin
-      for (int col = 0; col < f.width; col++) begin
-        f.long_px[row*f.width+col] = msa_code_t'((200 + 97 * row + 3 * (col % 5)) % 4096);
-        f.short_px[row*f.width+col] = msa_code_t'((3900 - 61 * row + 5 * (col % 3)) % 4096);
-      end
-    end
+    msa_scene_fill::fill_row_unique(f);
   endfunction
 
   function automatic void fill_scene(msa_frame f, msa_scene_e kind);
-    case (kind)
-      SCENE_RANDOM: fill_random(f, 100);
-      SCENE_NATURAL: fill_natural(f, 1, 1, $urandom_range(0, 3) == 0);
-      SCENE_ROW_UNIQUE: fill_row_unique(f);
-      SCENE_STATIC: fill_static(f, 60000.0);
-      default: begin
-        foreach (f.long_px[i]) begin
-          f.long_px[i] = 12'd1000;
-          f.short_px[i] = 12'd500;
-        end
-      end
-    endcase
+    msa_scene_fill::fill_scene(f, kind);
   endfunction
 
   // configurations
@@ -566,158 +601,169 @@ package msa_tb_pkg;
     return kind != EXPECT_GOOD;
   endfunction
 
-  // does one output frame, out_beats[start +: count], fit the expectation
-  function automatic bit frame_fits(msa_frame f, int start, int count, bit front, bit report);
-    int width = f.width;
-    int total = f.width * f.height;
-    int first_fill = -1;
-    int faults = 0;
-    bit fill_allowed = (f.expect_kind == EXPECT_BAD || f.expect_kind == EXPECT_GOOD_OR_BAD);
-    logic [31:0] fill = fill_word(front);
-    if (f.expect_kind == EXPECT_NONE) return 0;
-    if (count > total) begin
-      if (report) tb_error($sformatf("%s: %0d output beats, more than %0dx%0d", f.name, count, width,
-                                     f.height));
-      return 0;
-    end
-    for (int i = 0; i < count; i++) begin
-      msa_beat_t beat = out_beats[start+i];
-      int col = i % width;
-      int row = i / width;
-      string where = $sformatf("%s pixel (%0d, %0d)", f.name, row, col);
-      if (beat.sof != (i == 0) || beat.last != (col == width - 1)) begin
-        faults++;
-        if (report && faults <= 8)
-          tb_error($sformatf("%s: sof %0d last %0d", where, beat.sof, beat.last));
-      end
-      if (first_fill < 0 && fill_allowed && beat.data === fill && f.beats[i] !== fill) first_fill = i;
-      if (first_fill >= 0) begin
-        if (beat.data !== fill) begin
-          faults++;
-          if (report && faults <= 8)
-            tb_error($sformatf("%s: %s after fill began at pixel %0d", where, beat_text(beat.data, front),
-                               first_fill));
-        end
-      end else if (f.error_mask[i]) begin
-        if (beat.data[error_bit(front)] !== 1'b1) begin
-          faults++;
-          if (report && faults <= 8)
-            tb_error($sformatf("%s: ERROR flag expected, seen %s", where, beat_text(beat.data, front)));
-        end
-      end else if (beat.data !== f.beats[i]) begin
-        faults++;
-        if (report && faults <= 8)
-          tb_error($sformatf("%s: expected %s, seen %s", where, beat_text(f.beats[i], front),
-                             beat_text(beat.data, front)));
-      end
-    end
-    if (faults > 8 && report) tb_error($sformatf("%s: %0d faulty pixels in all", f.name, faults));
-    if (faults != 0) return 0;
-    f.fill_from = first_fill;
-    case (f.expect_kind)
-      EXPECT_GOOD, EXPECT_GOOD_OR_NONE: begin
-        if (count != total) begin
-          if (report) tb_error($sformatf("%s: %0d of %0d pixels sent", f.name, count, total));
-          return 0;
-        end
-      end
-      EXPECT_BAD, EXPECT_GOOD_OR_BAD: begin
-        bit complete = (count == total && first_fill < 0);
-        bit filled = (first_fill >= 0 && count == (first_fill / width + 1) * width);
-        bit whole_rows = (first_fill < 0 && count % width == 0 && count < total);
-        if (!(filled || whole_rows || (complete && f.expect_kind == EXPECT_GOOD_OR_BAD))) begin
-          if (report)
-            tb_error($sformatf("%s: expected a bad frame, seen %0d beats, fill from %0d", f.name, count,
-                               first_fill));
-          return 0;
-        end
-      end
-      default: ;
-    endcase
-    return 1;
-  endfunction
-
-  function automatic bit match_frames(msa_frame expected[$], int starts[$], int counts[$], int ei,
-                                      int oi, bit front);
-    if (ei == expected.size()) return oi == starts.size();
-    if (oi < starts.size() && expected[ei].expect_kind != EXPECT_NONE &&
-        frame_fits(expected[ei], starts[oi], counts[oi], front, 0)) begin
-      if (match_frames(expected, starts, counts, ei + 1, oi + 1, front)) begin
-        expected[ei].out_start = starts[oi];
-        expected[ei].out_count = counts[oi];
-        return 1;
-      end
-    end
-    if (skippable(expected[ei].expect_kind)) begin
-      if (match_frames(expected, starts, counts, ei + 1, oi, front)) begin
-        expected[ei].out_start = -1;
-        expected[ei].out_count = 0;
-        return 1;
-      end
-    end
-    return 0;
-  endfunction
-
-  // match every output frame since the last call against the expected frames, in order
-  function automatic bit check_output(msa_frame expected[$], bit front);
-    int starts[$];
-    int counts[$];
-    int oi;
-    bit ok;
-    for (int i = out_consumed; i < out_beats.size(); i++) begin
-      if (out_beats[i].sof) begin
-        starts.push_back(i);
-        counts.push_back(0);
-      end
-      if (starts.size() == 0) begin
-        tb_error($sformatf("output beat %0d arrived before any start of frame", i));
-        out_consumed = out_beats.size();
+  // the output check, compiled once for its many callers as above
+  class msa_output_check;
+    // does one output frame, out_beats[start +: count], fit the expectation
+    static function bit frame_fits(msa_frame f, int start, int count, bit front, bit report);
+      int width = f.width;
+      int total = f.width * f.height;
+      int first_fill = -1;
+      int faults = 0;
+      bit fill_allowed = (f.expect_kind == EXPECT_BAD || f.expect_kind == EXPECT_GOOD_OR_BAD);
+      logic [31:0] fill = fill_word(front);
+      if (f.expect_kind == EXPECT_NONE) return 0;
+      if (count > total) begin
+        if (report) tb_error($sformatf("%s: %0d output beats, more than %0dx%0d", f.name, count, width,
+                                       f.height));
         return 0;
       end
-      counts[counts.size()-1]++;
-    end
-    out_consumed = out_beats.size();
-    checks++;
-    ok = match_frames(expected, starts, counts, 0, 0, front);
-    if (ok) begin
-      foreach (expected[i]) begin
-        if (expected[i].out_start >= 0)
-          void'(frame_fits(expected[i], expected[i].out_start, expected[i].out_count, front, 0));
-        $display("frame %s: %s, %0dx%0d, %0d beats matched%s", expected[i].name,
-                 expect_name(expected[i].expect_kind), expected[i].width, expected[i].height,
-                 expected[i].out_count, expected[i].fill_from >= 0 ?
-                 $sformatf(", fill from pixel %0d", expected[i].fill_from) : "");
+      for (int i = 0; i < count; i++) begin
+        msa_beat_t beat = out_beats[start+i];
+        int col = i % width;
+        int row = i / width;
+        string where = $sformatf("%s pixel (%0d, %0d)", f.name, row, col);
+        if (beat.sof != (i == 0) || beat.last != (col == width - 1)) begin
+          faults++;
+          if (report && faults <= 8)
+            tb_error($sformatf("%s: sof %0d last %0d", where, beat.sof, beat.last));
+        end
+        if (first_fill < 0 && fill_allowed && beat.data === fill && f.beats[i] !== fill) first_fill = i;
+        if (first_fill >= 0) begin
+          if (beat.data !== fill) begin
+            faults++;
+            if (report && faults <= 8)
+              tb_error($sformatf("%s: %s after fill began at pixel %0d", where, beat_text(beat.data, front),
+                                 first_fill));
+          end
+        end else if (f.error_mask[i]) begin
+          if (beat.data[error_bit(front)] !== 1'b1) begin
+            faults++;
+            if (report && faults <= 8)
+              tb_error($sformatf("%s: ERROR flag expected, seen %s", where, beat_text(beat.data, front)));
+          end
+        end else if (beat.data !== f.beats[i]) begin
+          faults++;
+          if (report && faults <= 8)
+            tb_error($sformatf("%s: expected %s, seen %s", where, beat_text(f.beats[i], front),
+                               beat_text(beat.data, front)));
+        end
       end
+      if (faults > 8 && report) tb_error($sformatf("%s: %0d faulty pixels in all", f.name, faults));
+      if (faults != 0) return 0;
+      f.fill_from = first_fill;
+      case (f.expect_kind)
+        EXPECT_GOOD, EXPECT_GOOD_OR_NONE: begin
+          if (count != total) begin
+            if (report) tb_error($sformatf("%s: %0d of %0d pixels sent", f.name, count, total));
+            return 0;
+          end
+        end
+        EXPECT_BAD, EXPECT_GOOD_OR_BAD: begin
+          bit complete = (count == total && first_fill < 0);
+          bit filled = (first_fill >= 0 && count == (first_fill / width + 1) * width);
+          bit whole_rows = (first_fill < 0 && count % width == 0 && count < total);
+          if (!(filled || whole_rows || (complete && f.expect_kind == EXPECT_GOOD_OR_BAD))) begin
+            if (report)
+              tb_error($sformatf("%s: expected a bad frame, seen %0d beats, fill from %0d", f.name, count,
+                                 first_fill));
+            return 0;
+          end
+        end
+        default: ;
+      endcase
       return 1;
-    end
-    tb_error($sformatf("output frames do not match the expected frames (%0d expected, %0d seen)",
-                       expected.size(), starts.size()));
-    foreach (starts[i]) $display("  output frame %0d: %0d beats", i, counts[i]);
-    oi = 0;
-    foreach (expected[i]) begin
-      $display("  expected %s: %s, %0dx%0d", expected[i].name, expect_name(expected[i].expect_kind),
-               expected[i].width, expected[i].height);
-      if (expected[i].expect_kind == EXPECT_NONE) continue;
-      if (oi < starts.size() && frame_fits(expected[i], starts[oi], counts[oi], front, 0)) begin
-        oi++;
-        continue;
+    endfunction
+
+    static function bit match_frames(msa_frame expected[$], int starts[$], int counts[$], int ei,
+                                        int oi, bit front);
+      if (ei == expected.size()) return oi == starts.size();
+      if (oi < starts.size() && expected[ei].expect_kind != EXPECT_NONE &&
+          frame_fits(expected[ei], starts[oi], counts[oi], front, 0)) begin
+        if (match_frames(expected, starts, counts, ei + 1, oi + 1, front)) begin
+          expected[ei].out_start = starts[oi];
+          expected[ei].out_count = counts[oi];
+          return 1;
+        end
       end
-      // an absent frame may be skipped, unless the output frame fits no later frame either
-      if (skippable(expected[i].expect_kind)) begin
-        bit later = 0;
-        for (int j = i + 1; j < expected.size() && oi < starts.size(); j++)
-          if (expected[j].expect_kind != EXPECT_NONE && frame_fits(expected[j], starts[oi], counts[oi], front, 0))
-            later = 1;
-        if (later || oi >= starts.size() || expected[i].expect_kind == EXPECT_NONE) continue;
+      if (skippable(expected[ei].expect_kind)) begin
+        if (match_frames(expected, starts, counts, ei + 1, oi, front)) begin
+          expected[ei].out_start = -1;
+          expected[ei].out_count = 0;
+          return 1;
+        end
       end
-      if (oi < starts.size()) begin
-        void'(frame_fits(expected[i], starts[oi], counts[oi], front, 1));
-        oi++;
-      end else begin
-        tb_error($sformatf("%s: no output frame", expected[i].name));
+      return 0;
+    endfunction
+
+    // match every output frame since the last call against the expected frames, in order
+    static function bit check_output(msa_frame expected[$], bit front);
+      int starts[$];
+      int counts[$];
+      int oi;
+      bit ok;
+      for (int i = out_consumed; i < out_beats.size(); i++) begin
+        if (out_beats[i].sof) begin
+          starts.push_back(i);
+          counts.push_back(0);
+        end
+        if (starts.size() == 0) begin
+          tb_error($sformatf("output beat %0d arrived before any start of frame", i));
+          out_consumed = out_beats.size();
+          return 0;
+        end
+        counts[counts.size()-1]++;
       end
-    end
-    return 0;
+      out_consumed = out_beats.size();
+      checks++;
+      ok = match_frames(expected, starts, counts, 0, 0, front);
+      if (ok) begin
+        foreach (expected[i]) begin
+          if (expected[i].out_start >= 0)
+            void'(frame_fits(expected[i], expected[i].out_start, expected[i].out_count, front, 0));
+          $display("frame %s: %s, %0dx%0d, %0d beats matched%s", expected[i].name,
+                   expect_name(expected[i].expect_kind), expected[i].width, expected[i].height,
+                   expected[i].out_count, expected[i].fill_from >= 0 ?
+                   $sformatf(", fill from pixel %0d", expected[i].fill_from) : "");
+        end
+        return 1;
+      end
+      tb_error($sformatf("output frames do not match the expected frames (%0d expected, %0d seen)",
+                         expected.size(), starts.size()));
+      foreach (starts[i]) $display("  output frame %0d: %0d beats", i, counts[i]);
+      oi = 0;
+      foreach (expected[i]) begin
+        $display("  expected %s: %s, %0dx%0d", expected[i].name, expect_name(expected[i].expect_kind),
+                 expected[i].width, expected[i].height);
+        if (expected[i].expect_kind == EXPECT_NONE) continue;
+        if (oi < starts.size() && frame_fits(expected[i], starts[oi], counts[oi], front, 0)) begin
+          oi++;
+          continue;
+        end
+        // an absent frame may be skipped, unless the output frame fits no later frame either
+        if (skippable(expected[i].expect_kind)) begin
+          bit later = 0;
+          for (int j = i + 1; j < expected.size() && oi < starts.size(); j++)
+            if (expected[j].expect_kind != EXPECT_NONE && frame_fits(expected[j], starts[oi], counts[oi], front, 0))
+              later = 1;
+          if (later || oi >= starts.size() || expected[i].expect_kind == EXPECT_NONE) continue;
+        end
+        if (oi < starts.size()) begin
+          void'(frame_fits(expected[i], starts[oi], counts[oi], front, 1));
+          oi++;
+        end else begin
+          tb_error($sformatf("%s: no output frame", expected[i].name));
+        end
+      end
+      return 0;
+    endfunction
+  endclass
+
+  function automatic bit frame_fits(msa_frame f, int start, int count, bit front, bit report);
+    return msa_output_check::frame_fits(f, start, count, front, report);
+  endfunction
+
+  function automatic bit check_output(msa_frame expected[$], bit front);
+    return msa_output_check::check_output(expected, front);
   endfunction
 
   // fields of a matched output pixel

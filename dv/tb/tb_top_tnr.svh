@@ -1063,9 +1063,11 @@ task automatic run_tnr_test(string name);
     "tnr_multi": fork test_tnr_multi(); join
     "tnr_invalid_commit": fork test_tnr_invalid_commit(); join
     "tnr_bad": fork test_tnr_bad(); join
-    "tnr_read_error_last": fork test_tnr_axi_error("read_last"); join
-    "tnr_read_error_mid": fork test_tnr_axi_error("read_mid"); join
-    "tnr_write_error": fork test_tnr_axi_error("write"); join
+    // one call for the three kinds, so that the error test is compiled once
+    "tnr_read_error_last", "tnr_read_error_mid", "tnr_write_error": begin
+      string kind = name == "tnr_read_error_last" ? "read_last" : name == "tnr_read_error_mid" ? "read_mid" : "write";
+      fork test_tnr_axi_error(kind); join
+    end
     "tnr_late_writes": fork test_tnr_late_writes(); join
     "tnr_bypass_writes": fork test_tnr_bypass_writes(); join
     "tnr_limits": fork test_tnr_limits(); join
