@@ -62,6 +62,12 @@ Corner cases
      - ``top_*_regs_*`` (an independent register model), ``ctrl_*``
    * - motion against the ratio-scaled noise model, and a moving edge
      - ``top_*_motion_noise_*``, ``top_*_motion_edge``
+   * - random multi-frame runs that mix configuration changes, sensor faults, backpressure,
+       overflow, AXI errors, resets and Q-channel requests
+     - ``top_*_stress_*``
+   * - a core reset while stopped, a request between the lines of a disabled frame, and the
+       Q-channel's decision clock
+     - ``top_*_stress_q_reset``, ``top_*_stress_q_disabled_*``, ``top_*_stress_q_edges``
 
 Targets
 =======
@@ -73,6 +79,9 @@ Targets
      - test
    * - throughput
      - ``top_*_throughput``, ``stagger_throughput``
+   * - throughput, bit exactness, reference traffic and blanking power on whole 3840 x 2160 frames
+     - ``full_front`` and ``full_comp`` of ``dv/top/full_frame.list``, run by ``make fullframe``
+       outside ``make test``
    * - merge accuracy
      - ``top_front_accuracy``
    * - power: enables and SRAM accesses in blanking and in stopped units
