@@ -1,25 +1,6 @@
 rtl/msa_ram_pkg.sv
 rtl/msa_ram_1r1w.sv
 rtl/msa_fifo.sv
-dv/macros/fakeram7_128x64.sv
-dv/macros/fakeram7_2048x39.sv
-dv/macros/fakeram7_256x256.sv
-dv/macros/fakeram7_256x32.sv
-dv/macros/fakeram7_256x34.sv
-dv/macros/fakeram7_64x21.sv
-dv/macros/fakeram7_64x25.sv
-dv/macros/fakeram7_64x256.sv
-dv/macros/fakeram7_64x28.sv
-dv/macros/fakeram_256x128.sv
-dv/macros/fakeram_256x64.sv
-dv/macros/fakeram_32x46.sv
-dv/macros/fakeram_512x8.sv
-dv/macros/fakeram_64x20.sv
-dv/macros/fakeram_64x22.sv
-dv/macros/fakeregfile_128x64.sv
-dv/macros/fakeregfile_32x46.sv
-dv/macros/fakeregfile_64x64.sv
-dv/macros/msa_macro_rf_model.sv
-dv/macros/msa_macro_sp_model.sv
+-f dv/macros/macros.f
 dv/unit/wrappers/fifo_harness.sv
 dv/unit/wrappers/tb_fifo.sv
