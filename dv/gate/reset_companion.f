@@ -2,4 +2,5 @@
 +define+MSA_TB_COMPANION
 rtl/msa_pkg.sv
 -f dv/macros/macros.f
++incdir+dv/gate
 dv/gate/tb_gate_reset.sv
