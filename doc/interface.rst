@@ -2,9 +2,9 @@
 Meissa-ISP interface
 =========================
 
-Meissa-ISP pairs the long and short lines of a staggered HDR sensor, decodes both to linear, merges
-each pixel into 24-bit linear and, in the front variant, filters the result recursively against a
-reference frame in DRAM. This document specifies everything that can be seen at the ports and
+Meissa-ISP pairs the long and short lines of a staggered HDR sensor, and in triple frames the very
+short lines as well, decodes them to linear, merges each pixel into 24-bit linear and, in the front
+variant, filters the result recursively against a reference frame in DRAM. This document specifies everything that can be seen at the ports and
 registers. It is the reference for the reference model and for every test.
 
 One clock (``aclk``, 575 MHz) runs the whole block, including the APB4 slave. The pixel pipeline
@@ -60,8 +60,8 @@ Ports
      - four 12-bit codes, pixel ``4k + i`` in bits ``[12i + 11 : 12i]``
    * - ``s_axis_tuser``
      - in
-     - 2
-     - bit 0 start of frame, bit 1 exposure (0 long, 1 short)
+     - 3
+     - bit 0 start of frame, bits 2:1 exposure id (0 long, 1 short, 2 very short, 3 illegal)
    * - ``s_axis_tlast``
      - in
      - 1
@@ -115,7 +115,7 @@ Input stream
 ============
 
 Lines arrive on ``s_axis`` as ``WIDTH / 4`` beats. The exposure of a line is taken from
-``TUSER[1]`` of its first beat. ``TUSER[0]`` on a beat starts a new frame at that beat, which is
+``TUSER[2:1]`` of its first beat. ``TUSER[0]`` on a beat starts a new frame at that beat, which is
 then the first beat of long line 0. ``TREADY`` is high whenever the core is out of reset and not
 stopped by the Q-channel. The block never stalls the sensor. A frame whose ``ENABLE`` bit is 0
 when it is committed is accepted and dropped without any SRAM access.
@@ -127,39 +127,89 @@ raises ``SOF_ERR`` and ``FRAME_BAD`` once, and a frame that loses a beat is bad.
 frame committed with ``ENABLE`` 0 are dropped in any case, so losing one raises nothing unless it
 carries a start of frame.
 
+Frame modes
+-----------
+
+A frame runs in one of three modes, set by its committed ``CTRL`` bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - committed with
+     - exposures kept
+   * - linear
+     - ``LINEAR`` 1 (whatever ``TRIPLE`` says)
+     - long
+   * - dual
+     - ``LINEAR`` 0, ``TRIPLE`` 0
+     - long, short
+   * - triple
+     - ``LINEAR`` 0, ``TRIPLE`` 1
+     - long, short, very short
+
+A frame discards every line of an exposure that its committed mode does not keep, without error and
+without any SRAM access. A line with exposure id 3 is never legal: it is dropped and is an order
+error, in every mode. The line that starts with the start-of-frame beat is long row 0 whatever
+``TUSER[2:1]`` says. A frame can fall back from its committed mode for itself alone (see
+`Automatic fallback`_), and the lines of an exposure that a fallback gave up are order errors.
+
 Line order
 ----------
 
-Lines carry no row number. The k-th long line of a frame is long row k and the k-th short line is
-short row k. ``STAGGER`` (S, 1 to 32) is the number of long lines that precede short row 0. The only
-legal order of a frame of ``HEIGHT`` (H) rows is::
+Lines carry no row number. The k-th long line of a frame is long row k, the k-th short line is
+short row k and the k-th very-short line is very-short row k. ``STAGGER`` (S, 1 to 32) is the number
+of long lines that precede short row 0. The only legal order of a dual frame of ``HEIGHT`` (H) rows
+is::
 
     L0, L1, ..., L(S-1),
     S0, L(S), S1, L(S+1), ..., S(H-S-1), L(H-1),
     S(H-S), ..., S(H-1)
 
-``HEIGHT`` must exceed ``STAGGER``. Any other order is an order error and marks the frame bad,
-except for the automatic linear mode below. A line that is lost in the short-only tail leaves a
-legal prefix, so it is caught by the line-gap watchdog.
+``HEIGHT`` must exceed ``STAGGER``. A triple frame adds ``STAGGER_VS`` (V, 1 to 8), the number of
+short lines that precede very-short row 0, so very-short row r trails long row r by D = S + V line
+times, with D at most 32. In line time t, for t from 0 to H - 1 + D, the sensor sends::
+
+    VS(t - D)   if 0 <= t - D < H
+    S(t - S)    if 0 <= t - S < H
+    L(t)        if t < H
+
+in this order, and this sequence is the only legal order of a triple frame. ``HEIGHT`` must exceed
+D. Any other order is an order error and marks the frame bad, except for the automatic fallbacks
+below. A line lost in a tail that holds the lines of fewer exposures (the short-only tail of a dual
+frame, the very-short-only tail of a triple frame) can leave a legal prefix, so it is caught by the
+line-gap watchdog.
 
 Line-gap watchdog
 -----------------
 
-When ``LINE_GAP_MAX`` is not zero, the time from the first beat of one line of a frame to the first
-beat of the next line of the same frame must not exceed ``LINE_GAP_MAX`` clocks. The watchdog runs
-from the first beat of the frame until the frame's last line has started. If the count reaches
-``LINE_GAP_MAX + 1`` without a new line start, a gap error is raised in that clock and the frame
-is bad.
+A kept line is a line of an exposure that the frame's committed mode keeps. When ``LINE_GAP_MAX`` is
+not zero, the time from the first beat of one kept line of a frame to the first beat of the next
+kept line of the same frame must not exceed ``LINE_GAP_MAX`` clocks. Discarded lines do not restart
+the count, so a line lost among them is still caught. The watchdog runs from the first beat of the
+frame until the frame's last line has started. If the count reaches ``LINE_GAP_MAX + 1`` without a
+new kept line start, a gap error is raised in that clock and the frame is bad.
 
 Linear mode
 -----------
 
 Linear mode takes the long exposure alone. It is forced by ``CTRL.LINEAR``, in which case short
-lines are discarded without error and without any SRAM access. It is entered automatically for one
-frame when long row S arrives before any short line of the frame. This takes precedence over the
-order error and raises the ``LINEAR`` event. In an automatically entered linear frame, any short
-line that arrives marks the frame bad (order error). A linear frame expects exactly H long lines in
-order.
+and very-short lines are discarded. A linear frame expects exactly H long lines in order.
+
+Automatic fallback
+------------------
+
+A dual or triple frame enters linear mode for itself when long row S arrives before any short line
+of the frame. This takes precedence over the order error and raises the ``LINEAR`` event. In an
+automatically entered linear frame, any short or very-short line that arrives marks the frame bad
+(order error).
+
+A triple frame runs as a dual frame when short row V arrives before any very-short line of the
+frame, which is the line that the order puts in the place of very-short row 0. This takes precedence
+over the order error and raises the ``DUAL`` event. The frame then expects the dual order, which
+the lines received so far already follow, and any very-short line that arrives marks it bad (order
+error). Automatic linear mode wins when its condition comes first, so a triple frame fed the long
+exposure alone runs linear and raises ``LINEAR`` only.
 
 Line length
 -----------
@@ -172,16 +222,18 @@ start of frame always ends a discard and starts a frame.
 Frame completion
 ----------------
 
-An input frame is complete when its last legal line has arrived (H long and H short lines, or H long
-lines in linear mode). A line that arrives after completion and before the next start of frame is
-an extra row: a ``SOF_ERR`` event, and the frame is bad if it has not already left the pipeline. A
+An input frame is complete when its last legal line has arrived, which is H lines of each exposure
+that its mode keeps after any fallback. A kept line that arrives after completion and before the
+next start of frame is an extra row: a ``SOF_ERR`` event, and the frame is bad if it has not already left the pipeline. A
 start of frame that arrives before completion also raises ``SOF_ERR`` and marks the unfinished frame
 bad.
 
 Output stream
 =============
 
-Output row r holds the pixels of row r, from column 0 to ``WIDTH - 1``, one pixel per beat.
+Output row r holds the pixels of row r, from column 0 to ``WIDTH - 1``, one pixel per beat. It is
+merged from long row r and short row r, and in a triple frame very-short row r, each used exactly
+once.
 ``TUSER`` is set on pixel (0, 0) and ``TLAST`` on the last pixel of every row. The output is held
 while ``TREADY`` is low. Front ``TDATA`` is ``{side[7:0], value[23:0]}``. Companion ``TDATA`` is
 ``{side[7:4], code[11:0]}``, where the code is the 12-bit PWL encode of the value.
@@ -194,13 +246,15 @@ while ``TREADY`` is low. Front ``TDATA`` is ``{side[7:0], value[23:0]}``. Compan
      - meaning
    * - 3:0
      - WEIGHT
-     - ``min(15, w >> 4)``, the short-exposure weight in sixteenths
+     - ``min(15, wc >> 4)``, the combined weight of the shorter exposures in sixteenths (see
+       `Side byte weight`_), which is w in dual frames
    * - 4
      - CLIPPED
      - the clip weight c is 256
    * - 5
      - MOTION
-     - the motion confidence m is not zero
+     - m is not zero, or in a triple frame m2 is not zero. A pixel flagged as flicker at either
+       stage always has MOTION set
    * - 6
      - BYPASS
      - front: the pixel was not temporally filtered. Companion: always 0
@@ -245,7 +299,9 @@ when there is none. Then::
     value = sat(START_VALUE[i] + (diff << SHIFT[i]), 16)
     lin   = max(value - BLACK_LEVEL[ch], 0)
 
-Both exposures use the same table. ``lin`` is the 16-bit linear value used everywhere below.
+``lin`` is the 16-bit linear value used everywhere below.
+
+All three exposures use the same table and black levels.
 
 Window and borders
 ------------------
@@ -306,26 +362,94 @@ below it (zero-filled when p is below 4). ``LOG2Q4(0)`` is 0. Then::
 
 m is 0 when d is 0, when ``CTRL.MOTION`` is 0, in linear mode and for fill pixels.
 
+LED flicker
+-----------
+
+With ``CTRL.LFM`` set, outside linear mode, the motion detector also keeps the sign of the mean
+difference. A pixel is flagged as flicker in stage 1 when the normalized short mean is the darker
+one and the confidence reaches ``LFM.MIN``::
+
+    f1 = LFM and (xSn < xL) and (m >= max(LFM_MIN, 1))
+
+f1 is 0 with ``CTRL.LFM`` 0, in linear mode and for fill pixels. The stage-2 flag f2 is defined in
+`Stage 2 (triple frames)`_.
+
 Short weight and lean
 ---------------------
 
 ::
 
     w = 256                               if c = 256
-    w = c + (((256 - c) x m) >> 6)        else if xL >= LEAN_LEVEL
+    w = c + (((256 - c) x m) >> 6)        else if xL >= LEAN_LEVEL and f1 = 0
     w = c - ((c x m) >> 6)                otherwise
 
-In linear mode w is 0.
+A flagged pixel therefore leans to the long exposure at every level. In linear mode w is 0. Below,
+w is also called w1.
 
 Merge
 -----
 
-L is the centre long tap::
+L is the centre long tap. A flagged pixel whose own long value is clipped takes the short value
+raised to the long exposure's clip floor::
 
-    value = ((256 - w) x L + w x Sn + 128) >> 8
+    Sn' = max(Sn, CLIP_HI)     if f1 = 1 and L >= CLIP_HI
+    Sn' = Sn                   otherwise
+    V1  = ((256 - w) x L + w x Sn' + 128) >> 8
 
-In linear mode the value is L. The value equals L exactly when w is 0 and Sn exactly when w is 256,
-so a clipped long pixel never contributes.
+The value is V1 in dual frames and the input of stage 2 in triple frames. In linear mode the value
+is L. V1 equals L exactly when w is 0 and Sn' exactly when w is 256, so a clipped long pixel never
+contributes. The floor is taken from a register, never from a pixel. It applies only where the
+centre long value is itself at or above ``CLIP_HI``, so a pixel whose clip weight comes from a
+clipped neighbour alone keeps its own short value.
+
+Stage 2 (triple frames)
+-----------------------
+
+Stage 2 merges V1 with the very-short exposure in the same form. With R2 the committed
+``RATIO_VS`` (unsigned 9.7, from ``RATIO`` to 0x8000), S_ij the short taps, S the centre short tap,
+VS_ij the very-short taps and VS their centre::
+
+    VSn  = (VS x R2 + 64) >> 7
+    M2   = max of the nine short taps
+    c2   = c computed from M2 instead of M, with the same CLIP_LO, CLIP_HI and CLIP_GAIN
+    xVS  = (sum K_ij x VS_ij + 8) >> 4
+    xVSn = (xVS x R2 + 64) >> 7
+    d2   = abs(xVSn - xSn)
+    v2   = ((MOT2_A[ch] x xSn) >> 8) + MOT2_B[ch]
+    z2   = 2 x LOG2Q4(d2) - LOG2Q4(v2)                  (signed)
+    t2   = (z2 - MOT_OFFSET) x MOT_GAIN                 (signed)
+    m2   = clamp(t2 >>> MOT_SHIFT, 0, 63)
+    f2   = LFM and (xVSn < xSn) and (m2 >= max(LFM_MIN, 1))
+
+xSn is the normalized short mean of `Motion confidence`_. VSn and xVSn fit 24 bits, and v2 is kept
+to its full 41 bits. ``MOT2_A`` (unsigned 16.8) and ``MOT2_B`` are the second noise model, per
+channel, in long units, and ``MOT_PARAM`` is shared by both stages. m2 and f2 are 0 when d2 is 0
+(m2), when ``CTRL.MOTION`` is 0 (m2 and so f2), outside triple frames and for fill pixels. Then::
+
+    w2   = 0                                 if w1 = 0
+    w2   = 256                               else if c2 = 256
+    w2   = c2 + (((256 - c2) x m2) >> 6)     else if xSn >= LEAN_LEVEL2 and f2 = 0
+    w2   = c2 - ((c2 x m2) >> 6)             otherwise
+    F2   = (CLIP_HI x RATIO + 64) >> 7
+    VSn' = max(VSn, F2)                      if f2 = 1 and S >= CLIP_HI
+    VSn' = VSn                               otherwise
+    value = ((256 - w2) x V1 + w2 x VSn' + 128) >> 8
+
+The value equals V1 exactly when w2 is 0, so a pixel with w1 = 0, among them every static
+unclipped pixel with no motion, equals L exactly in a triple frame too, with ``CTRL.LFM`` set or
+not. A clipped short pixel never contributes (w2 = 256 where w1 is not 0), and neither does a
+clipped long pixel. The stage-2 floor raises only the very-short input and only where the centre
+short value is itself clipped, so a stage whose weight is 0 passes V1 unchanged.
+
+Side byte weight
+----------------
+
+In a triple frame the side byte reports the combined weight of the short and very-short
+exposures::
+
+    wc = 256 - (((256 - w1) x (256 - w2)) >> 8)
+
+In dual frames wc is w, and in linear mode 0.
 
 Temporal filter (front)
 -----------------------
@@ -380,16 +504,37 @@ Software keeps ``W_c >= E^2`` wherever the ratio allows it, so the output falls 
 At R' = 256 with q_s = 1, E^2 is 65,536 and cannot be met within 16-bit long values, so the bound
 is the formula above.
 
+In a triple frame the second transition follows the same argument with the very-short exposure in
+place of the short one and V1 in place of L. Let E2 = R2' x q_vs be the step of VSn in long LSB at
+the short clip level (R2' the real long to very-short ratio, q_vs the decode step of the very short
+there). c2 ramps over short values from T_lo to T_hi, which is ``W2 = R' x W_c`` in long units. The
+two transitions are disjoint when ``R' x T_lo >= T_hi``. Then stage 1 gives w1 = 256 and V1 = Sn in
+the whole second transition, and the invariant there is::
+
+    value(q) >= value(p) - ceil(E2^2 / W2 + E2 / 256)
+
+The first transition keeps its own bound, because w2 is 0 there. Where the transitions overlap
+(R' below T_hi / T_lo, for example R' = 1), the output can fall by both bounds at once, so the
+invariant is ``value(q) >= value(p) - ceil(E^2 / W_c + E / 256) - ceil(E2^2 / W2 + E2 / 256)``.
+Software keeps ``W2 >= E2^2`` wherever the ratios allow it. At R' = 16 and R2' = 256 with q_vs = 1
+the default clip registers give W2 = 65,536 = E2^2, so the second transition falls by at most
+2 LSB.
+
 Statistics
 ----------
 
-Each exposure has a 256-bin histogram of ``LOG2Q4(lin)`` of the centre pixel of every output pixel
-(the short exposure is skipped in linear mode). The frame is divided into an 8 x 8 grid of zones of
+Each exposure has a 256-bin histogram of ``LOG2Q4(lin)`` of the centre pixel of every output pixel.
+The short exposure is counted in dual and triple frames and the very-short exposure in triple frames
+only (after any fallback). The frame is divided into an 8 x 8 grid of zones of
 ``STATS_ZONE.WIDTH`` by ``STATS_ZONE.HEIGHT`` pixels, and pixels beyond the grid count in the last
 zone of their row or column (with a zone size of 0, every pixel is in the last zone). Each zone counts clipped long pixels and short centre pixels whose
 linear value is at or above ``CLIP_HI``. Counts are 24 bits and saturate, which no legal frame size reaches. Fill pixels are not
 counted, and neither are short pixels in linear mode. With ``STATS_EN`` 0 nothing is counted and
-the banks do not swap.
+the banks do not swap. The very-short histogram of a bank is valid only when the bank's frame was
+good and ran as a triple frame (``VS_VALID`` in the statistics window). Outside triple frames its
+update path is stopped and makes no SRAM access, so its bins are not cleared, and a read of a
+very-short bin of a bank whose ``VS_VALID`` is 0 returns zero without reading the SRAM. The finished
+bank of a triple frame stays readable through the next frame whatever that frame's mode.
 
 Reference frame
 ---------------
@@ -510,7 +655,8 @@ time. Reset values apply on ``presetn``.
    * - 0x004
      - CTRL
      - pending
-     - [0] ENABLE (0), [1] LINEAR (0), [2] TNR_EN (0), [3] STATS_EN (0), [4] MOTION (0)
+     - [0] ENABLE (0), [1] LINEAR (0), [2] TNR_EN (0), [3] STATS_EN (0), [4] MOTION (0),
+       [5] TRIPLE (0), [6] LFM (0)
    * - 0x008
      - SHADOW
      - RW live
@@ -518,7 +664,8 @@ time. Reset values apply on ``presetn``.
    * - 0x00C
      - STATUS
      - RO live, core
-     - [0] INPUT_ACTIVE, [1] HEAD_ACTIVE, [2] BLANKING, [3] STOPPED, [4] REF_VALID, [5] LINEAR
+     - [0] INPUT_ACTIVE, [1] HEAD_ACTIVE, [2] BLANKING, [3] STOPPED, [4] REF_VALID, [5] LINEAR,
+       [6] TRIPLE
    * - 0x010
      - EVENT
      - W1C
@@ -534,7 +681,8 @@ time. Reset values apply on ``presetn``.
    * - 0x01C
      - ECC_INJECT
      - W1S, self-clearing
-     - [0] STG_SINGLE, [1] STG_DOUBLE, [2] LBUF_SINGLE, [3] LBUF_DOUBLE (0)
+     - [0] STG_SINGLE, [1] STG_DOUBLE, [2] LBUF_SINGLE, [3] LBUF_DOUBLE, [4] LBUF_VS_SINGLE,
+       [5] LBUF_VS_DOUBLE (0)
    * - 0x020
      - WIDTH
      - pending
@@ -631,6 +779,30 @@ time. Reset values apply on ``presetn``.
      - PWL_NSEG
      - pending
      - [4:0] DEC (1), [12:8] ENC (1), [20:16] REF (1)
+   * - 0x0C0
+     - STAGGER_VS
+     - pending
+     - [3:0] 1 to 8 (8)
+   * - 0x0C4
+     - RATIO_VS
+     - pending
+     - [15:0] unsigned 9.7, long to very short (0x8000)
+   * - 0x0C8
+     - LEAN_LEVEL2
+     - pending
+     - [23:0] (0x80_0000)
+   * - 0x0CC
+     - LFM
+     - pending
+     - [5:0] MIN (16)
+   * - 0x0D0 + 4ch
+     - MOT2_A0..3
+     - pending
+     - [23:0] unsigned 16.8 (0)
+   * - 0x0E0 + 4ch
+     - MOT2_B0..3
+     - pending
+     - [31:0] (0)
    * - 0x100 + 8i
      - DEC_SEG_i_A
      - pending
@@ -693,7 +865,15 @@ frame set keeps its value and the frame reuses it.
 The commit clamps values: ``RATIO`` below 0x0080 becomes 0x0080 and above 0x8000 becomes 0x8000,
 ``WIDTH`` is limited to 8 to 3840 with bits [2:0] cleared (clearing them is a clamp too), ``HEIGHT`` to 3 to 4094, ``STAGGER`` to
 1 to 32 and then to the clamped ``HEIGHT - 1``. ``REF_BASE`` and ``REF_STRIDE`` enter the
-configuration set as byte values, with their low eight bits zero. Each clamp raises ``CFG_ERR``. The pending registers read back
+configuration set as byte values, with their low eight bits zero.
+
+A frame committed as a triple frame (``TRIPLE`` 1, ``LINEAR`` 0) is clamped further, after the
+values above. ``RATIO_VS`` below the clamped ``RATIO`` becomes ``RATIO``, and above 0x8000 becomes
+0x8000. ``STAGGER_VS`` is limited to 1 to 8 and then to ``min(32, HEIGHT - 1) - STAGGER`` with the
+clamped ``HEIGHT`` and ``STAGGER``. When that limit is below 1 (``STAGGER`` of 32, or of
+``HEIGHT - 1``), no triple order fits, and the frame is committed as a dual frame: its ``TRIPLE``
+bit in the frame set is 0, and ``STAGGER_VS`` counts as clamped. These clamps do not apply to dual
+and linear frames, which ignore ``STAGGER_VS`` and ``RATIO_VS``. Each clamp raises ``CFG_ERR``. The pending registers read back
 what software wrote.
 
 An APB write is part of a commit when it completes in a clock before the commit. A write that
@@ -740,8 +920,8 @@ Events and interrupt
      - LINEAR: automatic linear mode was entered
    * - 7
      - GAP_ERR
-     -
-     -
+     - 15
+     - DUAL: a triple frame fell back to dual
 
 Events are raised as follows. TRUNC_LINE and LONG_LINE are raised for every such line of an
 enabled frame, also after the frame has become bad. ORDER_ERR and GAP_ERR are raised for a frame's
@@ -749,7 +929,8 @@ first fault only. SOF_ERR is raised for every extra row and every early start of
 raised when a frame that has not yet started in the pipeline is dropped. A frame committed with
 ``ENABLE`` 0 raises nothing, but its start of frame still applies the early-start and drop rules to
 the frame before it. The line that starts with the start-of-frame beat is long row 0 whatever
-``TUSER[1]`` says. A line that starts in the clock in which the line-gap limit expires raises no gap
+``TUSER[2:1]`` says. LINEAR and DUAL are raised in the clock after the line that caused the
+fallback starts, at most once a frame. A line that starts in the clock in which the line-gap limit expires raises no gap
 error.
 
 ``EVENT`` bits are set by events and cleared by writing 1. FRAME_START is raised on every commit,
@@ -794,7 +975,7 @@ Counters
    * - 6
      - line-gap errors
      - 14
-     - clamped values (up to four a commit)
+     - clamped values (up to six a commit)
    * - 7
      - overflows
      -
@@ -809,10 +990,13 @@ Error injection
 
 Writing 1 to an ``ECC_INJECT`` bit arms it. The next word written to that memory has data bit 0
 inverted (single) or data bits 0 and 1 inverted (double) after its check bits are computed, and the
-bit then clears. For the line buffers, the next word written to any line of either exposure takes
-the error. When both the single and the double bit are armed and a long and a short word are
-written in one clock, the long word takes the double error and the short word the single one.
-Otherwise the long word is served first and the other bit waits for the next write.
+bit then clears. The stagger buffer bits apply to the next word written of any exposure. For the
+line buffers, ``LBUF_SINGLE`` and ``LBUF_DOUBLE`` apply to the next word written to any line of the
+long or short exposure. When both are armed and a long and a short word are written in one clock,
+the long word takes the double error and the short word the single one. Otherwise the long word is
+served first and the other bit waits for the next write. ``LBUF_VS_SINGLE`` and ``LBUF_VS_DOUBLE``
+apply to the next word written to a very-short line, and when both are armed the double error is
+served first.
 
 Statistics window
 -----------------
@@ -831,14 +1015,17 @@ Statistics window
    * - 0x1900 + 4z
      - zone z short count at or above ``CLIP_HI``
    * - 0x1A00
-     - [0] VALID: the bank's frame was good
+     - [0] VALID: the bank's frame was good. [1] VS_VALID: VALID, and the frame ran as a triple
+       frame
+   * - 0x1C00 + 4b
+     - very-short histogram bin b, zero when VS_VALID is 0
 
 The two banks swap at frame end. The finished bank can be read from the next start of frame until
 the following frame end. A read waits for the statistics unit, takes its answer into the response
 registers and completes in the next clock, so it has at least one wait state. A read that is
 waiting when the banks swap returns the bank it started on. The running bank starts every frame from zero. A bad frame that ends without
 FRAME_DONE (see `Bad frames`_) leaves the banks as they were, and its partial counts are dropped. Offsets from 0x1A04
-to 0x1FFC end with ``PSLVERR``. A read ends with ``PSLVERR`` and zero data when blanking or the core
+to 0x1BFC end with ``PSLVERR``. A read ends with ``PSLVERR`` and zero data when blanking or the core
 reset holds in its first access clock or in any clock in which it waits, and a read answered before
 then completes normally. Writes end with ``PSLVERR``.
 
@@ -869,14 +1056,18 @@ Errors and recovery
    * - AXI read or write error response
      - BYPASS from the next pixel issued to the end of the frame, no new reads, event. A write
        error also invalidates the reference
-   * - ratio, width, height or stagger out of range
+   * - ratio, width, height or stagger out of range, and in triple frames ``RATIO_VS`` or
+       ``STAGGER_VS``
      - clamped at commit, ``CFG_ERR``
+   * - exposure id 3
+     - line dropped, order error, frame bad
 
 A bad frame accepts no more lines until the next start of frame and frees its slots. Its statistics
 bank is marked invalid and the reference is invalid for the next frame. A bad frame no longer
 filters, so its fill pixels never wait for reference data.
 
-An uncorrectable word read from the stagger buffer is written into the line buffer with its check
+Every error applies to the lines of each exposure alike. An uncorrectable word read from the stagger
+buffer is written into the line buffer with its check
 bits poisoned, so it stays uncorrectable while it is in the window. ERROR is set on every output
 pixel with a tap taken from a decoded code of an uncorrectable word, and the tap takes the
 uncorrected data. Poisoned words are not counted again by the line buffer counters. The ECC counters count words
@@ -957,8 +1148,11 @@ Power
 =====
 
 Every data register loads only when its stage holds valid data. Each unit has its own clock gate,
-enabled only when the active mode uses the unit and the unit holds data: linear mode stops the
-short half of the line buffers and the motion detector, a frame that does not use the temporal
-filter stops it and the reference DMA, and ``STATS_EN`` 0 stops the statistics. Blanking runs from
+enabled only when the active mode uses the unit and the unit holds data. Dual frames stop the
+very-short line buffer plane with its decoders, stage 2 (its motion detector and merge) and the
+update path of the very-short histogram. Linear frames stop all of these and also the short line
+buffer plane and the stage-1 motion detector. A frame that does not use the temporal filter stops
+it and the reference DMA, and ``STATS_EN`` 0 stops the statistics. A frame that falls back
+(`Automatic fallback`_) stops the units of the mode it runs in. Blanking runs from
 frame end to the next start of frame. In blanking every SRAM sleeps and is not accessed, and only
 the APB path, the Q-channel and the input watch are clocked.

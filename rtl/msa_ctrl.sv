@@ -514,7 +514,7 @@ module msa_ctrl
   end
 
   // ecc injection, an arm in the clock of an acknowledge stays armed
-  assign ack = core_rst_early_n ? msa_inject_t'(inject_ack) : '0;
+  assign ack = core_rst_early_n ? msa_inject_t'({inject_ack, 2'b00}) : '0;
 
   always_comb begin
     inject_done                     = '0;
@@ -540,6 +540,8 @@ module msa_ctrl
     inject.stg_double  = inject_q[INJECT_STG_DOUBLE];
     inject.lbuf_single = inject_q[INJECT_LBUF_SINGLE];
     inject.lbuf_double = inject_q[INJECT_LBUF_DOUBLE];
+    inject.lbuf_vs_single = 1'b0;
+    inject.lbuf_vs_double = 1'b0;
   end
 
   // events, counters and interrupt

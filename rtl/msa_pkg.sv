@@ -6,6 +6,9 @@ package msa_pkg;
   localparam int unsigned MSA_MIN_WIDTH = 8;
   localparam int unsigned MSA_MIN_HEIGHT = 3;
   localparam int unsigned MSA_MAX_STAGGER = 32;
+  localparam int unsigned MSA_MAX_STAGGER_VS = 8;
+  // STAGGER + STAGGER_VS of a triple frame
+  localparam int unsigned MSA_MAX_DELAY = 32;
   localparam int unsigned MSA_COL_W = 12;
   localparam int unsigned MSA_ROW_W = 12;
 
@@ -21,12 +24,16 @@ package msa_pkg;
   // stream words
   localparam int unsigned MSA_PIX_PER_BEAT = 4;
   localparam int unsigned MSA_IN_DATA_W = MSA_PIX_PER_BEAT * MSA_CODE_W;
+  localparam int unsigned MSA_IN_USER_W = 3;
   localparam int unsigned MSA_CODES_PER_WORD = 8;
   localparam int unsigned MSA_WORD_DATA_W = MSA_CODES_PER_WORD * MSA_CODE_W;
   localparam int unsigned MSA_WORD_CHECK_W = 8;
   localparam int unsigned MSA_WORD_W = MSA_WORD_DATA_W + MSA_WORD_CHECK_W;
   localparam int unsigned MSA_WORDS_PER_LINE = MSA_MAX_WIDTH / MSA_CODES_PER_WORD;
   localparam int unsigned MSA_STAGGER_SLOTS = MSA_MAX_STAGGER + 3;
+  // slots of a triple frame: D long, STAGGER_VS short and one very-short line, and the next
+  // line of each exposure arriving while a triple is read
+  localparam int unsigned MSA_STAGGER_SLOTS_TRIPLE = MSA_MAX_DELAY + MSA_MAX_STAGGER_VS + 4;
   localparam int unsigned MSA_LBUF_LINES = 4;
   localparam int unsigned MSA_FRONT_OUT_W = 32;
   localparam int unsigned MSA_COMP_OUT_W = 16;
@@ -62,9 +69,12 @@ package msa_pkg;
   typedef logic [MSA_COL_W-1:0] msa_col_idx_t;
   typedef logic [MSA_ROW_W-1:0] msa_row_idx_t;
 
-  typedef enum logic {
-    MSA_EXP_LONG  = 1'b0,
-    MSA_EXP_SHORT = 1'b1
+  // exposure id of TUSER[2:1]; id 3 is illegal
+  typedef enum logic [1:0] {
+    MSA_EXP_LONG    = 2'd0,
+    MSA_EXP_SHORT   = 2'd1,
+    MSA_EXP_VSHORT  = 2'd2,
+    MSA_EXP_ILLEGAL = 2'd3
   } msa_exposure_e;
 
   typedef enum logic {
@@ -142,6 +152,15 @@ package msa_pkg;
     msa_dec_table_t               dec;
     msa_enc_table_t               enc;
     msa_ref_table_t               refc;
+    // three exposures and led-flicker mitigation
+    logic                         triple;
+    logic                         lfm;
+    logic [3:0]                   stagger_vs;
+    logic [15:0]                  ratio_vs;
+    logic [3:0][23:0]             mot2_a;
+    logic [3:0][31:0]             mot2_b;
+    logic [23:0]                  lean_level2;
+    logic [MSA_CONF_W-1:0]        lfm_min;
   } msa_cfg_t;
 
   // register map, byte addresses
@@ -177,6 +196,12 @@ package msa_pkg;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_DMA_LIMIT = 13'h098;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_STATS_ZONE = 13'h0A0;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_PWL_NSEG = 13'h0B0;
+  localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_STAGGER_VS = 13'h0C0;
+  localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_RATIO_VS = 13'h0C4;
+  localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_LEAN_LEVEL2 = 13'h0C8;
+  localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_LFM = 13'h0CC;
+  localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_MOT2_A0 = 13'h0D0;
+  localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_MOT2_B0 = 13'h0E0;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_DEC_SEG0 = 13'h100;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_ENC_SEG0 = 13'h180;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_REF_SEG0 = 13'h200;
@@ -202,10 +227,11 @@ package msa_pkg;
     MSA_EV_AXI_ERR     = 11,
     MSA_EV_CFG_ERR     = 12,
     MSA_EV_Q_DENY      = 13,
-    MSA_EV_LINEAR      = 14
+    MSA_EV_LINEAR      = 14,
+    MSA_EV_DUAL        = 15
   } msa_event_e;
 
-  localparam int unsigned MSA_NUM_EVENTS = 15;
+  localparam int unsigned MSA_NUM_EVENTS = 16;
 
   // counters, in address order from MSA_REG_CNT0
   typedef enum int unsigned {
@@ -247,6 +273,7 @@ package msa_pkg;
     logic       axi_rd_err;
     logic       axi_wr_err;
     logic       linear_auto;
+    logic       dual_auto;
   } msa_events_t;
 
   // ecc error injection, held by msa_ctrl until the unit acknowledges
@@ -255,6 +282,8 @@ package msa_pkg;
     logic stg_double;
     logic lbuf_single;
     logic lbuf_double;
+    logic lbuf_vs_single;
+    logic lbuf_vs_double;
   } msa_inject_t;
 
   // units with their own clock gate and run enable
@@ -269,6 +298,8 @@ package msa_pkg;
     logic refdma;
     logic stats;
     logic out;
+    logic lbuf_vshort;
+    logic stage2;
   } msa_unit_en_t;
 
   // live core state seen by msa_ctrl
@@ -278,6 +309,7 @@ package msa_pkg;
     logic blanking;
     logic ref_valid;
     logic linear;
+    logic triple;
   } msa_core_status_t;
 
   // head issue: one window column per clock, head row r feeds output row r - 2
@@ -294,6 +326,9 @@ package msa_pkg;
     msa_code_t    code_short;
     logic         err_long;
     logic         err_short;
+    logic         triple;
+    msa_code_t    code_vshort;
+    logic         err_vshort;
   } msa_issue_t;
 
   // pixel position and framing carried beside the data after the window
@@ -308,6 +343,7 @@ package msa_pkg;
     logic [1:0]   channel;
     msa_row_idx_t row;
     msa_col_idx_t col;
+    logic         triple;
   } msa_meta_t;
 
   // same-colour 3x3 taps, [row][col], index 1 is the centre, 0 is two rows or columns before
@@ -317,8 +353,10 @@ package msa_pkg;
     msa_meta_t meta;
     msa_tap3_t taps_long;
     msa_tap3_t taps_short;
+    msa_tap3_t taps_vshort;
   } msa_window_t;
 
+  // the stage-2 fields are loaded in triple frames only
   typedef struct packed {
     msa_meta_t   meta;
     msa_lin_t    long_px;
@@ -326,12 +364,25 @@ package msa_pkg;
     msa_out_t    short_norm;
     msa_weight_t clip_weight;
     logic        clipped;
+    logic        long_at_clip;
+    msa_lin_t    vshort_px;
+    msa_out_t    vshort_norm;
+    msa_weight_t short_clip_weight;
+    logic        short_at_clip;
   } msa_sat_t;
 
   typedef struct packed {
     msa_conf_t confidence;
     msa_lin_t  mean_long;
+    logic      flicker;
   } msa_motion_t;
+
+  // stage-2 detector: the short mean normalized by RATIO is the longer exposure's mean
+  typedef struct packed {
+    msa_conf_t confidence;
+    msa_out_t  mean_short;
+    logic      flicker;
+  } msa_motion2_t;
 
   typedef struct packed {
     msa_meta_t meta;
@@ -341,6 +392,7 @@ package msa_pkg;
 
   // side byte fields
   localparam int unsigned MSA_SIDE_CLIPPED = 4;
+  // MOTION also reports flicker and the stage-2 confidence in triple frames
   localparam int unsigned MSA_SIDE_MOTION = 5;
   localparam int unsigned MSA_SIDE_BYPASS = 6;
   localparam int unsigned MSA_SIDE_ERROR = 7;

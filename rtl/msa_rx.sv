@@ -93,7 +93,7 @@ module msa_rx
     if (accept) begin
       beat_data_q     <= s_axis_tdata;
       beat_sof_q      <= s_axis_tuser[0];
-      beat_exposure_q <= msa_exposure_e'(s_axis_tuser[1]);
+      beat_exposure_q <= msa_exposure_e'({1'b0, s_axis_tuser[1]});
       beat_last_q     <= s_axis_tlast;
     end
   end

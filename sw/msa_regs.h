@@ -34,6 +34,12 @@
 #define MSA_DMA_LIMIT_OFFSET      0x098u
 #define MSA_STATS_ZONE_OFFSET     0x0A0u
 #define MSA_PWL_NSEG_OFFSET       0x0B0u
+#define MSA_STAGGER_VS_OFFSET     0x0C0u
+#define MSA_RATIO_VS_OFFSET       0x0C4u
+#define MSA_LEAN_LEVEL2_OFFSET    0x0C8u
+#define MSA_LFM_OFFSET            0x0CCu
+#define MSA_MOT2_A_OFFSET(ch)     (0x0D0u + 4u * (ch))
+#define MSA_MOT2_B_OFFSET(ch)     (0x0E0u + 4u * (ch))
 #define MSA_DEC_SEG_A_OFFSET(i)   (0x100u + 8u * (i))
 #define MSA_DEC_SEG_B_OFFSET(i)   (0x104u + 8u * (i))
 #define MSA_ENC_SEG_A_OFFSET(i)   (0x180u + 8u * (i))
@@ -54,6 +60,8 @@
 #define MSA_STATS_ZONE_SHORT(z)   (0x1900u + 4u * (z))
 #define MSA_STATS_VALID_OFFSET    0x1A00u
 #define MSA_STATS_VALID_MASK      0x00000001u
+#define MSA_STATS_VS_VALID_MASK   0x00000002u
+#define MSA_STATS_HIST_VSHORT(b)  (0x1C00u + 4u * (b))
 #define MSA_STATS_HIST_BINS       256u
 #define MSA_STATS_ZONES           64u
 #define MSA_STATS_COUNT_MASK      0x00FFFFFFu
@@ -73,6 +81,10 @@
 #define MSA_CTRL_STATS_EN_MASK    0x00000008u
 #define MSA_CTRL_MOTION_SHIFT     4u
 #define MSA_CTRL_MOTION_MASK      0x00000010u
+#define MSA_CTRL_TRIPLE_SHIFT     5u
+#define MSA_CTRL_TRIPLE_MASK      0x00000020u
+#define MSA_CTRL_LFM_SHIFT        6u
+#define MSA_CTRL_LFM_MASK         0x00000040u
 #define MSA_CTRL_RESET            0x00000000u
 
 /* SHADOW */
@@ -93,6 +105,8 @@
 #define MSA_STATUS_REF_VALID_MASK      0x00000010u
 #define MSA_STATUS_LINEAR_SHIFT        5u
 #define MSA_STATUS_LINEAR_MASK         0x00000020u
+#define MSA_STATUS_TRIPLE_SHIFT        6u
+#define MSA_STATUS_TRIPLE_MASK         0x00000040u
 
 /* event bits, shared by EVENT, IRQ_ENABLE and IRQ_STATUS */
 #define MSA_EV_FRAME_START        0u
@@ -110,9 +124,10 @@
 #define MSA_EV_CFG_ERR            12u
 #define MSA_EV_Q_DENY             13u
 #define MSA_EV_LINEAR             14u
-#define MSA_NUM_EVENTS            15u
+#define MSA_EV_DUAL               15u
+#define MSA_NUM_EVENTS            16u
 #define MSA_EV_BIT(ev)            (1u << (ev))
-#define MSA_EV_ALL_MASK           0x00007FFFu
+#define MSA_EV_ALL_MASK           0x0000FFFFu
 #define MSA_EVENT_RESET           0x00000000u
 #define MSA_IRQ_ENABLE_RESET      0x00000000u
 
@@ -125,6 +140,10 @@
 #define MSA_ECC_INJECT_LBUF_SINGLE_MASK   0x00000004u
 #define MSA_ECC_INJECT_LBUF_DOUBLE_SHIFT  3u
 #define MSA_ECC_INJECT_LBUF_DOUBLE_MASK   0x00000008u
+#define MSA_ECC_INJECT_LBUF_VS_SINGLE_SHIFT 4u
+#define MSA_ECC_INJECT_LBUF_VS_SINGLE_MASK  0x00000010u
+#define MSA_ECC_INJECT_LBUF_VS_DOUBLE_SHIFT 5u
+#define MSA_ECC_INJECT_LBUF_VS_DOUBLE_MASK  0x00000020u
 #define MSA_ECC_INJECT_RESET              0x00000000u
 
 /* frame geometry */
@@ -146,6 +165,12 @@
 #define MSA_LINE_GAP_MAX_SHIFT    0u
 #define MSA_LINE_GAP_MAX_MASK     0x000FFFFFu
 #define MSA_LINE_GAP_MAX_RESET    0u
+#define MSA_STAGGER_VS_SHIFT      0u
+#define MSA_STAGGER_VS_MASK       0x0000000Fu
+#define MSA_STAGGER_VS_RESET      8u
+#define MSA_STAGGER_VS_MIN        1u
+#define MSA_STAGGER_VS_MAX        8u
+#define MSA_DELAY_MAX             32u
 
 /* CFA */
 #define MSA_CFA_PATTERN_SHIFT     0u
@@ -163,6 +188,10 @@
 #define MSA_RATIO_MIN             0x00000080u
 #define MSA_RATIO_MAX             0x00008000u
 #define MSA_RATIO_FRAC_BITS       7u
+#define MSA_RATIO_VS_SHIFT        0u
+#define MSA_RATIO_VS_MASK         0x0000FFFFu
+#define MSA_RATIO_VS_RESET        0x00008000u
+#define MSA_RATIO_VS_MAX          0x00008000u
 
 /* BLACK_LEVEL01 and BLACK_LEVEL23 */
 #define MSA_BLACK_LEVEL_LO_SHIFT  0u
@@ -196,6 +225,17 @@
 #define MSA_MOT_PARAM_RESET       0x00000000u
 #define MSA_LEAN_LEVEL_MASK       0x0000FFFFu
 #define MSA_LEAN_LEVEL_RESET      0x00008000u
+
+/* stage-2 noise model and led-flicker mitigation */
+#define MSA_MOT2_A_MASK           0x00FFFFFFu
+#define MSA_MOT2_A_RESET          0x00000000u
+#define MSA_MOT2_B_MASK           0xFFFFFFFFu
+#define MSA_MOT2_B_RESET          0x00000000u
+#define MSA_LEAN_LEVEL2_MASK      0x00FFFFFFu
+#define MSA_LEAN_LEVEL2_RESET     0x00800000u
+#define MSA_LFM_MIN_SHIFT         0u
+#define MSA_LFM_MIN_MASK          0x0000003Fu
+#define MSA_LFM_RESET             0x00000010u
 
 /* temporal filter */
 #define MSA_TNR_A_MASK            0x00FFFFFFu
