@@ -38,6 +38,9 @@ package msa_pkg;
   localparam int unsigned MSA_FRONT_OUT_W = 32;
   localparam int unsigned MSA_COMP_OUT_W = 16;
 
+  // merge latency from window to merged pixel, the longest mode's (triple)
+  localparam int unsigned MSA_MERGE_LATENCY = 20;
+
   // pwl tables
   localparam int unsigned MSA_PWL_SEGS = 16;
   localparam int unsigned MSA_SEG_W = 5;
