@@ -27,7 +27,7 @@ module msa_ctrl
     input  msa_events_t            events,
     input  msa_core_status_t       status,
     output msa_inject_t            inject,
-    input  logic             [3:0] inject_ack,
+    input  logic             [5:0] inject_ack,
     output msa_unit_en_t           run_en,
     output logic                   stopped,
     input  logic                   qreqn,
@@ -47,7 +47,7 @@ module msa_ctrl
   localparam int unsigned ADDR_W = MSA_APB_ADDR_W;
   localparam int unsigned STRB_W = DATA_W / 8;
   localparam int unsigned CLAMP_W = 3;
-  localparam int unsigned INJECT_W = 4;
+  localparam int unsigned INJECT_W = $bits(msa_inject_t);
 
   // address regions: 16 segments of two words, 16 counter words, four channel words
   localparam int unsigned TABLE_LSB = 7;
@@ -61,6 +61,8 @@ module msa_ctrl
   localparam int unsigned CTRL_TNR_EN = 2;
   localparam int unsigned CTRL_STATS_EN = 3;
   localparam int unsigned CTRL_MOTION = 4;
+  localparam int unsigned CTRL_TRIPLE = 5;
+  localparam int unsigned CTRL_LFM = 6;
   localparam int unsigned SHADOW_HOLD = 0;
   localparam int unsigned STATUS_INPUT_ACTIVE = 0;
   localparam int unsigned STATUS_HEAD_ACTIVE = 1;
@@ -68,10 +70,14 @@ module msa_ctrl
   localparam int unsigned STATUS_STOPPED = 3;
   localparam int unsigned STATUS_REF_VALID = 4;
   localparam int unsigned STATUS_LINEAR = 5;
+  localparam int unsigned STATUS_TRIPLE = 6;
+  localparam int unsigned STATUS_W = 7;
   localparam int unsigned INJECT_STG_SINGLE = 0;
   localparam int unsigned INJECT_STG_DOUBLE = 1;
   localparam int unsigned INJECT_LBUF_SINGLE = 2;
   localparam int unsigned INJECT_LBUF_DOUBLE = 3;
+  localparam int unsigned INJECT_LBUF_VS_SINGLE = 4;
+  localparam int unsigned INJECT_LBUF_VS_DOUBLE = 5;
   localparam int unsigned CFA_PATTERN = 0;
   localparam int unsigned CFA_PHASE_LSB = 1;
   localparam int unsigned HIGH_HALF_LSB = 16;
@@ -93,6 +99,9 @@ module msa_ctrl
   localparam logic [MSA_ROW_W-1:0] HEIGHT_MAX = MSA_ROW_W'(MSA_MAX_HEIGHT);
   localparam logic [5:0] STAGGER_MIN = 6'd1;
   localparam logic [5:0] STAGGER_MAX = 6'(MSA_MAX_STAGGER);
+  localparam logic [3:0] STAGGER_VS_MIN = 4'd1;
+  localparam logic [3:0] STAGGER_VS_MAX = 4'(MSA_MAX_STAGGER_VS);
+  localparam logic [MSA_ROW_W-1:0] DELAY_MAX = MSA_ROW_W'(MSA_MAX_DELAY);
   localparam int unsigned WIDTH_ALIGN_W = 3;
 
   function automatic msa_cfg_t reset_config();
@@ -114,6 +123,10 @@ module msa_ctrl
     value.wr_max      = 4'd8;
     value.zone_width  = MSA_COL_W'(480);
     value.zone_height = MSA_ROW_W'(270);
+    value.stagger_vs  = STAGGER_VS_MAX;
+    value.ratio_vs    = RATIO_MAX;
+    value.lean_level2 = 24'h80_0000;
+    value.lfm_min     = MSA_CONF_W'(16);
     value.dec_nseg    = MSA_SEG_W'(1);
     value.enc_nseg    = MSA_SEG_W'(1);
     value.ref_nseg    = MSA_SEG_W'(1);
@@ -128,6 +141,35 @@ module msa_ctrl
   localparam msa_cfg_t CFG_RESET = reset_config();
 
   typedef logic [DATA_W-1:0] word_t;
+
+  typedef struct packed {
+    logic aligned;
+    logic in_window;
+    logic dec;
+    logic enc;
+    logic refc;
+    logic mot_a;
+    logic mot_b;
+    logic mot2_a;
+    logic mot2_b;
+    logic counter;
+  } decode_t;
+
+  function automatic decode_t decode_address(input logic [ADDR_W-1:0] address);
+    decode_t result;
+    result.aligned = address[1:0] == 2'b00;
+    result.in_window = address >= MSA_REG_STATS_BASE;
+    result.dec = address[ADDR_W-1:TABLE_LSB] == MSA_REG_DEC_SEG0[ADDR_W-1:TABLE_LSB];
+    result.enc = address[ADDR_W-1:TABLE_LSB] == MSA_REG_ENC_SEG0[ADDR_W-1:TABLE_LSB];
+    result.refc = address[ADDR_W-1:TABLE_LSB] == MSA_REG_REF_SEG0[ADDR_W-1:TABLE_LSB];
+    result.mot_a = address[ADDR_W-1:CHANNEL_LSB] == MSA_REG_MOT_A0[ADDR_W-1:CHANNEL_LSB];
+    result.mot_b = address[ADDR_W-1:CHANNEL_LSB] == MSA_REG_MOT_B0[ADDR_W-1:CHANNEL_LSB];
+    result.mot2_a = address[ADDR_W-1:CHANNEL_LSB] == MSA_REG_MOT2_A0[ADDR_W-1:CHANNEL_LSB];
+    result.mot2_b = address[ADDR_W-1:CHANNEL_LSB] == MSA_REG_MOT2_B0[ADDR_W-1:CHANNEL_LSB];
+    result.counter = address[ADDR_W-1:COUNTER_LSB] == MSA_REG_CNT0[ADDR_W-1:COUNTER_LSB] &&
+        32'(address[COUNTER_LSB-1:2]) < MSA_NUM_COUNTERS;
+    return result;
+  endfunction
 
   logic                                              psel;
   logic                                              access;
@@ -145,6 +187,9 @@ module msa_ctrl
   logic                                              counter_region;
   logic                                              mot_a_region;
   logic                                              mot_b_region;
+  logic                                              mot2_a_region;
+  logic                                              mot2_b_region;
+  decode_t                                           decode_q;
   logic        [                 3:0]                seg;
   logic        [                 3:0]                counter_index;
   logic        [                 1:0]                channel;
@@ -159,6 +204,9 @@ module msa_ctrl
   logic                                              respond;
   logic                                              error;
   logic                                              write_fire;
+  logic                                              write_q;
+  word_t                                             merged_value;
+  logic        [  MSA_NUM_EVENTS-1:0]                merged_ones;
   word_t                                             read_data;
   logic                                              pready_q;
   logic                                              pslverr_q;
@@ -188,8 +236,9 @@ module msa_ctrl
   logic        [MSA_NUM_COUNTERS-1:0][MSA_CNT_W-1:0] counters;
   logic                                              q_deny_event;
   logic        [   COUNTER_SLOTS-1:0][MSA_CNT_W-1:0] counter_words;
-  logic        [                 5:0]                status_bits;
+  logic        [        STATUS_W-1:0]                status_bits;
   logic                                              linear_pipe;
+  logic                                              triple_pipe;
   logic                                              tnr_pipe;
   logic                                              tnr_frame;
 
@@ -201,11 +250,12 @@ module msa_ctrl
   assign pwdata = apb_req_i.pwdata;
   assign pstrb  = apb_req_i.pstrb;
 
-  // The address is taken in the setup phase, so the access phase decodes it from a register.
-  // Every setup phase loads it before an access reads it, so it needs no reset.
+  // The address and its decode are taken in the setup phase, so the access phase works from
+  // registers. Every setup phase loads them before an access reads them, so they need no reset.
   always_ff @(posedge clk) begin
     if (setup) begin
-      addr <= apb_req_i.paddr;
+      addr     <= apb_req_i.paddr;
+      decode_q <= decode_address(apb_req_i.paddr);
     end
   end
 
@@ -214,16 +264,17 @@ module msa_ctrl
   end
 
   // address decode
-  assign aligned = addr[1:0] == 2'b00;
-  assign in_window = addr >= MSA_REG_STATS_BASE;
-  assign dec_region = addr[ADDR_W-1:TABLE_LSB] == MSA_REG_DEC_SEG0[ADDR_W-1:TABLE_LSB];
-  assign enc_region = addr[ADDR_W-1:TABLE_LSB] == MSA_REG_ENC_SEG0[ADDR_W-1:TABLE_LSB];
-  assign ref_region = addr[ADDR_W-1:TABLE_LSB] == MSA_REG_REF_SEG0[ADDR_W-1:TABLE_LSB];
-  assign mot_a_region = addr[ADDR_W-1:CHANNEL_LSB] == MSA_REG_MOT_A0[ADDR_W-1:CHANNEL_LSB];
-  assign mot_b_region = addr[ADDR_W-1:CHANNEL_LSB] == MSA_REG_MOT_B0[ADDR_W-1:CHANNEL_LSB];
+  assign aligned = decode_q.aligned;
+  assign in_window = decode_q.in_window;
+  assign dec_region = decode_q.dec;
+  assign enc_region = decode_q.enc;
+  assign ref_region = decode_q.refc;
+  assign mot_a_region = decode_q.mot_a;
+  assign mot_b_region = decode_q.mot_b;
+  assign mot2_a_region = decode_q.mot2_a;
+  assign mot2_b_region = decode_q.mot2_b;
+  assign counter_region = decode_q.counter;
   assign counter_index = addr[COUNTER_LSB-1:2];
-  assign counter_region = addr[ADDR_W-1:COUNTER_LSB] == MSA_REG_CNT0[ADDR_W-1:COUNTER_LSB]
-      && 32'(counter_index) < MSA_NUM_COUNTERS;
   assign seg = addr[TABLE_LSB-1:3];
   assign seg_high = addr[2];
   assign channel = addr[CHANNEL_LSB-1:2];
@@ -260,6 +311,10 @@ module msa_ctrl
       reg_data[23:0] = pending_q.mot_a[channel];
     end else if (mot_b_region) begin
       reg_data = pending_q.mot_b[channel];
+    end else if (mot2_a_region) begin
+      reg_data[23:0] = pending_q.mot2_a[channel];
+    end else if (mot2_b_region) begin
+      reg_data = pending_q.mot2_b[channel];
     end else if (counter_region) begin
       reg_data[MSA_CNT_W-1:0] = counter_words[counter_index];
     end else begin
@@ -271,9 +326,11 @@ module msa_ctrl
           reg_data[CTRL_TNR_EN]   = pending_q.tnr_en;
           reg_data[CTRL_STATS_EN] = pending_q.stats_en;
           reg_data[CTRL_MOTION]   = pending_q.motion_en;
+          reg_data[CTRL_TRIPLE]   = pending_q.triple;
+          reg_data[CTRL_LFM]      = pending_q.lfm;
         end
         MSA_REG_SHADOW: reg_data[SHADOW_HOLD] = shadow_hold_q;
-        MSA_REG_STATUS: reg_data[5:0] = status_bits;
+        MSA_REG_STATUS: reg_data[STATUS_W-1:0] = status_bits;
         MSA_REG_EVENT: reg_data[MSA_NUM_EVENTS-1:0] = event_status;
         MSA_REG_IRQ_ENABLE: reg_data[MSA_NUM_EVENTS-1:0] = irq_enable;
         MSA_REG_IRQ_STATUS: reg_data[MSA_NUM_EVENTS-1:0] = event_status & irq_enable;
@@ -327,6 +384,10 @@ module msa_ctrl
           reg_data[ENC_NSEG_LSB+:MSA_SEG_W] = pending_q.enc_nseg;
           reg_data[REF_NSEG_LSB+:MSA_SEG_W] = pending_q.ref_nseg;
         end
+        MSA_REG_STAGGER_VS: reg_data[3:0] = pending_q.stagger_vs;
+        MSA_REG_RATIO_VS: reg_data[15:0] = pending_q.ratio_vs;
+        MSA_REG_LEAN_LEVEL2: reg_data[23:0] = pending_q.lean_level2;
+        MSA_REG_LFM: reg_data[MSA_CONF_W-1:0] = pending_q.lfm_min;
         default: reg_hit = 1'b0;
       endcase
     end
@@ -393,10 +454,29 @@ module msa_ctrl
   assign stats_req.addr = addr;
 
   // register writes
-  // writes take effect in the clock that the transfer completes
-  assign write_fire = access & pwrite & pready_q & apb_rst_early_n & ~in_window & aligned;
-  assign write_value = (reg_data & ~byte_mask) | (pwdata & byte_mask);
-  assign write_ones = pwdata[MSA_NUM_EVENTS-1:0] & byte_mask[MSA_NUM_EVENTS-1:0];
+  // A write is sampled with its response in the first access clock and takes effect in the
+  // clock that the transfer completes. The enables come from registers, so PSEL and the decode
+  // stay out of the pending set's load path. The value is merged from the register in the
+  // sampling clock, which only a completing APB write could change.
+  assign merged_value = (reg_data & ~byte_mask) | (pwdata & byte_mask);
+  assign merged_ones = pwdata[MSA_NUM_EVENTS-1:0] & byte_mask[MSA_NUM_EVENTS-1:0];
+
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= respond & pwrite & ~in_window & aligned;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (respond && pwrite) begin
+      write_value <= merged_value;
+      write_ones  <= merged_ones;
+    end
+  end
+
+  assign write_fire = write_q & apb_rst_early_n;
 
   always_ff @(posedge clk or negedge apb_rst_n) begin
     if (!apb_rst_n) begin
@@ -427,6 +507,10 @@ module msa_ctrl
         pending_q.mot_a[channel] <= write_value[23:0];
       end else if (mot_b_region) begin
         pending_q.mot_b[channel] <= write_value;
+      end else if (mot2_a_region) begin
+        pending_q.mot2_a[channel] <= write_value[23:0];
+      end else if (mot2_b_region) begin
+        pending_q.mot2_b[channel] <= write_value;
       end else begin
         case (addr)
           MSA_REG_CTRL: begin
@@ -435,6 +519,8 @@ module msa_ctrl
             pending_q.tnr_en       <= write_value[CTRL_TNR_EN];
             pending_q.stats_en     <= write_value[CTRL_STATS_EN];
             pending_q.motion_en    <= write_value[CTRL_MOTION];
+            pending_q.triple       <= write_value[CTRL_TRIPLE];
+            pending_q.lfm          <= write_value[CTRL_LFM];
           end
           MSA_REG_WIDTH: pending_q.width <= write_value[MSA_COL_W-1:0];
           MSA_REG_HEIGHT: pending_q.height <= write_value[MSA_ROW_W-1:0];
@@ -491,6 +577,10 @@ module msa_ctrl
             pending_q.enc_nseg <= write_value[ENC_NSEG_LSB+:MSA_SEG_W];
             pending_q.ref_nseg <= write_value[REF_NSEG_LSB+:MSA_SEG_W];
           end
+          MSA_REG_STAGGER_VS: pending_q.stagger_vs <= write_value[3:0];
+          MSA_REG_RATIO_VS: pending_q.ratio_vs <= write_value[15:0];
+          MSA_REG_LEAN_LEVEL2: pending_q.lean_level2 <= write_value[23:0];
+          MSA_REG_LFM: pending_q.lfm_min <= write_value[MSA_CONF_W-1:0];
           default: ;
         endcase
       end
@@ -514,7 +604,7 @@ module msa_ctrl
   end
 
   // ecc injection, an arm in the clock of an acknowledge stays armed
-  assign ack = core_rst_early_n ? msa_inject_t'({inject_ack, 2'b00}) : '0;
+  assign ack = core_rst_early_n ? msa_inject_t'(inject_ack) : '0;
 
   always_comb begin
     inject_done                     = '0;
@@ -522,6 +612,8 @@ module msa_ctrl
     inject_done[INJECT_STG_DOUBLE]  = ack.stg_double;
     inject_done[INJECT_LBUF_SINGLE] = ack.lbuf_single;
     inject_done[INJECT_LBUF_DOUBLE] = ack.lbuf_double;
+    inject_done[INJECT_LBUF_VS_SINGLE] = ack.lbuf_vs_single;
+    inject_done[INJECT_LBUF_VS_DOUBLE] = ack.lbuf_vs_double;
   end
 
   assign inject_set = (write_fire && addr == MSA_REG_ECC_INJECT) ? write_ones[INJECT_W-1:0] : '0;
@@ -540,8 +632,8 @@ module msa_ctrl
     inject.stg_double  = inject_q[INJECT_STG_DOUBLE];
     inject.lbuf_single = inject_q[INJECT_LBUF_SINGLE];
     inject.lbuf_double = inject_q[INJECT_LBUF_DOUBLE];
-    inject.lbuf_vs_single = 1'b0;
-    inject.lbuf_vs_double = 1'b0;
+    inject.lbuf_vs_single = inject_q[INJECT_LBUF_VS_SINGLE];
+    inject.lbuf_vs_double = inject_q[INJECT_LBUF_VS_DOUBLE];
   end
 
   // events, counters and interrupt
@@ -567,6 +659,13 @@ module msa_ctrl
   always_comb begin
     logic [MSA_ROW_W-1:0] stagger_limit;
     logic [5:0] stagger_range;
+    logic [MSA_ROW_W-1:0] delay_limit;
+    logic [MSA_ROW_W-1:0] stagger_vs_limit;
+    logic [3:0] stagger_vs_range;
+    logic triple_commit;
+    logic no_triple_fit;
+    logic ratio_vs_clamp;
+    logic stagger_vs_clamp;
 
     clamped = pending_q;
 
@@ -588,10 +687,44 @@ module msa_ctrl
     if (MSA_ROW_W'(stagger_range) > stagger_limit) clamped.stagger = stagger_limit[5:0];
     else clamped.stagger = stagger_range;
 
+    // triple frames
+    // STAGGER_VS is limited so that STAGGER + STAGGER_VS fits both 32 and the height. When no
+    // value fits, the frame is committed as a dual frame and STAGGER_VS counts as clamped.
+    triple_commit = pending_q.triple & ~pending_q.linear_force;
+    clamped.triple = triple_commit;
+
+    if (pending_q.ratio_vs < clamped.ratio) clamped.ratio_vs = clamped.ratio;
+    else if (pending_q.ratio_vs > RATIO_MAX) clamped.ratio_vs = RATIO_MAX;
+
+    if (pending_q.stagger_vs < STAGGER_VS_MIN) stagger_vs_range = STAGGER_VS_MIN;
+    else if (pending_q.stagger_vs > STAGGER_VS_MAX) stagger_vs_range = STAGGER_VS_MAX;
+    else stagger_vs_range = pending_q.stagger_vs;
+
+    delay_limit = (stagger_limit < DELAY_MAX) ? stagger_limit : DELAY_MAX;
+    stagger_vs_limit = delay_limit - MSA_ROW_W'(clamped.stagger);
+    no_triple_fit = stagger_vs_limit == '0;
+    if (no_triple_fit) begin
+      clamped.triple = 1'b0;
+      clamped.stagger_vs = stagger_vs_range;
+    end else if (MSA_ROW_W'(stagger_vs_range) > stagger_vs_limit) begin
+      clamped.stagger_vs = stagger_vs_limit[3:0];
+    end else begin
+      clamped.stagger_vs = stagger_vs_range;
+    end
+
+    if (!triple_commit) begin
+      clamped.ratio_vs   = pending_q.ratio_vs;
+      clamped.stagger_vs = pending_q.stagger_vs;
+    end
+
+    ratio_vs_clamp = triple_commit & (clamped.ratio_vs != pending_q.ratio_vs);
+    stagger_vs_clamp = triple_commit & (no_triple_fit | (clamped.stagger_vs != pending_q.stagger_vs));
+
     clamp_count = CLAMP_W'(clamped.ratio != pending_q.ratio) +
         CLAMP_W'(clamped.width != pending_q.width) +
         CLAMP_W'(clamped.height != pending_q.height) +
-        CLAMP_W'(clamped.stagger != pending_q.stagger);
+        CLAMP_W'(clamped.stagger != pending_q.stagger) +
+        CLAMP_W'(ratio_vs_clamp) + CLAMP_W'(stagger_vs_clamp);
   end
 
   // configuration sets
@@ -677,6 +810,7 @@ module msa_ctrl
     status_bits[STATUS_STOPPED]      = stopped;
     status_bits[STATUS_REF_VALID]    = status.ref_valid;
     status_bits[STATUS_LINEAR]       = status.linear;
+    status_bits[STATUS_TRIPLE]       = status.triple;
   end
 
   // unit run enables
@@ -684,6 +818,7 @@ module msa_ctrl
   // runs when either is enabled. The reference DMA prefetches for the frame set, and the
   // statistics unit also runs for a window read.
   assign linear_pipe = pipe_q.linear_force | status.linear;
+  assign triple_pipe = pipe_q.triple & ~linear_pipe;
   assign tnr_pipe = pipe_q.enable & pipe_q.tnr_en;
   assign tnr_frame = frame_q.enable & frame_q.tnr_en;
 
@@ -699,6 +834,8 @@ module msa_ctrl
     run_en.refdma = ~stopped & (tnr_pipe | tnr_frame);
     run_en.stats = ~stopped & ((pipe_q.enable & pipe_q.stats_en) | stats_req.valid);
     run_en.out = ~stopped & pipe_q.enable;
+    run_en.lbuf_vshort = ~stopped & pipe_q.enable & triple_pipe;
+    run_en.stage2 = ~stopped & pipe_q.enable & triple_pipe;
   end
 
   // assertions
@@ -762,7 +899,11 @@ module msa_ctrl
           && frame_q.width[WIDTH_ALIGN_W-1:0] == '0
           && frame_q.height >= HEIGHT_MIN
           && frame_q.stagger >= STAGGER_MIN
-          && MSA_ROW_W'(frame_q.stagger) < frame_q.height);
+          && MSA_ROW_W'(frame_q.stagger) < frame_q.height
+          && (!frame_q.triple || (frame_q.ratio_vs inside {[frame_q.ratio : RATIO_MAX]}
+              && frame_q.stagger_vs inside {[STAGGER_VS_MIN : STAGGER_VS_MAX]}
+              && MSA_ROW_W'(frame_q.stagger) + MSA_ROW_W'(frame_q.stagger_vs) <= DELAY_MAX
+              && MSA_ROW_W'(frame_q.stagger) + MSA_ROW_W'(frame_q.stagger_vs) < frame_q.height)));
 
   a_commit_disabled_frame :
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)

@@ -53,6 +53,7 @@ module msa_ctrl_event
     event_raw[MSA_EV_CFG_ERR]     = |clamp_count;
     event_raw[MSA_EV_Q_DENY]      = q_deny;
     event_raw[MSA_EV_LINEAR]      = events.linear_auto;
+    event_raw[MSA_EV_DUAL]        = events.dual_auto;
   end
 
   // counter increments

@@ -22,9 +22,9 @@ package ctrl_spec_pkg;
   } reg_info_t;
 
   localparam int unsigned WORDS = 1024;
-  localparam int unsigned EVENT_BITS = 15;
+  localparam int unsigned EVENT_BITS = 16;
   localparam int unsigned COUNTERS = 15;
-  localparam bit [31:0] EVENT_MASK = 32'h0000_7FFF;
+  localparam bit [31:0] EVENT_MASK = 32'h0000_FFFF;
 
   // the register table of the interface specification
   function automatic reg_info_t reg_info(input bit [12:0] addr);
@@ -34,6 +34,8 @@ package ctrl_spec_pkg;
     if (addr >= 13'h1000) return '{KIND_WINDOW, 32'h0, 32'h0};
     if (addr >= 13'h050 && addr <= 13'h05C) return '{KIND_PENDING, 32'h00FF_FFFF, 32'h0};
     if (addr >= 13'h060 && addr <= 13'h06C) return '{KIND_PENDING, 32'hFFFF_FFFF, 32'h0};
+    if (addr >= 13'h0D0 && addr <= 13'h0DC) return '{KIND_PENDING, 32'h00FF_FFFF, 32'h0};
+    if (addr >= 13'h0E0 && addr <= 13'h0EC) return '{KIND_PENDING, 32'hFFFF_FFFF, 32'h0};
     if (addr >= 13'h100 && addr <= 13'h17C) begin
       return addr[2] ?
       '{KIND_PENDING, 32'h0000_FFFF, 32'h0}
@@ -58,13 +60,13 @@ package ctrl_spec_pkg;
     if (addr >= 13'h300 && addr <= 13'h338) return '{KIND_COUNTER, 32'h0, 32'h0};
     case (addr)
       13'h000: info = '{KIND_ID, 32'h0, 32'h0};
-      13'h004: info = '{KIND_PENDING, 32'h0000_001F, 32'h0};
+      13'h004: info = '{KIND_PENDING, 32'h0000_007F, 32'h0};
       13'h008: info = '{KIND_SHADOW, 32'h0000_0001, 32'h0};
       13'h00C: info = '{KIND_STATUS, 32'h0, 32'h0};
       13'h010: info = '{KIND_EVENT, EVENT_MASK, 32'h0};
       13'h014: info = '{KIND_IRQ_ENABLE, EVENT_MASK, 32'h0};
       13'h018: info = '{KIND_IRQ_STATUS, 32'h0, 32'h0};
-      13'h01C: info = '{KIND_INJECT, 32'h0000_000F, 32'h0};
+      13'h01C: info = '{KIND_INJECT, 32'h0000_003F, 32'h0};
       13'h020: info = '{KIND_PENDING, 32'h0000_0FFF, 32'd3840};
       13'h024: info = '{KIND_PENDING, 32'h0000_0FFF, 32'd2160};
       13'h028: info = '{KIND_PENDING, 32'h0000_003F, 32'd32};
@@ -87,6 +89,10 @@ package ctrl_spec_pkg;
       13'h098: info = '{KIND_PENDING, 32'h0000_0F0F, 32'h0000_0808};
       13'h0A0: info = '{KIND_PENDING, 32'h0FFF_0FFF, 32'h010E_01E0};
       13'h0B0: info = '{KIND_PENDING, 32'h001F_1F1F, 32'h0001_0101};
+      13'h0C0: info = '{KIND_PENDING, 32'h0000_000F, 32'd8};
+      13'h0C4: info = '{KIND_PENDING, 32'h0000_FFFF, 32'h0000_8000};
+      13'h0C8: info = '{KIND_PENDING, 32'h00FF_FFFF, 32'h0080_0000};
+      13'h0CC: info = '{KIND_PENDING, 32'h0000_003F, 32'd16};
       default: info = '{KIND_UNMAPPED, 32'h0, 32'h0};
     endcase
     return info;
@@ -101,6 +107,16 @@ package ctrl_spec_pkg;
     c.tnr_en         = image['h004/4][2];
     c.stats_en       = image['h004/4][3];
     c.motion_en      = image['h004/4][4];
+    c.triple         = image['h004/4][5];
+    c.lfm            = image['h004/4][6];
+    c.stagger_vs     = image['h0C0/4][3:0];
+    c.ratio_vs       = image['h0C4/4][15:0];
+    c.lean_level2    = image['h0C8/4][23:0];
+    c.lfm_min        = image['h0CC/4][5:0];
+    for (int ch = 0; ch < 4; ch++) begin
+      c.mot2_a[ch] = image['h0D0/4+ch][23:0];
+      c.mot2_b[ch] = image['h0E0/4+ch];
+    end
     c.width          = image['h020/4][11:0];
     c.height         = image['h024/4][11:0];
     c.stagger        = image['h028/4][5:0];
@@ -182,6 +198,29 @@ package ctrl_spec_pkg;
     if (stagger > height - 1) stagger = height - 1;
     c.stagger = 6'(stagger);
     if (c.stagger != raw.stagger) clamps++;
+    // a triple commit: RATIO_VS from the clamped RATIO to 0x8000, STAGGER_VS from 1 to 8 and
+    // then to min(32, HEIGHT - 1) - STAGGER, and a dual frame when that limit is below 1
+    c.triple = raw.triple && !raw.linear_force;
+    if (c.triple) begin
+      int unsigned stagger_vs;
+      int unsigned limit;
+      if (raw.ratio_vs < c.ratio) c.ratio_vs = c.ratio;
+      if (raw.ratio_vs > 16'h8000) c.ratio_vs = 16'h8000;
+      if (c.ratio_vs != raw.ratio_vs) clamps++;
+      stagger_vs = raw.stagger_vs;
+      if (stagger_vs < 1) stagger_vs = 1;
+      if (stagger_vs > 8) stagger_vs = 8;
+      limit = ((height - 1) < 32 ? (height - 1) : 32) - stagger;
+      if (limit < 1) begin
+        c.triple = 1'b0;
+        c.stagger_vs = 4'(stagger_vs);
+        clamps++;
+      end else begin
+        if (stagger_vs > limit) stagger_vs = limit;
+        c.stagger_vs = 4'(stagger_vs);
+        if (c.stagger_vs != raw.stagger_vs) clamps++;
+      end
+    end
     return c;
   endfunction
 

@@ -55,7 +55,7 @@ module tb;
   msa_events_t            events;
   msa_core_status_t       status;
   msa_inject_t            inject;
-  logic             [3:0] inject_ack;
+  logic             [5:0] inject_ack;
   msa_unit_en_t           run_en;
   logic                   stopped;
   logic                   qreqn;
@@ -180,7 +180,7 @@ module tb;
   msa_events_t       hook_events = '0;
   logic              hook_commit = 1'b0;
   logic              hook_pipe_load = 1'b0;
-  logic        [3:0] hook_ack = '0;
+  logic        [5:0] hook_ack = '0;
   int                last_wait_cycles;
 
   task automatic hook_step(input int clock_index);
@@ -313,9 +313,9 @@ module tb;
 
   // register model, written from the register table of the interface specification
   bit       [31:0] m_image                 [   WORDS];
-  bit       [14:0] m_event;
-  bit       [14:0] m_irq_enable;
-  bit       [ 3:0] m_inject;
+  bit       [15:0] m_event;
+  bit       [15:0] m_irq_enable;
+  bit       [ 5:0] m_inject;
   bit       [15:0] m_counter               [COUNTERS];
   bit              m_irq;
   msa_cfg_t        m_pending;
@@ -355,7 +355,8 @@ module tb;
 
   function automatic bit [31:0] status_word();
     return {
-      26'h0,
+      25'h0,
+      status.triple,
       status.linear,
       status.ref_valid,
       stopped,
@@ -372,20 +373,21 @@ module tb;
       KIND_ID: return ID_VALUE;
       KIND_PENDING, KIND_SHADOW: return m_image[addr>>2];
       KIND_STATUS: return status_word();
-      KIND_EVENT: return {17'h0, m_event};
-      KIND_IRQ_ENABLE: return {17'h0, m_irq_enable};
-      KIND_IRQ_STATUS: return {17'h0, m_event & m_irq_enable};
-      KIND_INJECT: return {28'h0, m_inject};
+      KIND_EVENT: return {16'h0, m_event};
+      KIND_IRQ_ENABLE: return {16'h0, m_irq_enable};
+      KIND_IRQ_STATUS: return {16'h0, m_event & m_irq_enable};
+      KIND_INJECT: return {26'h0, m_inject};
       KIND_COUNTER: return {16'h0, m_counter[(addr-13'h300)>>2]};
       default: return 32'h0;
     endcase
   endfunction
 
-  function automatic bit [3:0] ack_bits(input logic [3:0] ack);
+  function automatic bit [5:0] ack_bits(input logic [5:0] ack);
     msa_inject_t ack_struct;
     ack_struct = msa_inject_t'(ack);
     return {
-      ack_struct.lbuf_double, ack_struct.lbuf_single, ack_struct.stg_double, ack_struct.stg_single
+      ack_struct.lbuf_vs_double, ack_struct.lbuf_vs_single, ack_struct.lbuf_double,
+      ack_struct.lbuf_single, ack_struct.stg_double, ack_struct.stg_single
     };
   endfunction
 
@@ -418,10 +420,10 @@ module tb;
     bit                  rsp_error;
     bit           [31:0] rsp_data;
     bit           [31:0] mask;
-    bit           [14:0] event_set;
-    bit           [14:0] event_clear;
-    bit           [ 3:0] inject_set;
-    bit           [ 3:0] inject_done;
+    bit           [15:0] event_set;
+    bit           [15:0] event_clear;
+    bit           [ 5:0] inject_set;
+    bit           [ 5:0] inject_done;
     int unsigned         increment       [COUNTERS];
     bit                  counter_clear   [COUNTERS];
     bit                  capture;
@@ -470,6 +472,8 @@ module tb;
       inject_expected.stg_double  = m_inject[1];
       inject_expected.lbuf_single = m_inject[2];
       inject_expected.lbuf_double = m_inject[3];
+      inject_expected.lbuf_vs_single = m_inject[4];
+      inject_expected.lbuf_vs_double = m_inject[5];
       if (inject !== inject_expected) fail("inject differs from ECC_INJECT");
       if (qactive !== (s_axis_tvalid || apb_req.psel || m_active)) fail("qactive");
       if (ref_key_same !== m_key_same)
@@ -490,6 +494,8 @@ module tb;
                                               (cfg_frame.enable && cfg_frame.tnr_en));
       run_expected.stats = !stopped && ((cfg_pipe.enable && cfg_pipe.stats_en) || stats_req.valid);
       run_expected.out = !stopped && cfg_pipe.enable;
+      run_expected.lbuf_vshort = !stopped && cfg_pipe.enable && cfg_pipe.triple && !linear;
+      run_expected.stage2 = !stopped && cfg_pipe.enable && cfg_pipe.triple && !linear;
       if (core_entering) run_expected.rx = run_en.rx;
       if (run_en !== run_expected) fail($sformatf("run_en %b, expected %b", run_en, run_expected));
 
@@ -555,10 +561,10 @@ module tb;
               m_image[apb_req.paddr>>2] = ((m_image[apb_req.paddr>>2] & ~mask) |
                                            (apb_req.pwdata & mask)) & info.mask;
             end
-            KIND_EVENT: event_clear = 15'(apb_req.pwdata & mask);
+            KIND_EVENT: event_clear = 16'(apb_req.pwdata & mask);
             KIND_IRQ_ENABLE:
-            m_irq_enable = 15'(((m_irq_enable & ~mask) | (apb_req.pwdata & mask)) & info.mask);
-            KIND_INJECT: inject_set = 4'(apb_req.pwdata & mask);
+            m_irq_enable = 16'(((m_irq_enable & ~mask) | (apb_req.pwdata & mask)) & info.mask);
+            KIND_INJECT: inject_set = 6'(apb_req.pwdata & mask);
             KIND_COUNTER: counter_clear[(apb_req.paddr-13'h300)>>2] = 1'b1;
             default: ;
           endcase
@@ -589,6 +595,7 @@ module tb;
         event_set[MSA_EV_AXI_ERR]     = events.axi_rd_err || events.axi_wr_err;
         event_set[MSA_EV_CFG_ERR]     = clamps_now > 0;
         event_set[MSA_EV_LINEAR]      = events.linear_auto;
+        event_set[MSA_EV_DUAL]        = events.dual_auto;
         increment[MSA_CNT_FRAME]      = events.frame_done;
         increment[MSA_CNT_BAD_FRAME]  = events.frame_bad;
         increment[MSA_CNT_TRUNC]      = events.trunc_line;
@@ -605,7 +612,7 @@ module tb;
         increment[MSA_CNT_AXI_WR]     = events.axi_wr_err;
         increment[MSA_CNT_CFG]        = clamps_now;
       end
-      inject_done = capture ? ack_bits(inject_ack) : 4'h0;
+      inject_done = capture ? ack_bits(inject_ack) : 6'h0;
 
       m_event = (m_event & ~event_clear) | event_set;
       for (int n = 0; n < COUNTERS; n++)
@@ -785,7 +792,8 @@ module tb;
     for (int bit_index = 0; bit_index < MSA_NUM_EVENTS; bit_index++) expected.push_back(bit_index);
     expected.push_back(MSA_NUM_COUNTERS);
     for (int index = 0; index < MSA_NUM_COUNTERS; index++) expected.push_back(index);
-    expected = {expected, 32'h1A00, 32'h0080, 32'h8000, 8, 3840, 3, 4094, 1, 32, 32'h3F};
+    expected = {expected, 32'h1A00, 32'h0080, 32'h8000, 8, 3840, 3, 4094, 1, 32, 32'h7F};
+    expected = {expected, 32'h2, 1, 8, 32'h8000};
     expect_equal(ctrl_header_named(), expected.size(), "header constant count");
     for (int index = 0; index < expected.size() && index < ctrl_header_named(); index++) begin
       expect_equal(ctrl_header_named_value(index), expected[index], $sformatf(
@@ -793,6 +801,8 @@ module tb;
     end
     // the package enumerations follow the event and counter tables in order
     expect_equal(MSA_EV_Q_DENY, 13, "package Q_DENY bit");
+    expect_equal(MSA_EV_DUAL, 15, "package DUAL bit");
+    expect_equal(MSA_REG_MOT2_B0, 13'h0E0, "package MOT2_B0 offset");
     expect_equal(MSA_CNT_CFG, 14, "package clamp counter index");
     expect_equal(MSA_REG_PWL_NSEG, 13'h0B0, "package PWL_NSEG offset");
     hit("header");
@@ -1162,12 +1172,135 @@ module tb;
     hit("clamps");
   endtask
 
+  // a triple commit: expected frame-set TRIPLE, STAGGER_VS, RATIO_VS and clamp count
+  task automatic triple_expect(input logic [31:0] ctrl, input int height, input int stagger,
+                               input int stagger_vs, input logic [15:0] ratio,
+                               input logic [15:0] ratio_vs, input bit triple_expected,
+                               input int stagger_vs_expected, input int ratio_vs_expected,
+                               input int clamps_expected, input string what);
+    logic [31:0] counter_before;
+    logic [31:0] data;
+    logic        error;
+    apb_write(MSA_REG_CTRL, ctrl);
+    apb_write(MSA_REG_HEIGHT, 32'(height));
+    apb_write(MSA_REG_STAGGER, 32'(stagger));
+    apb_write(MSA_REG_STAGGER_VS, 32'(stagger_vs));
+    apb_write(MSA_REG_RATIO, 32'(ratio));
+    apb_write(MSA_REG_RATIO_VS, 32'(ratio_vs));
+    apb_read(13'h300 + 13'(4 * MSA_CNT_CFG), counter_before, error);
+    apb_write(MSA_REG_EVENT, 32'h1 << MSA_EV_CFG_ERR);
+    pulse_commit();
+    idle(1);
+    expect_equal(cfg_frame.triple, triple_expected, {what, " TRIPLE"});
+    expect_equal(cfg_frame.stagger_vs, stagger_vs_expected, {what, " STAGGER_VS"});
+    expect_equal(cfg_frame.ratio_vs, ratio_vs_expected, {what, " RATIO_VS"});
+    read_expect(MSA_REG_STAGGER_VS, 32'(stagger_vs) & 32'hF, {what, " STAGGER_VS reads back"});
+    read_expect(MSA_REG_RATIO_VS, 32'(ratio_vs), {what, " RATIO_VS reads back"});
+    apb_read(MSA_REG_EVENT, data, error);
+    expect_equal(data[MSA_EV_CFG_ERR], clamps_expected > 0, {what, " CFG_ERR"});
+    read_expect(13'h300 + 13'(4 * MSA_CNT_CFG), counter_before + 32'(clamps_expected), {
+                what, " clamp counter"});
+  endtask
+
+  task automatic test_triple_clamps();
+    localparam logic [31:0] TRIPLE = 32'h21;
+    localparam logic [31:0] TRIPLE_LINEAR = 32'h23;
+    legal_geometry();
+    triple_expect(TRIPLE, 2160, 8, 8, 'h0800, 'h8000, 1, 8, 'h8000, 0, "triple legal");
+    triple_expect(TRIPLE, 2160, 8, 0, 'h0800, 'h8000, 1, 1, 'h8000, 1, "STAGGER_VS 0");
+    triple_expect(TRIPLE, 2160, 8, 9, 'h0800, 'h8000, 1, 8, 'h8000, 1, "STAGGER_VS 9");
+    triple_expect(TRIPLE, 2160, 8, 15, 'h0800, 'h8000, 1, 8, 'h8000, 1, "STAGGER_VS 15");
+    triple_expect(TRIPLE, 2160, 24, 8, 'h0800, 'h8000, 1, 8, 'h8000, 0, "STAGGER + STAGGER_VS 32");
+    triple_expect(TRIPLE, 2160, 25, 8, 'h0800, 'h8000, 1, 7, 'h8000, 1, "STAGGER_VS to 32 - STAGGER");
+    triple_expect(TRIPLE, 2160, 31, 8, 'h0800, 'h8000, 1, 1, 'h8000, 1, "STAGGER 31");
+    triple_expect(TRIPLE, 2160, 32, 8, 'h0800, 'h8000, 0, 8, 'h8000, 1, "STAGGER 32 falls back");
+    triple_expect(TRIPLE, 2160, 32, 1, 'h0800, 'h8000, 0, 1, 'h8000, 1,
+                  "STAGGER 32 falls back with a legal STAGGER_VS");
+    triple_expect(TRIPLE, 2160, 40, 1, 'h0800, 'h8000, 0, 1, 'h8000, 2,
+                  "STAGGER 40 clamps and falls back");
+    triple_expect(TRIPLE, 10, 6, 8, 'h0800, 'h8000, 1, 3, 'h8000, 1, "STAGGER_VS to HEIGHT - 1 - STAGGER");
+    triple_expect(TRIPLE, 10, 8, 2, 'h0800, 'h8000, 1, 1, 'h8000, 1, "STAGGER_VS 1 at HEIGHT 10");
+    triple_expect(TRIPLE, 10, 9, 2, 'h0800, 'h8000, 0, 2, 'h8000, 1, "STAGGER of HEIGHT - 1 falls back");
+    triple_expect(TRIPLE, 3, 1, 1, 'h0800, 'h8000, 1, 1, 'h8000, 0, "HEIGHT 3 triple");
+    triple_expect(TRIPLE, 0, 5, 3, 'h0800, 'h8000, 0, 3, 'h8000, 3,
+                  "HEIGHT 0 and STAGGER clamped, no triple order fits");
+    triple_expect(TRIPLE, 2160, 8, 8, 'h0800, 'h07FF, 1, 8, 'h0800, 1, "RATIO_VS below RATIO");
+    triple_expect(TRIPLE, 2160, 8, 8, 'h0800, 'h0800, 1, 8, 'h0800, 0, "RATIO_VS equal to RATIO");
+    triple_expect(TRIPLE, 2160, 8, 8, 'h0010, 'h0010, 1, 8, 'h0080, 2,
+                  "RATIO_VS below the clamped RATIO");
+    triple_expect(TRIPLE, 2160, 8, 8, 'h0800, 'h8001, 1, 8, 'h8000, 1, "RATIO_VS 0x8001");
+    triple_expect(TRIPLE, 2160, 32, 8, 'h0800, 'hFFFF, 0, 8, 'h8000, 2,
+                  "RATIO_VS clamped in a frame that falls back");
+    // six clamps in one commit
+    apb_write(MSA_REG_WIDTH, 32'd4095);
+    triple_expect(TRIPLE, 4095, 0, 0, 'h0000, 'hFFFF, 1, 1, 'h8000, 6, "six clamps");
+    legal_geometry();
+    // dual and linear frames take STAGGER_VS and RATIO_VS as written
+    triple_expect(32'h01, 2160, 32, 0, 'h0800, 'hFFFF, 0, 0, 'hFFFF, 0, "dual frame unclamped");
+    triple_expect(TRIPLE_LINEAR, 2160, 8, 12, 'h0800, 'h0001, 0, 12, 'h0001, 0,
+                  "forced linear frame unclamped");
+    legal_geometry();
+    apb_write(MSA_REG_STAGGER_VS, 32'd8);
+    apb_write(MSA_REG_RATIO_VS, 32'h8000);
+    apb_write(MSA_REG_CTRL, 32'h0);
+    pulse_commit();
+    hit("triple_clamps");
+  endtask
+
+  task automatic test_triple_status();
+    logic [31:0] data;
+    logic        error;
+    msa_events_t value;
+    status = '0;
+    status.triple = 1'b1;
+    read_expect(MSA_REG_STATUS, 32'h40, "STATUS.TRIPLE");
+    status = '0;
+    read_expect(MSA_REG_STATUS, 32'h0, "STATUS.TRIPLE clear");
+    // the DUAL event and its interrupt
+    apb_write(MSA_REG_EVENT, '1);
+    apb_write(MSA_REG_IRQ_ENABLE, 32'h1 << MSA_EV_DUAL);
+    value = '0;
+    value.dual_auto = 1'b1;
+    pulse_events(value);
+    apb_read(MSA_REG_EVENT, data, error);
+    expect_equal(data, 32'h1 << MSA_EV_DUAL, "DUAL event alone");
+    expect_equal(irq, 1, "irq from DUAL");
+    apb_write(MSA_REG_EVENT, 32'h1 << MSA_EV_DUAL);
+    read_expect(MSA_REG_EVENT, 0, "DUAL cleared");
+    apb_write(MSA_REG_IRQ_ENABLE, 0);
+    // stage-2 and very-short run enables follow the pipeline set's TRIPLE
+    legal_geometry();
+    apb_write(MSA_REG_STAGGER_VS, 32'd8);
+    apb_write(MSA_REG_STAGGER, 32'd8);
+    apb_write(MSA_REG_CTRL, 32'h21);
+    pulse_commit();
+    pulse_pipe_load();
+    idle(1);
+    expect_equal(run_en.stage2, 1, "stage 2 runs in a triple frame");
+    expect_equal(run_en.lbuf_vshort, 1, "very-short plane runs in a triple frame");
+    status.linear = 1'b1;
+    idle(1);
+    expect_equal(run_en.stage2, 0, "stage 2 stopped in automatic linear mode");
+    status.linear = 1'b0;
+    apb_write(MSA_REG_CTRL, 32'h01);
+    pulse_commit();
+    pulse_pipe_load();
+    idle(1);
+    expect_equal(run_en.stage2, 0, "stage 2 stopped in a dual frame");
+    expect_equal(run_en.lbuf_vshort, 0, "very-short plane stopped in a dual frame");
+    apb_write(MSA_REG_CTRL, 32'h0);
+    legal_geometry();
+    pulse_commit();
+    pulse_pipe_load();
+    hit("triple_status");
+  endtask
+
   task automatic test_events();
     msa_events_t        value;
     logic        [31:0] data;
     logic               error;
     apb_write(MSA_REG_EVENT, '1);
-    apb_write(MSA_REG_IRQ_ENABLE, 32'h0000_7FFF);
+    apb_write(MSA_REG_IRQ_ENABLE, 32'h0000_FFFF);
     idle(2);
     expect_equal(irq, 0, "irq with no event");
     value = '0;
@@ -1290,27 +1423,46 @@ module tb;
     apb_write(MSA_REG_ECC_INJECT, 32'h0);
     read_expect(MSA_REG_ECC_INJECT, 32'h5, "writing 0 keeps armed bits");
     @(negedge clk);
-    inject_ack = 4'b1000;
+    inject_ack = 6'b100000;
     @(negedge clk);
-    inject_ack = 4'b0000;
+    inject_ack = 6'b000000;
     read_expect(MSA_REG_ECC_INJECT, 32'h4, "STG_SINGLE cleared by its acknowledge");
     // an arm in the clock of an acknowledge stays armed
-    hook_ack   = 4'b0010;
+    hook_ack   = 6'b001000;
     hook_clock = 2;
     hook_armed = 1'b1;
     apb_write(MSA_REG_ECC_INJECT, 32'h4);
     read_expect(MSA_REG_ECC_INJECT, 32'h4, "arm wins over acknowledge");
     @(negedge clk);
-    inject_ack = 4'b0010;
+    inject_ack = 6'b001000;
     @(negedge clk);
-    inject_ack = 4'b0000;
+    inject_ack = 6'b000000;
     read_expect(MSA_REG_ECC_INJECT, 32'h0, "LBUF_SINGLE cleared");
     apb_write(MSA_REG_ECC_INJECT, 32'hA);
     @(negedge clk);
-    inject_ack = 4'b0101;
+    inject_ack = 6'b010100;
     @(negedge clk);
-    inject_ack = 4'b0000;
+    inject_ack = 6'b000000;
     read_expect(MSA_REG_ECC_INJECT, 32'h0, "double bits cleared");
+    // very-short line buffer bits, each cleared by its own acknowledge
+    apb_write(MSA_REG_ECC_INJECT, 32'h30);
+    idle(1);
+    expect_equal(inject.lbuf_vs_single, 1, "LBUF_VS_SINGLE armed");
+    expect_equal(inject.lbuf_vs_double, 1, "LBUF_VS_DOUBLE armed");
+    expect_equal(inject.lbuf_single, 0, "LBUF_SINGLE not armed by bit 4");
+    @(negedge clk);
+    inject_ack = 6'b000001;
+    @(negedge clk);
+    inject_ack = 6'b000000;
+    read_expect(MSA_REG_ECC_INJECT, 32'h10, "LBUF_VS_DOUBLE cleared by its acknowledge");
+    @(negedge clk);
+    inject_ack = 6'b000010;
+    @(negedge clk);
+    inject_ack = 6'b000000;
+    read_expect(MSA_REG_ECC_INJECT, 32'h0, "LBUF_VS_SINGLE cleared by its acknowledge");
+    apb_write(MSA_REG_ECC_INJECT, 32'hFFFF_FFC0);
+    read_expect(MSA_REG_ECC_INJECT, 32'h0, "bits above 5 ignored");
+    hit("inject_vshort");
     hit("inject");
   endtask
 
@@ -1411,7 +1563,7 @@ module tb;
     program_frame(32'h1F, 32'h0300);
     pulse_commit();
     pulse_pipe_load();
-    apb_write(MSA_REG_IRQ_ENABLE, 32'h7FFF);
+    apb_write(MSA_REG_IRQ_ENABLE, 32'hFFFF);
     frame_before = cfg_frame;
     stop_traffic = 1'b0;
     fork
@@ -1544,7 +1696,7 @@ module tb;
 
     // event captures stop while the core enters reset
     apb_write(MSA_REG_EVENT, '1);
-    apb_write(MSA_REG_IRQ_ENABLE, 32'h7FFF);
+    apb_write(MSA_REG_IRQ_ENABLE, 32'hFFFF);
     for (int index = 0; index < COUNTERS; index++) apb_write(13'h300 + 13'(4 * index), 0);
     apb_write(MSA_REG_ECC_INJECT, 32'hF);
     @(negedge clk);
@@ -1597,7 +1749,7 @@ module tb;
           events = ($urandom_range(7, 0) == 0) ? msa_events_t'({$urandom, $urandom}) : '0;
           commit = $urandom_range(40, 0) == 0;
           pipe_load = $urandom_range(40, 0) == 0;
-          inject_ack = $urandom_range(6, 0) == 0 ? 4'($urandom) : 4'h0;
+          inject_ack = $urandom_range(6, 0) == 0 ? 6'($urandom) : 6'h0;
           if ($urandom_range(30, 0) == 0) status = msa_core_status_t'($urandom);
           if ($urandom_range(20, 0) == 0) stats_stall = $urandom_range(3, 0) == 0;
           if ($urandom_range(5000, 0) == 0) reset_pulse(1'b1, 1'b0, $urandom_range(8, 4));
@@ -1631,6 +1783,9 @@ module tb;
     declare("commit_hold");
     declare("commit_race");
     declare("clamps");
+    declare("triple_clamps");
+    declare("triple_status");
+    declare("inject_vshort");
     declare("irq_timing");
     declare("w1c_race");
     declare("counter_read_race");
@@ -1686,6 +1841,8 @@ module tb;
     test_ref_key();
     test_commit_disabled();
     test_clamps();
+    test_triple_clamps();
+    test_triple_status();
     test_events();
     test_counters();
     test_inject();
