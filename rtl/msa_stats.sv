@@ -51,6 +51,7 @@ module msa_stats
   localparam logic [4:0] REGION_SHORT_HIST_HIGH = 5'b10111;
   localparam logic [4:0] REGION_LONG_ZONE = 5'b11000;
   localparam logic [4:0] REGION_SHORT_ZONE = 5'b11001;
+  localparam logic [4:0] REGION_VSHORT_HIST_LOW = 5'b11100;
   localparam logic [MSA_APB_ADDR_W-1:0] VALID_ADDR = 13'h1A00;
 
   typedef enum logic [2:0] {
@@ -59,6 +60,7 @@ module msa_stats
     SOURCE_LONG_ZONE,
     SOURCE_SHORT_ZONE,
     SOURCE_VALID,
+    SOURCE_VSHORT_HIST,
     SOURCE_NONE
   } source_e;
 
@@ -74,7 +76,10 @@ module msa_stats
   logic                                         running_q;
   logic                                         finished;
   logic         [         BANKS-1:0]            good_q;
+  logic         [         BANKS-1:0]            vshort_good_q;
   logic                                         bad_q;
+  logic                                         triple_q;
+  logic                                         triple_now;
   logic                                         frame_open_q;
   logic                                         swap;
   logic                                         discard;
@@ -105,6 +110,8 @@ module msa_stats
   zone_t                                        a_zone;
   msa_lin_t                                     a_long_px;
   msa_lin_t                                     a_short_px;
+  logic                                         a_vshort_on;
+  msa_lin_t                                     a_vshort_px;
 
   // stage b: bins, issued to the count arrays
   logic                                         b_valid;
@@ -115,6 +122,8 @@ module msa_stats
   zone_t                                        b_zone;
   bin_t                                         b_long_bin;
   bin_t                                         b_short_bin;
+  logic                                         b_vshort_on;
+  bin_t                                         b_vshort_bin;
 
   // stage c: reads of the count arrays
   logic                                         c_valid;
@@ -126,6 +135,12 @@ module msa_stats
   logic         [        ARRAYS-1:0]            array_read;
   count_t       [        ARRAYS-1:0]            array_count;
   logic         [        ARRAYS-1:0][BANKS-1:0] array_pending;
+
+  // very-short histogram, updated by triple pixels only
+  logic                                         vshort_hit;
+  logic                                         vshort_read;
+  count_t                                       vshort_count;
+  logic         [         BANKS-1:0]            vshort_pending;
 
   // window read
   logic         [               4:0]            region;
@@ -144,6 +159,7 @@ module msa_stats
   logic                                         window_done_q;
   source_e                                      window_source_q;
   logic                                         window_flag_q;
+  logic                                         window_vshort_flag_q;
   count_t                                       window_count;
   logic         [              31:0]            window_data_q;
 
@@ -176,6 +192,26 @@ module msa_stats
         frame_open_q <= 1'b0;
       end else if (counted) begin
         frame_open_q <= 1'b1;
+      end
+    end
+  end
+
+  // A frame ran triple when its pixels say so, which follows any fallback to dual or linear.
+  assign triple_now = triple_q | (counted & sat.meta.triple);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vshort_good_q <= '0;
+      triple_q      <= 1'b0;
+    end else begin
+      if (swap) begin
+        vshort_good_q[running_q]  <= ~(bad_q | frame_bad) & triple_now;
+        vshort_good_q[~running_q] <= 1'b0;
+      end
+      if (swap || discard) begin
+        triple_q <= 1'b0;
+      end else if (counted && sat.meta.triple) begin
+        triple_q <= 1'b1;
       end
     end
   end
@@ -249,6 +285,13 @@ module msa_stats
       a_zone       <= {row_zone, col_zone};
       a_long_px    <= sat.long_px;
       a_short_px   <= short_px;
+      a_vshort_on  <= sat.meta.triple;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (counted && sat.meta.triple) begin
+      a_vshort_px <= sat.vshort_px;
     end
   end
 
@@ -270,6 +313,13 @@ module msa_stats
       b_zone       <= a_zone;
       b_long_bin   <= bin_t'(msa_log2q4(48'(a_long_px)));
       b_short_bin  <= bin_t'(msa_log2q4(48'(a_short_px)));
+      b_vshort_on  <= a_vshort_on;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_valid && a_vshort_on) begin
+      b_vshort_bin <= bin_t'(msa_log2q4(48'(a_vshort_px)));
     end
   end
 
@@ -324,6 +374,27 @@ module msa_stats
     );
   end
 
+  assign vshort_hit = b_valid & b_vshort_on;
+
+  msa_stats_hist #(
+      .BINS   (HIST_BINS),
+      .COUNT_W(COUNT_W)
+  ) u_vshort_counts (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sleep     (sleep),
+      .hit_valid (vshort_hit),
+      .hit_bank  (b_bank),
+      .hit_bin   (b_vshort_bin),
+      .clear     (swap | discard),
+      .clear_bank(swap ? finished : running_q),
+      .read_valid(vshort_read),
+      .read_bank (finished),
+      .read_bin  (window_addr_q[BIN_W+1:2]),
+      .read_count(vshort_count),
+      .pending   (vshort_pending)
+  );
+
   // window decode
   assign region = stats_req.addr[MSA_APB_ADDR_W-1:8];
 
@@ -338,6 +409,8 @@ module msa_stats
       source = SOURCE_SHORT_ZONE;
     end else if (stats_req.addr == VALID_ADDR) begin
       source = SOURCE_VALID;
+    end else if (region >= REGION_VSHORT_HIST_LOW) begin
+      source = SOURCE_VSHORT_HIST;
     end else begin
       source = SOURCE_NONE;
     end
@@ -383,6 +456,10 @@ module msa_stats
     array_read[ARRAY_SHORT_ZONE] = window_issue && window_source_q == SOURCE_SHORT_ZONE;
   end
 
+  // A bank whose frame did not run triple reads zero without touching the RAM.
+  assign vshort_read = window_issue && window_source_q == SOURCE_VSHORT_HIST &&
+      vshort_good_q[finished];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_accepted_q <= 1'b0;
@@ -404,7 +481,8 @@ module msa_stats
 
   always_ff @(posedge clk) begin
     if (window_issue) begin
-      window_flag_q <= good_q[finished];
+      window_flag_q        <= good_q[finished];
+      window_vshort_flag_q <= vshort_good_q[finished];
     end
   end
 
@@ -414,7 +492,8 @@ module msa_stats
       SOURCE_SHORT_HIST: window_count = array_count[ARRAY_SHORT_HIST];
       SOURCE_LONG_ZONE:  window_count = array_count[ARRAY_LONG_ZONE];
       SOURCE_SHORT_ZONE: window_count = array_count[ARRAY_SHORT_ZONE];
-      default:           window_count = count_t'(window_flag_q);
+      SOURCE_VSHORT_HIST: window_count = window_vshort_flag_q ? vshort_count : '0;
+      default:           window_count = count_t'({window_vshort_flag_q, window_flag_q});
     endcase
   end
 
@@ -432,7 +511,8 @@ module msa_stats
   end
 
   // A frame in progress keeps the clock running so that its frame_done is seen.
-  assign busy = frame_open_q | a_valid | b_valid | (|array_pending) | stats_req.valid |
+  assign busy = frame_open_q | a_valid | b_valid | (|array_pending) | (|vshort_pending) |
+      stats_req.valid |
       window_accepted_q | window_waiting_q | window_done_q;
 
   // assertions
@@ -451,7 +531,7 @@ module msa_stats
 
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !counted [* LATENCY] |=> !(a_valid || b_valid || (|array_pending)))
+    !counted [* LATENCY] |=> !(a_valid || b_valid || (|array_pending) || (|vshort_pending)))
   else $error("msa_stats: update still in flight after LATENCY clocks");
 
   logic pending_finished;
@@ -461,6 +541,7 @@ module msa_stats
     for (int array = 0; array < ARRAYS; array++) begin
       pending_finished |= array_pending[array][finished];
     end
+    pending_finished |= vshort_pending[finished];
   end
 
   a_in_flight :
@@ -487,6 +568,11 @@ module msa_stats
       {sat.meta.row, sat.meta.col, sat.long_px, sat.clipped, short_px}
   ))
   else $error("msa_stats: unknown pixel");
+
+  a_known_vshort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    counted && sat.meta.triple |-> !$isunknown(sat.vshort_px))
+  else $error("msa_stats: unknown very-short pixel");
 
   a_known_response :
   assert property (@(posedge clk) disable iff (!rst_n) stats_rsp.ready |-> !$isunknown(stats_rsp))

@@ -5,9 +5,10 @@ module tb_stats;
   localparam int unsigned BINS = 256;
   localparam int unsigned ZONES = 64;
   localparam int unsigned LAST_ZONE = 7;
-  localparam int unsigned EXPOSURES = 2;
+  localparam int unsigned EXPOSURES = 3;
   localparam int unsigned LONG = 0;
   localparam int unsigned SHORT = 1;
+  localparam int unsigned VSHORT = 2;
   localparam int unsigned RAMS = 8;
   localparam int unsigned READ_TIMEOUT = 200;
   localparam int unsigned UPDATE_DRAIN = 6;
@@ -16,7 +17,8 @@ module tb_stats;
   localparam logic [MSA_APB_ADDR_W-1:0] LONG_ZONE_BASE = 13'h1800;
   localparam logic [MSA_APB_ADDR_W-1:0] SHORT_ZONE_BASE = 13'h1900;
   localparam logic [MSA_APB_ADDR_W-1:0] VALID_ADDR = 13'h1A00;
-  localparam int unsigned WINDOW_WORDS = 2 * BINS + 2 * ZONES + 1;
+  localparam logic [MSA_APB_ADDR_W-1:0] VSHORT_HIST_BASE = 13'h1C00;
+  localparam int unsigned WINDOW_WORDS = 3 * BINS + 2 * ZONES + 1;
 
   logic           clk;
   logic           gated_clk;
@@ -78,14 +80,22 @@ module tb_stats;
   int unsigned saturate;
   int unsigned sleep_probe;
   int unsigned bad_at_done_percent;
+  int unsigned triple_percent;
 
   // model state
   int unsigned running_hist        [EXPOSURES][ BINS];
   int unsigned running_zone        [EXPOSURES][ZONES];
   bit          running_bad;
+  bit          running_triple;
   int unsigned finished_hist       [EXPOSURES][ BINS];
   int unsigned finished_zone       [EXPOSURES][ZONES];
   bit          finished_valid;
+  bit          finished_vshort_valid;
+  int unsigned triple_frames;
+  int unsigned vshort_reads_zero;
+  int unsigned vshort_reads_counted;
+  int unsigned vshort_quiet_frames;
+  int unsigned previous_last_pixel_cycle;
 
   int unsigned cycle;
   int unsigned errors;
@@ -139,6 +149,7 @@ module tb_stats;
     foreach (running_hist[exposure, bin]) running_hist[exposure][bin] = 0;
     foreach (running_zone[exposure, zone]) running_zone[exposure][zone] = 0;
     running_bad = 1'b0;
+    running_triple = 1'b0;
   endfunction
 
   // window contents expected from the finished bank
@@ -159,7 +170,11 @@ module tb_stats;
       offset = (addr - SHORT_ZONE_BASE) / 4;
       value  = finished_zone[SHORT][offset];
     end else if (addr == VALID_ADDR) begin
-      value = finished_valid;
+      value = {finished_vshort_valid, finished_valid};
+    end else if (addr >= VSHORT_HIST_BASE && addr < VSHORT_HIST_BASE + 4 * BINS) begin
+      // a bank whose frame did not run triple reads zero
+      offset = (addr - VSHORT_HIST_BASE) / 4;
+      value  = finished_vshort_valid ? finished_hist[VSHORT][offset] : 0;
     end else begin
       return 1'b0;
     end
@@ -172,6 +187,9 @@ module tb_stats;
     if (index < 2 * BINS + ZONES) return LONG_ZONE_BASE + MSA_APB_ADDR_W'(4 * (index - 2 * BINS));
     if (index < 2 * BINS + 2 * ZONES) begin
       return SHORT_ZONE_BASE + MSA_APB_ADDR_W'(4 * (index - 2 * BINS - ZONES));
+    end
+    if (index < 3 * BINS + 2 * ZONES) begin
+      return VSHORT_HIST_BASE + MSA_APB_ADDR_W'(4 * (index - 2 * BINS - 2 * ZONES));
     end
     return VALID_ADDR;
   endfunction
@@ -228,6 +246,10 @@ module tb_stats;
       if (!mapped) errors_seen++;
       if (mapped && expected > max_count_seen && addr != VALID_ADDR) max_count_seen = expected;
       if (mapped && expected == COUNT_MAX) saturated_reads++;
+      if (mapped && addr >= VSHORT_HIST_BASE) begin
+        if (finished_vshort_valid) vshort_reads_counted++;
+        else vshort_reads_zero++;
+      end
     end
     @(posedge clk);
     #0.1;
@@ -313,6 +335,9 @@ module tb_stats;
     bit          failed;
     bit          flat;
     bit          linear;
+    bit          triple;
+    int unsigned vshort_before;
+    bit          vshort_sampled;
     bit          enabled;
     bit          early_done;
     bit          aborted;
@@ -335,6 +360,8 @@ module tb_stats;
     end
     flat = $urandom_range(1, 100) <= flat_percent;
     linear = $urandom_range(1, 100) <= linear_percent;
+    triple = !linear && $urandom_range(1, 100) <= triple_percent;
+    if (triple) triple_frames++;
     bad = $urandom_range(1, 100) <= bad_percent;
     enabled = !($urandom_range(1, 100) <= disable_percent);
     early_done = $urandom_range(1, 100) <= early_done_percent;
@@ -362,9 +389,11 @@ module tb_stats;
     saturate_bin = log2q4(flat_long);
 
     $display(
-        "frame %0d: %0dx%0d zones %0dx%0d stats_en %0b flat %0b linear %0b bad %0b early %0b blank %0b",
-        number, width, height, cfg.zone_width, cfg.zone_height, enabled, flat, linear, bad,
+        "frame %0d: %0dx%0d zones %0dx%0d stats_en %0b flat %0b linear %0b triple %0b bad %0b early %0b blank %0b",
+        number, width, height, cfg.zone_width, cfg.zone_height, enabled, flat, linear, triple, bad,
         early_done, blank);
+    // the previous frame's last updates can still be in flight without blanking
+    vshort_sampled = 1'b0;
 
     // pixels
     failed = 1'b0;
@@ -379,6 +408,10 @@ module tb_stats;
           while (!sweep_complete) idle_cycles(1);
         end
         @(negedge clk);
+        if (!vshort_sampled && cycle >= previous_last_pixel_cycle + UPDATE_DRAIN) begin
+          vshort_before  = vshort_ram_accesses();
+          vshort_sampled = 1'b1;
+        end
         if (bad && row == bad_row && col == bad_col) failed = 1'b1;
         fill = failed && !(row == bad_row && col == bad_col);
         frame_bad = bad_level ? failed : (bad && row == bad_row && col == bad_col);
@@ -389,12 +422,16 @@ module tb_stats;
         sat.meta.eof = row == height - 1 && col == width - 1;
         sat.meta.fill = fill;
         sat.meta.linear = linear;
+        sat.meta.triple = triple;
+        // outside triple frames the very-short field carries noise that must not be counted
+        sat.vshort_px = spread_value();
         sat.meta.row = MSA_ROW_W'(row);
         sat.meta.col = MSA_COL_W'(col);
         if (fill) begin
           sat.long_px = '0;
           short_px = '0;
           sat.clipped = 1'b0;
+          sat.vshort_px = '0;
         end else if (flat) begin
           sat.long_px = flat_long;
           short_px = flat_short;
@@ -419,6 +456,11 @@ module tb_stats;
             if (short_px >= cfg.clip_hi)
               running_zone[SHORT][zone] = bump(running_zone[SHORT][zone]);
           end
+          if (triple) begin
+            running_hist[VSHORT][log2q4(sat.vshort_px)] =
+                bump(running_hist[VSHORT][log2q4(sat.vshort_px)]);
+            running_triple = 1'b1;
+          end
           run_length = (bin == last_bin) ? run_length + 1 : 1;
           last_bin   = bin;
           if (run_length == 3) same_bin_runs++;
@@ -434,11 +476,23 @@ module tb_stats;
       end
     end
     last_pixel_cycle = cycle;
+    previous_last_pixel_cycle = cycle;
     @(negedge clk);
     in_valid = 1'b0;
     sat = '0;
     short_px = '0;
     if (!bad_level) frame_bad = 1'b0;
+
+    // Outside triple frames the very-short RAMs see only window reads of a valid finished bank.
+    if (!triple && !finished_vshort_valid && vshort_sampled) begin
+      idle_cycles(UPDATE_DRAIN);
+      if (vshort_ram_accesses() != vshort_before) begin
+        $error("%0d very-short RAM accesses in a frame that is not triple",
+               vshort_ram_accesses() - vshort_before);
+        errors++;
+      end
+      vshort_quiet_frames++;
+    end
 
     // frame end
     // A frame without statistics keeps its banks, so a read may meet its frame_done there.
@@ -470,6 +524,7 @@ module tb_stats;
         finished_hist  = running_hist;
         finished_zone  = running_zone;
         finished_valid = !running_bad;
+        finished_vshort_valid = !running_bad && running_triple;
         clear_running();
       end
     end
@@ -542,7 +597,13 @@ module tb_stats;
     total += u_dut.g_array[2].u_counts.g_bank[1].u_ram.access_count;
     total += u_dut.g_array[3].u_counts.g_bank[0].u_ram.access_count;
     total += u_dut.g_array[3].u_counts.g_bank[1].u_ram.access_count;
+    total += vshort_ram_accesses();
     return total;
+  endfunction
+
+  function automatic int unsigned vshort_ram_accesses();
+    return u_dut.u_vshort_counts.g_bank[0].u_ram.access_count +
+        u_dut.u_vshort_counts.g_bank[1].u_ram.access_count;
   endfunction
 
   function automatic int unsigned ram_sleep_accesses();
@@ -556,6 +617,8 @@ module tb_stats;
     total += u_dut.g_array[2].u_counts.g_bank[1].u_ram.sleep_access_count;
     total += u_dut.g_array[3].u_counts.g_bank[0].u_ram.sleep_access_count;
     total += u_dut.g_array[3].u_counts.g_bank[1].u_ram.sleep_access_count;
+    total += u_dut.u_vshort_counts.g_bank[0].u_ram.sleep_access_count;
+    total += u_dut.u_vshort_counts.g_bank[1].u_ram.sleep_access_count;
     return total;
   endfunction
 
@@ -582,6 +645,7 @@ module tb_stats;
     if (!$value$plusargs("saturate=%d", saturate)) saturate = 0;
     if (!$value$plusargs("sleep_probe=%d", sleep_probe)) sleep_probe = 0;
     if (!$value$plusargs("bad_at_done_percent=%d", bad_at_done_percent)) bad_at_done_percent = 10;
+    if (!$value$plusargs("triple_percent=%d", triple_percent)) triple_percent = 0;
 
     cycle = 0;
     errors = 0;
@@ -599,6 +663,12 @@ module tb_stats;
     foreach (finished_hist[exposure, bin]) finished_hist[exposure][bin] = 0;
     foreach (finished_zone[exposure, zone]) finished_zone[exposure][zone] = 0;
     finished_valid = 1'b0;
+    finished_vshort_valid = 1'b0;
+    triple_frames = 0;
+    vshort_reads_zero = 0;
+    vshort_reads_counted = 0;
+    vshort_quiet_frames = 0;
+    previous_last_pixel_cycle = 0;
 
     cfg = '0;
     cfg.enable = 1'b1;
@@ -651,6 +721,18 @@ module tb_stats;
       $error("no read was held in blanking");
       errors++;
     end
+    if (triple_percent != 0 && vshort_reads_counted == 0) begin
+      $error("no very-short bin of a triple frame was read");
+      errors++;
+    end
+    if (triple_percent < 100 && vshort_reads_zero == 0) begin
+      $error("no very-short bin of a bank without VS_VALID was read");
+      errors++;
+    end
+    if (triple_percent < 100 && vshort_quiet_frames == 0) begin
+      $error("no frame checked for very-short RAM accesses outside triple frames");
+      errors++;
+    end
     if (ram_sleep_accesses() != 0) begin
       $error("%0d RAM accesses while sleep was high", ram_sleep_accesses());
       errors++;
@@ -660,6 +742,9 @@ module tb_stats;
         "frames %0d, reads checked %0d (%0d waited, %0d abandoned, %0d unmapped), largest count %0d, saturated reads %0d, same-bin runs %0d, blanking probes %0d, RAM accesses %0d",
         frames, reads_checked, reads_waited, reads_abandoned, errors_seen, max_count_seen,
         saturated_reads, same_bin_runs, probes, ram_accesses());
+    $display(
+        "triple frames %0d, very-short reads %0d counted and %0d zero, frames without very-short access %0d",
+        triple_frames, vshort_reads_counted, vshort_reads_zero, vshort_quiet_frames);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
