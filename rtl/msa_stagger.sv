@@ -11,9 +11,11 @@ module msa_stagger
     input  logic                                   frame_start,
     input  logic                                   frame_enable,
     input  logic                                   frame_linear,
+    input  logic                                   frame_triple,
     input  msa_col_idx_t                           frame_width,
     input  msa_row_idx_t                           frame_height,
     input  logic             [                5:0] frame_stagger,
+    input  logic             [                3:0] frame_stagger_vs,
     input  logic             [               19:0] frame_gap_max,
     input  logic                                   line_start,
     input  msa_exposure_e                          line_exposure,
@@ -46,7 +48,7 @@ module msa_stagger
     output logic                                   busy
 );
 
-  localparam int unsigned SLOTS = MSA_STAGGER_SLOTS;
+  localparam int unsigned SLOTS = MSA_STAGGER_SLOTS_TRIPLE;
   localparam int unsigned WORDS = MSA_WORDS_PER_LINE;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned ADDR_W = $clog2(SLOTS * WORDS);
@@ -59,6 +61,7 @@ module msa_stagger
   logic ic_valid;
   logic ic_complete;
   logic ic_linear;
+  logic ic_triple;
   logic gap_running;
   logic line_store;
   logic early_sof;
@@ -66,6 +69,7 @@ module msa_stagger
   logic order_err;
   logic gap_err;
   logic linear_enter;
+  logic dual_enter;
   logic ic_bad;
 
   msa_stagger_order u_order (
@@ -73,10 +77,12 @@ module msa_stagger
       .rst_n        (rst_n),
       .frame_start  (frame_start),
       .frame_enable (frame_enable),
-      .frame_linear (frame_linear),
-      .frame_height (frame_height),
-      .frame_stagger(frame_stagger),
-      .frame_gap_max(frame_gap_max),
+      .frame_linear    (frame_linear),
+      .frame_triple    (frame_triple),
+      .frame_height    (frame_height),
+      .frame_stagger   (frame_stagger),
+      .frame_stagger_vs(frame_stagger_vs),
+      .frame_gap_max   (frame_gap_max),
       .line_start   (line_start),
       .line_exposure(line_exposure),
       .line_close   (line_end | line_abort),
@@ -84,13 +90,15 @@ module msa_stagger
       .active       (ic_valid),
       .complete     (ic_complete),
       .linear       (ic_linear),
+      .triple       (ic_triple),
       .gap_running  (gap_running),
       .line_store   (line_store),
       .early_sof    (early_sof),
       .extra_row    (extra_row),
       .order_err    (order_err),
       .gap_err      (gap_err),
-      .linear_enter (linear_enter)
+      .linear_enter (linear_enter),
+      .dual_enter   (dual_enter)
   );
 
   // frame contexts
@@ -103,6 +111,7 @@ module msa_stagger
   logic         [NUM_TAGS-1:0] bad_q;
   logic                        ic_bad_q;
   logic         [NUM_TAGS-1:0] linear_q;
+  logic         [NUM_TAGS-1:0] triple_q;
   logic                        head_active;
   logic                        head_tag;
   logic                        head_idle;
@@ -148,12 +157,17 @@ module msa_stagger
       bad_q        <= '0;
       ic_bad_q     <= 1'b0;
       linear_q     <= '0;
+      triple_q     <= '0;
     end else begin
       if (bad_old) begin
         bad_q[ic_tag_q] <= 1'b1;
         ic_bad_q        <= 1'b1;
       end
-      if (linear_enter) linear_q[ic_tag_q] <= 1'b1;
+      if (linear_enter) begin
+        linear_q[ic_tag_q] <= 1'b1;
+        triple_q[ic_tag_q] <= 1'b0;
+      end
+      if (dual_enter) triple_q[ic_tag_q] <= 1'b0;
       if (frame_take) ic_started_q <= 1'b1;
       if (frame_start) begin
         ic_started_q <= 1'b0;
@@ -164,6 +178,7 @@ module msa_stagger
           bad_q[new_tag]    <= bad_new;
           ic_bad_q          <= bad_new;
           linear_q[new_tag] <= frame_linear;
+          triple_q[new_tag] <= frame_triple & ~frame_linear;
         end
       end
     end
@@ -209,14 +224,19 @@ module msa_stagger
   // slots and line queues
   logic  long_avail;
   logic  short_avail;
+  logic  vshort_avail;
   slot_t long_front;
   slot_t short_front;
+  slot_t vshort_front;
   logic  pop;
   logic  pop_short;
+  logic  pop_vshort;
   logic  free_long;
   logic  free_short;
+  logic  free_vshort;
   slot_t free_long_slot;
   slot_t free_short_slot;
+  slot_t free_vshort_slot;
   logic  all_free;
   logic  slots_busy;
 
@@ -237,6 +257,8 @@ module msa_stagger
       .free_long_slot (free_long_slot),
       .free_short     (free_short),
       .free_short_slot(free_short_slot),
+      .free_vshort    (free_vshort),
+      .free_vshort_slot(free_vshort_slot),
       .free_frame     (bad_old),
       .free_frame_tag (ic_tag_q),
       .push           (push),
@@ -248,10 +270,13 @@ module msa_stagger
       .limit_at_mark  (ic_valid & ~ic_started_q),
       .pop            (pop),
       .pop_short      (pop_short),
+      .pop_vshort     (pop_vshort),
       .long_avail     (long_avail),
       .short_avail    (short_avail),
+      .vshort_avail   (vshort_avail),
       .long_front     (long_front),
       .short_front    (short_front),
+      .vshort_front   (vshort_front),
       .all_free       (all_free),
       .busy           (slots_busy)
   );
@@ -318,19 +343,25 @@ module msa_stagger
       .frame_height   (ic_height_q),
       .frame_take     (frame_take),
       .head_linear    (linear_q[head_tag]),
+      .head_triple    (triple_q[head_tag]),
       .head_bad       (bad_q[head_tag]),
       .active         (head_active),
       .head_tag       (head_tag),
       .long_avail     (long_avail),
       .short_avail    (short_avail),
+      .vshort_avail   (vshort_avail),
       .long_front     (long_front),
       .short_front    (short_front),
+      .vshort_front   (vshort_front),
       .pop            (pop),
       .pop_short      (pop_short),
+      .pop_vshort     (pop_vshort),
       .free_long      (free_long),
       .free_short     (free_short),
+      .free_vshort    (free_vshort),
       .free_long_slot (free_long_slot),
       .free_short_slot(free_short_slot),
+      .free_vshort_slot(free_vshort_slot),
       .rd_valid       (rd_valid),
       .rd_addr        (rd_addr),
       .rd_exposure    (rd_exposure),
@@ -369,6 +400,7 @@ module msa_stagger
     events_next.stg_sec     = {1'b0, sec};
     events_next.stg_ded     = {1'b0, ded};
     events_next.linear_auto = linear_enter;
+    events_next.dual_auto   = dual_enter;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -396,13 +428,14 @@ module msa_stagger
     status.head_active  = head_active;
     status.blanking     = sleep_q;
     status.linear       = head_active & linear_q[head_tag];
+    status.triple       = head_active & triple_q[head_tag];
   end
 
   assign busy = ~sleep_q | (events_q != '0) | gap_running | ~credits_full | slots_busy;
 
   // the frame parameters come from msa_rx, aligned with its line events
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_frame, ic_linear, all_free};
+  assign unused_cfg = ^{cfg_frame, ic_linear, ic_triple, all_free};
 
   // assertions
   a_tags_distinct :
@@ -426,6 +459,13 @@ module msa_stagger
 
   a_sleep_empty :
   assert property (@(posedge clk) disable iff (!rst_n) sleep_q && !frame_start |-> all_free);
+
+  a_mode_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) (linear_q & triple_q) == '0);
+
+  a_mode_follows_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ic_valid && !frame_start |-> triple_q[ic_tag_q] == ic_triple && linear_q[ic_tag_q] == ic_linear);
 
   a_take_after_sof :
   assert property (@(posedge clk) disable iff (!rst_n) frame_take |-> !sof_pending);

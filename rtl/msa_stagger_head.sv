@@ -2,7 +2,7 @@ module msa_stagger_head
   import msa_pkg::*;
 #(
     parameter  int unsigned CREDITS     = 64,
-    parameter  int unsigned SLOTS       = MSA_STAGGER_SLOTS,
+    parameter  int unsigned SLOTS       = MSA_STAGGER_SLOTS_TRIPLE,
     parameter  int unsigned WORDS       = MSA_WORDS_PER_LINE,
     parameter  int unsigned BUF_WORDS   = 4,
     parameter  int unsigned ISSUE_DRAIN = 64,
@@ -18,20 +18,26 @@ module msa_stagger_head
     input  msa_row_idx_t                        frame_height,
     output logic                                frame_take,
     input  logic                                head_linear,
+    input  logic                                head_triple,
     input  logic                                head_bad,
     output logic                                active,
     output logic                                head_tag,
     // line queues
     input  logic                                long_avail,
     input  logic                                short_avail,
+    input  logic                                vshort_avail,
     input  logic          [         SLOT_W-1:0] long_front,
     input  logic          [         SLOT_W-1:0] short_front,
+    input  logic          [         SLOT_W-1:0] vshort_front,
     output logic                                pop,
     output logic                                pop_short,
+    output logic                                pop_vshort,
     output logic                                free_long,
     output logic                                free_short,
+    output logic                                free_vshort,
     output logic          [         SLOT_W-1:0] free_long_slot,
     output logic          [         SLOT_W-1:0] free_short_slot,
+    output logic          [         SLOT_W-1:0] free_vshort_slot,
     // sram reads
     output logic                                rd_valid,
     output logic          [         ADDR_W-1:0] rd_addr,
@@ -65,9 +71,10 @@ module msa_stagger_head
   localparam int unsigned BUF_CNT_W = $clog2(BUF_WORDS + 1);
   localparam int unsigned WORD_IDX_W = $clog2(WORDS);
   localparam int unsigned DRAIN_W = $clog2(ISSUE_DRAIN + 1);
-  localparam int unsigned NUM_EXPOSURES = 2;
+  localparam int unsigned NUM_EXPOSURES = 3;
   localparam int unsigned LONG = 0;
   localparam int unsigned SHORT = 1;
+  localparam int unsigned VSHORT = 2;
 
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [ADDR_W-1:0] addr_t;
@@ -109,76 +116,91 @@ module msa_stagger_head
   assign flush      = go_bad;
   assign frame_take = state_q == HEAD_IDLE & frame_ready;
 
-  // pair requester
-  req_state_e              req_state_q;
-  row_t                    pairs_q;
-  logic                    pair_linear_q;
-  logic       [SLOT_W-1:0] long_slot_q;
-  logic       [SLOT_W-1:0] short_slot_q;
-  addr_t                   long_addr_q;
-  addr_t                   short_addr_q;
-  word_idx_t               word_q;
-  logic                    req_short_q;
-  logic                    rdq_valid_q;
-  addr_t                   rdq_addr_q;
-  logic                    rdq_short_q;
-  logic                    epoch_q;
-  buf_cnt_t                space_q       [NUM_EXPOSURES];
-  logic                    take_pair;
-  logic                    space_ok;
-  logic                    load;
-  logic                    last_load;
-  logic                    pop_word      [NUM_EXPOSURES];
+  // row requester
+  // A row is taken once the lines of every exposure its mode keeps are queued, and its words are
+  // read long, short, very short, word by word.
+  req_state_e                   req_state_q;
+  row_t                         rows_q;
+  logic                         row_linear_q;
+  logic                         row_triple_q;
+  logic          [SLOT_W-1:0]   long_slot_q;
+  logic          [SLOT_W-1:0]   short_slot_q;
+  logic          [SLOT_W-1:0]   vshort_slot_q;
+  addr_t                        long_addr_q;
+  addr_t                        short_addr_q;
+  addr_t                        vshort_addr_q;
+  word_idx_t                    word_q;
+  msa_exposure_e                req_exposure_q;
+  msa_exposure_e                last_exposure;
+  logic                         rdq_valid_q;
+  addr_t                        rdq_addr_q;
+  msa_exposure_e                rdq_exposure_q;
+  logic                         epoch_q;
+  buf_cnt_t                     space_q        [NUM_EXPOSURES];
+  logic                         take_row;
+  logic                         space_ok;
+  logic                         load;
+  logic                         last_load;
+  logic                         word_done;
+  logic                         pop_word       [NUM_EXPOSURES];
 
-  assign take_pair = req_state_q == REQ_IDLE & running & (pairs_q < height_q) & long_avail &
-      (head_linear | short_avail);
-  assign pop = take_pair;
-  assign pop_short = take_pair & ~head_linear;
-  assign space_ok = space_q[req_short_q] != '0;
+  assign take_row = req_state_q == REQ_IDLE & running & (rows_q < height_q) & long_avail &
+      (head_linear | short_avail) & (~head_triple | vshort_avail);
+  assign pop = take_row;
+  assign pop_short = take_row & ~head_linear;
+  assign pop_vshort = take_row & head_triple;
+  assign last_exposure = row_linear_q ? MSA_EXP_LONG : row_triple_q ? MSA_EXP_VSHORT : MSA_EXP_SHORT;
+  assign space_ok = space_q[req_exposure_q] != '0;
   assign load = req_state_q == REQ_READ & running & (~rdq_valid_q | rd_ready) & space_ok;
-  assign last_load = load & (word_q == word_end_q) & (req_short_q | pair_linear_q);
+  assign word_done = req_exposure_q == last_exposure;
+  assign last_load = load & (word_q == word_end_q) & word_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_state_q   <= REQ_IDLE;
-      pairs_q       <= '0;
-      pair_linear_q <= 1'b0;
-      long_slot_q   <= '0;
-      short_slot_q  <= '0;
-      long_addr_q   <= '0;
-      short_addr_q  <= '0;
-      word_q        <= '0;
-      req_short_q   <= 1'b0;
+      req_state_q    <= REQ_IDLE;
+      rows_q         <= '0;
+      row_linear_q   <= 1'b0;
+      row_triple_q   <= 1'b0;
+      long_slot_q    <= '0;
+      short_slot_q   <= '0;
+      long_addr_q    <= '0;
+      short_addr_q   <= '0;
+      word_q         <= '0;
+      req_exposure_q <= MSA_EXP_LONG;
     end else if (frame_take || flush) begin
       req_state_q <= REQ_IDLE;
-      pairs_q     <= '0;
+      rows_q      <= '0;
     end else begin
       case (req_state_q)
         REQ_IDLE: begin
-          if (take_pair) begin
-            req_state_q   <= REQ_BASE;
-            pairs_q       <= pairs_q + 1'b1;
-            pair_linear_q <= head_linear;
-            long_slot_q   <= long_front;
-            short_slot_q  <= short_front;
+          if (take_row) begin
+            req_state_q  <= REQ_BASE;
+            rows_q       <= rows_q + 1'b1;
+            row_linear_q <= head_linear;
+            row_triple_q <= head_triple;
+            long_slot_q  <= long_front;
+            short_slot_q <= short_front;
           end
         end
         REQ_BASE: begin
-          req_state_q  <= REQ_READ;
-          long_addr_q  <= addr_t'(long_slot_q) * addr_t'(WORDS);
-          short_addr_q <= addr_t'(short_slot_q) * addr_t'(WORDS);
-          word_q       <= '0;
-          req_short_q  <= 1'b0;
+          req_state_q    <= REQ_READ;
+          long_addr_q    <= addr_t'(long_slot_q) * addr_t'(WORDS);
+          short_addr_q   <= addr_t'(short_slot_q) * addr_t'(WORDS);
+          word_q         <= '0;
+          req_exposure_q <= MSA_EXP_LONG;
         end
         REQ_READ: begin
           if (load) begin
-            if (req_short_q) short_addr_q <= short_addr_q + 1'b1;
-            else long_addr_q <= long_addr_q + 1'b1;
-            if (req_short_q || pair_linear_q) begin
-              word_q      <= word_q + 1'b1;
-              req_short_q <= 1'b0;
+            unique case (req_exposure_q)
+              MSA_EXP_SHORT: short_addr_q <= short_addr_q + 1'b1;
+              MSA_EXP_VSHORT: ;
+              default: long_addr_q <= long_addr_q + 1'b1;
+            endcase
+            if (word_done) begin
+              word_q         <= word_q + 1'b1;
+              req_exposure_q <= MSA_EXP_LONG;
             end else begin
-              req_short_q <= 1'b1;
+              req_exposure_q <= msa_exposure_e'(req_exposure_q + 1'b1);
             end
             if (last_load) req_state_q <= REQ_LAST;
           end
@@ -191,12 +213,26 @@ module msa_stagger_head
     end
   end
 
-  // Both slots return once the last read has won the port, because a write to a reused slot
-  // can only be granted after that read.
-  assign free_long       = req_state_q == REQ_LAST & rd_ready & running;
-  assign free_short      = free_long & ~pair_linear_q;
-  assign free_long_slot  = long_slot_q;
-  assign free_short_slot = short_slot_q;
+  // very-short slot and address, loaded in triple rows only
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vshort_slot_q <= '0;
+      vshort_addr_q <= '0;
+    end else if (!frame_take && !flush) begin
+      if (take_row && head_triple) vshort_slot_q <= vshort_front;
+      if (req_state_q == REQ_BASE && row_triple_q) vshort_addr_q <= addr_t'(vshort_slot_q) * addr_t'(WORDS);
+      if (load && req_exposure_q == MSA_EXP_VSHORT) vshort_addr_q <= vshort_addr_q + 1'b1;
+    end
+  end
+
+  // Every slot of the row returns once the last read has won the port, because a write to a
+  // reused slot can only be granted after that read.
+  assign free_long        = req_state_q == REQ_LAST & rd_ready & running;
+  assign free_short       = free_long & ~row_linear_q;
+  assign free_vshort      = free_long & row_triple_q;
+  assign free_long_slot   = long_slot_q;
+  assign free_short_slot  = short_slot_q;
+  assign free_vshort_slot = vshort_slot_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,14 +250,18 @@ module msa_stagger_head
 
   always_ff @(posedge clk) begin
     if (load) begin
-      rdq_addr_q  <= req_short_q ? short_addr_q : long_addr_q;
-      rdq_short_q <= req_short_q;
+      unique case (req_exposure_q)
+        MSA_EXP_SHORT: rdq_addr_q <= short_addr_q;
+        MSA_EXP_VSHORT: rdq_addr_q <= vshort_addr_q;
+        default: rdq_addr_q <= long_addr_q;
+      endcase
+      rdq_exposure_q <= req_exposure_q;
     end
   end
 
   assign rd_valid    = rdq_valid_q;
   assign rd_addr     = rdq_addr_q;
-  assign rd_exposure = msa_exposure_e'(rdq_short_q);
+  assign rd_exposure = rdq_exposure_q;
   assign rd_epoch    = epoch_q;
 
   // word buffers
@@ -239,7 +279,7 @@ module msa_stagger_head
 
     assign buf_push[exposure] = rsp_valid & (rsp_epoch == epoch_q) &
         (rsp_exposure == msa_exposure_e'(exposure)) & ~flush;
-    assign space_take = load & (req_short_q == (exposure == SHORT));
+    assign space_take = load & (req_exposure_q == msa_exposure_e'(exposure));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -302,7 +342,8 @@ module msa_stagger_head
   assign out_pixel       = row_q >= row_t'(2) & col_q >= msa_col_idx_t'(2);
   assign last_col        = col_q == col_end_q;
   assign last_row        = row_q == row_end_q;
-  assign have_data       = buf_count_q[LONG] != '0 & (head_linear | buf_count_q[SHORT] != '0);
+  assign have_data       = buf_count_q[LONG] != '0 & (head_linear | buf_count_q[SHORT] != '0) &
+      (~head_triple | buf_count_q[VSHORT] != '0);
   assign credit_free     = credits_q != '0;
 
   // Only output pixels wait for the back end. Its readies come straight from flops in the
@@ -317,6 +358,7 @@ module msa_stagger_head
 
   assign pop_word[LONG]  = go_run & need_data & (col_q[2:0] == 3'd7);
   assign pop_word[SHORT] = pop_word[LONG] & ~head_linear;
+  assign pop_word[VSHORT] = pop_word[LONG] & head_triple;
 
   always_comb begin
     issue_next             = '0;
@@ -327,6 +369,7 @@ module msa_stagger_head
     issue_next.col         = col_q;
     issue_next.fill        = go_fill;
     issue_next.linear      = head_linear;
+    issue_next.triple      = head_triple;
     issue_next.filter      = go_run & out_pixel & back_filter;
     if (go_run && need_data) begin
       issue_next.code_long = front_data[LONG][col_q[2:0]*MSA_CODE_W+:MSA_CODE_W];
@@ -334,6 +377,10 @@ module msa_stagger_head
       if (!head_linear) begin
         issue_next.code_short = front_data[SHORT][col_q[2:0]*MSA_CODE_W+:MSA_CODE_W];
         issue_next.err_short  = front_err[SHORT];
+      end
+      if (head_triple) begin
+        issue_next.code_vshort = front_data[VSHORT][col_q[2:0]*MSA_CODE_W+:MSA_CODE_W];
+        issue_next.err_vshort  = front_err[VSHORT];
       end
     end
   end
@@ -454,6 +501,24 @@ module msa_stagger_head
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(buf_count_q[SHORT]) + 32'(space_q[SHORT]) <= BUF_WORDS);
 
+  a_buffer_bound_vshort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(buf_count_q[VSHORT]) + 32'(space_q[VSHORT]) <= BUF_WORDS);
+
+  a_no_vshort_push_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(buf_push[VSHORT] && buf_count_q[VSHORT] == buf_cnt_t'(BUF_WORDS) && !pop_word[VSHORT]));
+
+  a_mode_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) !(head_linear && head_triple));
+
+  a_vshort_read_in_triple :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load && req_exposure_q == MSA_EXP_VSHORT |-> row_triple_q);
+
+  a_vshort_push_in_triple :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_push[VSHORT] |-> row_triple_q);
+
   a_no_push_when_full :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(buf_push[LONG] && buf_count_q[LONG] == buf_cnt_t'(BUF_WORDS) && !pop_word[LONG]));
@@ -464,8 +529,8 @@ module msa_stagger_head
       rd_addr
   ));
 
-  a_pairs_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> pairs_q < height_q);
+  a_rows_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> rows_q < height_q);
 
   a_frame_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) frame_done |-> state_q == HEAD_WAIT);
@@ -498,40 +563,44 @@ module msa_stagger_head
 
 
 `ifndef SYNTHESIS
-  // pair in flight
-
-  logic              pair_open_q;
-  logic [SLOT_W-1:0] pair_long_q;
-  logic [SLOT_W-1:0] pair_short_q;
+  // row in flight
+  logic              row_open_q;
+  logic [SLOT_W-1:0] open_long_q;
+  logic [SLOT_W-1:0] open_short_q;
+  logic [SLOT_W-1:0] open_vshort_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pair_open_q  <= 1'b0;
-      pair_long_q  <= '0;
-      pair_short_q <= '0;
+      row_open_q    <= 1'b0;
+      open_long_q   <= '0;
+      open_short_q  <= '0;
+      open_vshort_q <= '0;
     end else if (pop) begin
-      pair_open_q  <= 1'b1;
-      pair_long_q  <= long_front;
-      pair_short_q <= short_front;
+      row_open_q    <= 1'b1;
+      open_long_q   <= long_front;
+      open_short_q  <= short_front;
+      open_vshort_q <= vshort_front;
     end else if (free_long || frame_take || flush) begin
-      pair_open_q <= 1'b0;
+      row_open_q <= 1'b0;
     end
   end
 
-  a_pair_ready :
+  a_row_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pop |-> long_avail && (head_linear || short_avail) && pop_short == !head_linear);
+      pop |-> long_avail && (head_linear || short_avail) && (!head_triple || vshort_avail) &&
+      pop_short == !head_linear && pop_vshort == head_triple);
 
-  a_pair_single :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !pair_open_q);
+  a_row_single :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !row_open_q);
 
   a_free_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_long |-> pair_open_q && free_long_slot == pair_long_q &&
-      free_short == !pair_linear_q && (!free_short || free_short_slot == pair_short_q));
+      free_long |-> row_open_q && free_long_slot == open_long_q &&
+      free_short == !row_linear_q && (!free_short || free_short_slot == open_short_q) &&
+      free_vshort == row_triple_q && (!free_vshort || free_vshort_slot == open_vshort_q));
 
-  a_read_held_pair :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_ready |-> pair_open_q || flush);
+  a_read_held_row :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_ready |-> row_open_q || flush);
 `endif
 
 endmodule

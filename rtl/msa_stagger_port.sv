@@ -2,7 +2,7 @@ module msa_stagger_port
   import msa_pkg::*;
   import msa_ecc_pkg::*;
 #(
-    parameter  int unsigned DEPTH  = MSA_STAGGER_SLOTS * MSA_WORDS_PER_LINE,
+    parameter  int unsigned DEPTH  = MSA_STAGGER_SLOTS_TRIPLE * MSA_WORDS_PER_LINE,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic                                clk,
@@ -181,7 +181,9 @@ module msa_stagger_port
 
   // the syndrome is for diagnosis, and the line buffer bits of the injection belong to msa_lbuf
   logic unused_port;
-  assign unused_port = ^{syndrome, inject.lbuf_single, inject.lbuf_double};
+  assign unused_port = ^{
+    syndrome, inject.lbuf_single, inject.lbuf_double, inject.lbuf_vs_single, inject.lbuf_vs_double
+  };
 
   // assertions
   a_write_rate :

@@ -1,7 +1,7 @@
 module msa_stagger_slots
   import msa_pkg::*;
 #(
-    parameter  int unsigned SLOTS  = MSA_STAGGER_SLOTS,
+    parameter  int unsigned SLOTS  = MSA_STAGGER_SLOTS_TRIPLE,
     parameter  int unsigned WORDS  = MSA_WORDS_PER_LINE,
     localparam int unsigned SLOT_W = $clog2(SLOTS),
     localparam int unsigned ADDR_W = $clog2(SLOTS * WORDS)
@@ -21,6 +21,8 @@ module msa_stagger_slots
     input  logic          [SLOT_W-1:0] free_long_slot,
     input  logic                       free_short,
     input  logic          [SLOT_W-1:0] free_short_slot,
+    input  logic                       free_vshort,
+    input  logic          [SLOT_W-1:0] free_vshort_slot,
     input  logic                       free_frame,
     input  logic                       free_frame_tag,
     // line queues
@@ -33,29 +35,29 @@ module msa_stagger_slots
     input  logic                       limit_at_mark,
     input  logic                       pop,
     input  logic                       pop_short,
+    input  logic                       pop_vshort,
     output logic                       long_avail,
     output logic                       short_avail,
+    output logic                       vshort_avail,
     output logic          [SLOT_W-1:0] long_front,
     output logic          [SLOT_W-1:0] short_front,
+    output logic          [SLOT_W-1:0] vshort_front,
     output logic                       all_free,
     output logic                       busy
 );
 
-  localparam int unsigned QDEPTH = SLOTS + 1;
-  localparam int unsigned QPTR_W = $clog2(QDEPTH);
-  localparam int unsigned NUM_QUEUES = 2;
+  // Every queue is a power of two deep and holds at most SLOTS entries, so its pointers wrap by
+  // themselves and can never address past the end of the queue.
+  localparam int unsigned QPTR_W = $clog2(SLOTS + 1);
+  localparam int unsigned QDEPTH = 2 ** QPTR_W;
+  localparam int unsigned NUM_QUEUES = 3;
+  localparam int unsigned LONG = 0;
+  localparam int unsigned SHORT = 1;
+  localparam int unsigned VSHORT = 2;
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [QPTR_W-1:0] qptr_t;
   typedef logic [SLOTS-1:0] slot_mask_t;
-
-  function automatic qptr_t wrap_inc(qptr_t ptr);
-    return (ptr == qptr_t'(QDEPTH - 1)) ? '0 : ptr + 1'b1;
-  endfunction
-
-  function automatic qptr_t occupancy(qptr_t wr, qptr_t rd);
-    return (wr >= rd) ? wr - rd : qptr_t'(QDEPTH) - rd + wr;
-  endfunction
 
   function automatic logic [ADDR_W-1:0] slot_base(slot_t slot);
     return ADDR_W'(slot) * ADDR_W'(WORDS);
@@ -133,6 +135,7 @@ module msa_stagger_slots
     if (free_line) free_mask[free_line_slot] = 1'b1;
     if (free_long) free_mask[free_long_slot] = 1'b1;
     if (free_short) free_mask[free_short_slot] = 1'b1;
+    if (free_vshort) free_mask[free_vshort_slot] = 1'b1;
   end
 
   assign frame_mask = free_frame ? in_use_q & (free_frame_tag ? tag_q : ~tag_q) : '0;
@@ -153,7 +156,7 @@ module msa_stagger_slots
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) changed_q <= 1'b0;
-    else changed_q <= alloc | free_line | free_long | free_short | free_frame;
+    else changed_q <= alloc | free_line | free_long | free_short | free_vshort | free_frame;
   end
 
   assign busy = changed_q;
@@ -167,14 +170,18 @@ module msa_stagger_slots
   logic  queue_push[NUM_QUEUES];
   logic  queue_pop [NUM_QUEUES];
   qptr_t wr_next   [NUM_QUEUES];
+  logic  pop_of    [NUM_QUEUES];
+
+  assign pop_of[LONG]   = pop;
+  assign pop_of[SHORT]  = pop & pop_short;
+  assign pop_of[VSHORT] = pop & pop_vshort;
 
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue
     assign queue_push[queue] = push & (push_exposure == msa_exposure_e'(queue)) & ~drop_input;
-    assign queue_pop[queue] = pop & ((queue == 0) | pop_short);
+    assign queue_pop[queue] = pop_of[queue];
     assign limit[queue] = limit_at_mark ? mark_q[queue] : wr_q[queue];
-    assign wr_next[queue] = drop_input ? mark_q[queue] : queue_push[queue] ? wrap_inc(
-        wr_q[queue]
-    ) : wr_q[queue];
+    assign wr_next[queue] = drop_input ? mark_q[queue] :
+                            queue_push[queue] ? wr_q[queue] + 1'b1 : wr_q[queue];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -185,7 +192,7 @@ module msa_stagger_slots
         wr_q[queue] <= wr_next[queue];
         if (mark_frame) mark_q[queue] <= wr_next[queue];
         if (flush_head) rd_q[queue] <= limit[queue];
-        else if (queue_pop[queue]) rd_q[queue] <= wrap_inc(rd_q[queue]);
+        else if (queue_pop[queue]) rd_q[queue] <= rd_q[queue] + 1'b1;
       end
     end
 
@@ -194,12 +201,18 @@ module msa_stagger_slots
     end
   end
 
-  assign long_avail  = rd_q[0] != limit[0];
-  assign short_avail = rd_q[1] != limit[1];
-  assign long_front  = entry_q[0][rd_q[0]];
-  assign short_front = entry_q[1][rd_q[1]];
+  assign long_avail   = rd_q[LONG] != limit[LONG];
+  assign short_avail  = rd_q[SHORT] != limit[SHORT];
+  assign vshort_avail = rd_q[VSHORT] != limit[VSHORT];
+  assign long_front   = entry_q[LONG][rd_q[LONG]];
+  assign short_front  = entry_q[SHORT][rd_q[SHORT]];
+  assign vshort_front = entry_q[VSHORT][rd_q[VSHORT]];
 
   // assertions
+  function automatic int unsigned occupancy(qptr_t wr, qptr_t rd);
+    return int'(qptr_t'(wr - rd));
+  endfunction
+
   a_candidates_current :
   assert property (@(posedge clk) disable iff (!rst_n)
       !changed_q |-> low_valid_q == any_free && (!any_free || low_q == low_next));
@@ -213,30 +226,39 @@ module msa_stagger_slots
   a_short_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) pop && pop_short && !flush_head |-> short_avail);
 
+  a_vshort_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop && pop_vshort && !flush_head |-> vshort_avail);
+
   a_popped_slot_in_use :
   assert property (@(posedge clk) disable iff (!rst_n) pop && !flush_head |-> in_use_q[long_front]);
 
   a_queues_within_slots :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(occupancy(
-      wr_q[0], rd_q[0]
-  )) + 32'(occupancy(
-      wr_q[1], rd_q[1]
-  )) <= SLOTS);
-
-  a_pointers_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(rd_q[0]) < QDEPTH && 32'(wr_q[0]) < QDEPTH && 32'(rd_q[1]) < QDEPTH &&
-      32'(wr_q[1]) < QDEPTH);
+      occupancy(wr_q[LONG], rd_q[LONG]) + occupancy(wr_q[SHORT], rd_q[SHORT]) +
+      occupancy(wr_q[VSHORT], rd_q[VSHORT]) <= SLOTS);
 
   a_pushed_slot_in_use :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> in_use_q[push_slot]);
+
+  a_push_exposure_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> push_exposure != MSA_EXP_ILLEGAL);
+
+  a_free_slots_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!free_line || 32'(free_line_slot) < SLOTS) && (!free_long || 32'(free_long_slot) < SLOTS) &&
+      (!free_short || 32'(free_short_slot) < SLOTS) &&
+      (!free_vshort || 32'(free_vshort_slot) < SLOTS) && (!push || 32'(push_slot) < SLOTS));
+
+  a_candidate_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_valid |-> 32'(cand_slot) < SLOTS);
 
 
   // a slot may be given out again in the clock it is freed, and is then owned by the new line
 `ifndef SYNTHESIS
   // live queue entries
   function automatic logic live_entry(qptr_t index, qptr_t rd, qptr_t wr);
-    return (rd <= wr) ? index >= rd && index < wr : index >= rd || index < wr;
+    return qptr_t'(index - rd) < qptr_t'(wr - rd);
   endfunction
 
   slot_mask_t live_mask;
@@ -273,20 +295,26 @@ module msa_stagger_slots
   // at the clock would keep an attempt from before the reset.
   logic              long_hold_q;
   logic              short_hold_q;
+  logic              vshort_hold_q;
   logic [SLOT_W-1:0] long_front_q;
   logic [SLOT_W-1:0] short_front_q;
+  logic [SLOT_W-1:0] vshort_front_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      long_hold_q   <= 1'b0;
-      short_hold_q  <= 1'b0;
-      long_front_q  <= '0;
-      short_front_q <= '0;
+      long_hold_q    <= 1'b0;
+      short_hold_q   <= 1'b0;
+      vshort_hold_q  <= 1'b0;
+      long_front_q   <= '0;
+      short_front_q  <= '0;
+      vshort_front_q <= '0;
     end else begin
-      long_hold_q   <= long_avail && !pop && !flush_head && !drop_input;
-      short_hold_q  <= short_avail && !(pop && pop_short) && !flush_head && !drop_input;
-      long_front_q  <= long_front;
-      short_front_q <= short_front;
+      long_hold_q    <= long_avail && !pop && !flush_head && !drop_input;
+      short_hold_q   <= short_avail && !(pop && pop_short) && !flush_head && !drop_input;
+      vshort_hold_q  <= vshort_avail && !(pop && pop_vshort) && !flush_head && !drop_input;
+      long_front_q   <= long_front;
+      short_front_q  <= short_front;
+      vshort_front_q <= vshort_front;
     end
   end
 
@@ -297,6 +325,10 @@ module msa_stagger_slots
   a_short_front_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       short_hold_q |-> short_avail && short_front == short_front_q);
+
+  a_vshort_front_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vshort_hold_q |-> vshort_avail && vshort_front == vshort_front_q);
 `endif
 
 endmodule

@@ -10,7 +10,7 @@ module stagger_dut
     input  msa_cfg_t                             cfg_pending,
     input  logic                                 stopped,
     input  logic             [MSA_IN_DATA_W-1:0] s_axis_tdata,
-    input  logic             [              1:0] s_axis_tuser,
+    input  logic             [ MSA_IN_USER_W-1:0] s_axis_tuser,
     input  logic                                 s_axis_tlast,
     input  logic                                 s_axis_tvalid,
     output logic                                 s_axis_tready,
@@ -40,12 +40,16 @@ module stagger_dut
   logic                                frame_start;
   logic                                frame_enable;
   logic                                frame_linear;
+  logic                                frame_triple;
   msa_col_idx_t                        frame_width;
   msa_row_idx_t                        frame_height;
   logic          [                5:0] frame_stagger;
+  logic          [                3:0] frame_stagger_vs;
   logic          [               19:0] frame_gap_max;
   logic                                line_start;
   msa_exposure_e                       line_exposure;
+  msa_exposure_e                       rx_exposure;
+  logic                                rx_wake;
   logic                                line_end;
   logic                                line_abort;
   logic                                line_fault;
@@ -86,7 +90,7 @@ module stagger_dut
       .cfg_pending  (cfg_pending),
       .stopped      (stopped),
       .s_axis_tdata (s_axis_tdata),
-      .s_axis_tuser (s_axis_tuser),
+      .s_axis_tuser (s_axis_tuser[1:0]),
       .s_axis_tlast (s_axis_tlast),
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
@@ -100,16 +104,37 @@ module stagger_dut
       .frame_stagger(frame_stagger),
       .frame_gap_max(frame_gap_max),
       .line_start   (line_start),
-      .line_exposure(line_exposure),
+      .line_exposure(rx_exposure),
       .line_end     (line_end),
       .line_abort   (line_abort),
       .line_fault   (line_fault),
       .word_valid   (word_valid),
       .word_data    (word_data),
-      .stagger_wake (stagger_wake),
+      .stagger_wake (rx_wake),
       .events       (rx_events),
       .busy         (rx_busy)
   );
+
+  // The intake takes one exposure bit. The high bit, the frame's triple mode and the wake of
+  // the stagger buffer are completed here from its internal strobes.
+  logic beat_high_q;
+  logic line_high_q;
+  logic line_dropped;
+
+  always_ff @(posedge rx_clk) begin
+    if (u_rx.accept) beat_high_q <= s_axis_tuser[2];
+    if (u_rx.beat_in_line && u_rx.first_beat) line_high_q <= u_rx.take_sof ? 1'b0 : beat_high_q;
+    if (u_rx.take_sof) begin
+      frame_triple     <= cfg_frame.triple & ~cfg_frame.linear_force;
+      frame_stagger_vs <= cfg_frame.stagger_vs;
+    end
+  end
+
+  assign line_exposure = msa_exposure_e'({line_high_q, rx_exposure[0]});
+  assign line_dropped = (frame_linear & (line_exposure == MSA_EXP_SHORT)) |
+      ((frame_linear | ~frame_triple) & (line_exposure == MSA_EXP_VSHORT));
+  assign stagger_wake = u_rx.frame_start_q | u_rx.line_abort_q |
+      ((u_rx.line_start_q | u_rx.line_end_q | u_rx.word_valid_q) & ~line_dropped);
 
   msa_stagger #(
       .CREDITS(CREDITS)
@@ -121,9 +146,11 @@ module stagger_dut
       .frame_start      (frame_start),
       .frame_enable     (frame_enable),
       .frame_linear     (frame_linear),
+      .frame_triple     (frame_triple),
       .frame_width      (frame_width),
       .frame_height     (frame_height),
       .frame_stagger    (frame_stagger),
+      .frame_stagger_vs (frame_stagger_vs),
       .frame_gap_max    (frame_gap_max),
       .line_start       (line_start),
       .line_exposure    (line_exposure),
@@ -230,7 +257,7 @@ module tb;
   msa_cfg_t                             cfg_frame;
   logic                                 stopped;
   logic             [MSA_IN_DATA_W-1:0] s_axis_tdata;
-  logic             [              1:0] s_axis_tuser;
+  logic             [ MSA_IN_USER_W-1:0] s_axis_tuser;
   logic                                 s_axis_tlast;
   logic                                 s_axis_tvalid;
   logic                                 s_axis_tready;
@@ -756,7 +783,7 @@ module tb;
     @(negedge clk);
     s_axis_tvalid = 1'b1;
     s_axis_tdata  = data;
-    s_axis_tuser  = {exposure[0], sof};
+    s_axis_tuser  = {exposure[1:0], sof};
     s_axis_tlast  = last;
     @(posedge clk);
   endtask
