@@ -1,7 +1,7 @@
 module msa_sensor_bfm (
     input  logic        clk,
     output logic [47:0] tdata,
-    output logic [1:0]  tuser,
+    output logic [2:0]  tuser,
     output logic        tlast,
     output logic        tvalid,
     input  logic        tready
@@ -33,8 +33,10 @@ module msa_sensor_bfm (
     for (int i = 0; i < 4; i++) begin
       int col = 4 * beat + i;
       msa_code_t code;
-      if (col < f.width && line.row >= 0 && line.row < f.height)
-        code = line.short_exp ? f.short_px[line.row*f.width+col] : f.long_px[line.row*f.width+col];
+      int exposure = line_exposure(line);
+      if (col < f.width && line.row >= 0 && line.row < f.height && exposure != 3)
+        code = (exposure == 2) ? f.vshort_px[line.row*f.width+col] :
+               (exposure == 1) ? f.short_px[line.row*f.width+col] : f.long_px[line.row*f.width+col];
       else code = msa_code_t'($urandom_range(0, 4095));
       data[12*i+:12] = code;
     end
@@ -65,7 +67,7 @@ module msa_sensor_bfm (
       end
       tvalid <= 1'b1;
       tdata <= beat_data(f, line, beat);
-      tuser <= {line.short_exp, beat == 0 && line.sof};
+      tuser <= {line.vshort_exp, line.short_exp, beat == 0 && line.sof};
       tlast <= line.tlast && beat == line.beats - 1;
     end
   endtask

@@ -128,9 +128,10 @@ package msa_tb_pkg;
     return 0;
   endfunction
 
-  // one sensor line
+  // one sensor line; its exposure id is {vshort_exp, short_exp}, so both set is the illegal id 3
   typedef struct {
     bit short_exp;
+    bit vshort_exp;
     int row;
     int beats;
     bit tlast;
@@ -146,6 +147,19 @@ package msa_tb_pkg;
     EXPECT_GOOD_OR_NONE,
     EXPECT_GOOD_OR_BAD
   } msa_expect_e;
+
+  function automatic int line_exposure(msa_line_t line);
+    return 2 * int'(line.vshort_exp) + int'(line.short_exp);
+  endfunction
+
+  function automatic string exposure_prefix(int exposure);
+    case (exposure)
+      0: return "L";
+      1: return "S";
+      2: return "VS";
+      default: return "X";
+    endcase
+  endfunction
 
   function automatic string expect_name(msa_expect_e kind);
     case (kind)
@@ -164,10 +178,14 @@ package msa_tb_pkg;
     msa_cfg_t cfg;
     bit cfg_err;
     bit linear;
+    bit triple;
+    bit send_vshort;
+    int sensor_stagger_vs;
     int width;
     int height;
     msa_code_t long_px[];
     msa_code_t short_px[];
+    msa_code_t vshort_px[];
     msa_line_t lines[$];
     logic [31:0] beats[];
     bit error_mask[];
@@ -186,8 +204,13 @@ package msa_tb_pkg;
       width = int'(cfg.width);
       height = int'(cfg.height);
       linear = cfg.linear_force;
+      triple = cfg.triple && !cfg.linear_force;
+      send_vshort = triple;
+      sensor_stagger_vs = triple ? int'(cfg.stagger_vs) : sensor_vs_delay(pending);
       long_px = new[width * height];
       short_px = new[width * height];
+      vshort_px = new[width * height];
+      foreach (vshort_px[i]) vshort_px[i] = msa_code_t'((37 * i + 11) % 4096);
       expect_kind = cfg.enable ? EXPECT_GOOD : EXPECT_NONE;
       vblank = 64;
       out_start = -1;
@@ -201,16 +224,24 @@ package msa_tb_pkg;
         tb_error($sformatf("%s: model gave %0d beats for %0dx%0d", name, beats.size(), width, height));
     endfunction
 
-    function int find_line(bit short_exp, int row);
-      foreach (lines[i]) if (lines[i].short_exp == short_exp && lines[i].row == row) return i;
+    // V of the sensor in a frame that is not committed as triple: the register limited to 1 to 8
+    static function int sensor_vs_delay(msa_cfg_t pending);
+      if (pending.stagger_vs < 1) return 1;
+      if (pending.stagger_vs > MSA_MAX_STAGGER_VS) return MSA_MAX_STAGGER_VS;
+      return int'(pending.stagger_vs);
+    endfunction
+
+    // exposure 0 long, 1 short, 2 very short, 3 the illegal id
+    function int find_line(int exposure, int row);
+      foreach (lines[i]) if (line_exposure(lines[i]) == exposure && lines[i].row == row) return i;
       return -1;
     endfunction
 
     // drop a line and keep the timing of the lines after it
-    function void drop_line(bit short_exp, int row);
-      int index = find_line(short_exp, row);
+    function void drop_line(int exposure, int row);
+      int index = find_line(exposure, row);
       if (index < 0) begin
-        tb_error($sformatf("%s: no line %s%0d to drop", name, short_exp ? "S" : "L", row));
+        tb_error($sformatf("%s: no line %s%0d to drop", name, exposure_prefix(exposure), row));
         return;
       end
       if (index + 1 < lines.size()) lines[index+1].gap += lines[index].gap + lines[index].beats;
@@ -219,28 +250,38 @@ package msa_tb_pkg;
     endfunction
   endclass
 
-  // legal line order, one long and one short line per slot once the short lines have started
+  // legal line order. Line time t carries VS(t - D), S(t - S) and L(t) in this order, spread evenly
+  // over the slot; very-short lines are sent when the frame asks for them.
   function automatic void build_lines(msa_frame f, int slot_clocks, int hgap, bit single_exposure);
     int stagger = int'(f.cfg.stagger);
+    int delay = stagger + f.sensor_stagger_vs;
+    bit with_vshort = f.send_vshort && !single_exposure;
     int h = f.height;
     int beats = f.width / 4;
+    int slots = h + (with_vshort ? delay : (single_exposure ? 0 : stagger));
     longint last_end = 0;
     f.lines.delete();
-    for (int slot = 0; slot < h + stagger; slot++) begin
-      for (int half = 0; half < 2; half++) begin
+    for (int slot = 0; slot < slots; slot++) begin
+      msa_line_t present[$];
+      for (int exposure = 2; exposure >= 0; exposure--) begin
         msa_line_t line;
-        longint start;
-        bit present;
-        line.short_exp = (half == 0);
-        line.row = (half == 0) ? slot - stagger : slot;
-        present = (half == 0) ? (!single_exposure && slot >= stagger && line.row < h) : (slot < h);
-        if (!present) continue;
+        int row = slot - ((exposure == 2) ? delay : (exposure == 1) ? stagger : 0);
+        if (exposure == 2 && !with_vshort) continue;
+        if (exposure == 1 && single_exposure) continue;
+        if (row < 0 || row >= h) continue;
+        line.short_exp = (exposure == 1);
+        line.vshort_exp = (exposure == 2);
+        line.row = row;
         line.beats = beats;
         line.tlast = 1;
+        present.push_back(line);
+      end
+      foreach (present[k]) begin
+        msa_line_t line = present[k];
+        longint start;
         line.sof = (f.lines.size() == 0);
         if (slot_clocks > 0) begin
-          start = longint'(slot) * slot_clocks + ((half == 1 && !single_exposure && slot >= stagger) ?
-                                                  slot_clocks / 2 : 0);
+          start = longint'(slot) * slot_clocks + (longint'(k) * slot_clocks) / present.size();
           line.gap = (f.lines.size() == 0) ? 0 : int'((start > last_end) ? start - last_end : 0);
           if (f.lines.size() != 0 && line.gap < hgap) line.gap = hgap;
           last_end = (f.lines.size() == 0 ? start : last_end + line.gap) + beats;
@@ -250,6 +291,20 @@ package msa_tb_pkg;
         f.lines.push_back(line);
       end
     end
+  endfunction
+
+  // a line of the illegal exposure id 3 put in before line index, taking its gap
+  function automatic void insert_id3_line(msa_frame f, int index, int row = 0);
+    msa_line_t line;
+    line.short_exp = 1;
+    line.vshort_exp = 1;
+    line.row = row;
+    line.beats = f.width / 4;
+    line.tlast = 1;
+    line.sof = 0;
+    line.gap = (index < f.lines.size()) ? f.lines[index].gap : 4;
+    if (index < f.lines.size()) f.lines[index].gap = 4;
+    f.lines.insert(index, line);
   endfunction
 
   // scenes
@@ -299,6 +354,20 @@ package msa_tb_pkg;
     return real'(cfg.ratio) / 128.0;
   endfunction
 
+  // long to very-short ratio of the sensor, the register within its legal range
+  function automatic real ratio_vs_real(msa_cfg_t cfg);
+    real ratio = real'(cfg.ratio_vs) / 128.0;
+    if (ratio < ratio_real(cfg)) ratio = ratio_real(cfg);
+    if (ratio > 256.0) ratio = 256.0;
+    return ratio;
+  endfunction
+
+  // Very-short codes are drawn only for frames whose pending set asks for three exposures, so
+  // the random streams of dual scenes stay as they were.
+  function automatic bit scene_has_vshort(msa_frame f);
+    return f.pending.triple;
+  endfunction
+
   // the scene generators, compiled once as the report functions above
   class msa_scene_fill;
     // radiance in long linear units: gradient, texture, bright discs and a bar that moves between
@@ -306,6 +375,8 @@ package msa_tb_pkg;
     static function void fill_natural(msa_frame f, bit with_motion, bit with_noise, bit border_disc);
       msa_scene scene = new(f.cfg);
       real ratio = ratio_real(f.cfg);
+      real ratio_vs = ratio_vs_real(f.cfg);
+      bit vshort = scene_has_vshort(f);
       real base = real'($urandom_range(0, 20000));
       real slope_x = (real'($urandom_range(0, 60000)) - 20000.0) / real'(f.width);
       real slope_y = (real'($urandom_range(0, 40000)) - 10000.0) / real'(f.height);
@@ -320,21 +391,28 @@ package msa_tb_pkg;
           int ch = int'(msa_channel(f.cfg.cfa_phase, msa_row_idx_t'(row), msa_col_idx_t'(col)));
           real long_rad = base + slope_x * col + slope_y * row + 3000.0 * $sin(0.7 * col + 0.3 * row);
           real short_rad;
+          real vshort_rad;
           real dx = col - disc_x;
           real dy = row - disc_y;
           if (dx * dx + dy * dy <= disc_r * disc_r) long_rad = 150000.0;
           short_rad = long_rad;
+          vshort_rad = long_rad;
           if (col >= bar_x && col < bar_x + bar_w) long_rad += 30000.0;
           if (col >= bar_x + shift && col < bar_x + shift + bar_w) short_rad += 30000.0;
+          if (col >= bar_x + 2 * shift && col < bar_x + 2 * shift + bar_w) vshort_rad += 30000.0;
           if (long_rad < 0) long_rad = 0;
           if (short_rad < 0) short_rad = 0;
+          if (vshort_rad < 0) vshort_rad = 0;
           short_rad = short_rad / ratio;
+          vshort_rad = vshort_rad / ratio_vs;
           if (with_noise) begin
             long_rad += gauss() * $sqrt(4.0 + long_rad / 16.0);
             short_rad += gauss() * $sqrt(4.0 + short_rad / 16.0);
+            if (vshort) vshort_rad += gauss() * $sqrt(4.0 + vshort_rad / 16.0);
           end
           f.long_px[row*f.width+col] = scene.code_for(ch, long_rad);
           f.short_px[row*f.width+col] = scene.code_for(ch, short_rad);
+          if (vshort) f.vshort_px[row*f.width+col] = scene.code_for(ch, vshort_rad);
         end
       end
     endfunction
@@ -349,6 +427,7 @@ package msa_tb_pkg;
           real rad = peak * (0.5 + 0.5 * $sin(0.05 * col + 0.11 * row));
           f.long_px[row*f.width+col] = scene.code_for(ch, rad);
           f.short_px[row*f.width+col] = scene.code_for(ch, rad / ratio);
+          if (scene_has_vshort(f)) f.vshort_px[row*f.width+col] = scene.code_for(ch, rad / ratio_vs_real(f.cfg));
         end
       end
     endfunction
@@ -358,6 +437,7 @@ package msa_tb_pkg;
         f.long_px[i] = ($urandom_range(0, 999) < high_permille) ? msa_code_t'($urandom_range(3900, 4095)) :
                                                                   msa_code_t'($urandom_range(0, 4095));
         f.short_px[i] = msa_code_t'($urandom_range(0, 4095));
+        if (scene_has_vshort(f)) f.vshort_px[i] = msa_code_t'($urandom_range(0, 4095));
       end
     endfunction
 
@@ -367,6 +447,7 @@ package msa_tb_pkg;
         for (int col = 0; col < f.width; col++) begin
           f.long_px[row*f.width+col] = msa_code_t'((200 + 97 * row + 3 * (col % 5)) % 4096);
           f.short_px[row*f.width+col] = msa_code_t'((3900 - 61 * row + 5 * (col % 3)) % 4096);
+          f.vshort_px[row*f.width+col] = msa_code_t'((2100 + 73 * row + 7 * (col % 3)) % 4096);
         end
       end
     endfunction
@@ -381,6 +462,7 @@ package msa_tb_pkg;
           foreach (f.long_px[i]) begin
             f.long_px[i] = 12'd1000;
             f.short_px[i] = 12'd500;
+            f.vshort_px[i] = 12'd250;
           end
         end
       endcase
@@ -504,12 +586,75 @@ package msa_tb_pkg;
     return cfg;
   endfunction
 
-  // register image of a configuration, in address order
+  // Release 1.1 registers go into a register image only where a frame can read them: triple or
+  // LFM frames, or values away from reset. Dual frames then keep their release 1.0 APB traffic,
+  // and the stale values they leave behind are ignored by dual frames with LFM off.
+  function automatic bit uses_triple_regs(msa_cfg_t cfg);
+    msa_cfg_t reset = msa_model_default_cfg();
+    return cfg.triple || cfg.lfm || cfg.stagger_vs != reset.stagger_vs || cfg.ratio_vs != reset.ratio_vs ||
+           cfg.lean_level2 != reset.lean_level2 || cfg.lfm_min != reset.lfm_min || cfg.mot2_a != reset.mot2_a ||
+           cfg.mot2_b != reset.mot2_b;
+  endfunction
+
+  function automatic void triple_regs(msa_cfg_t cfg, ref int unsigned addr[$], ref int unsigned data[$]);
+    addr.push_back(MSA_REG_STAGGER_VS);
+    data.push_back({28'd0, cfg.stagger_vs});
+    addr.push_back(MSA_REG_RATIO_VS);
+    data.push_back({16'd0, cfg.ratio_vs});
+    addr.push_back(MSA_REG_LEAN_LEVEL2);
+    data.push_back({8'd0, cfg.lean_level2});
+    addr.push_back(MSA_REG_LFM);
+    data.push_back({26'd0, cfg.lfm_min});
+    for (int ch = 0; ch < 4; ch++) begin
+      addr.push_back(MSA_REG_MOT2_A0 + 13'(4 * ch));
+      data.push_back({8'd0, cfg.mot2_a[ch]});
+    end
+    for (int ch = 0; ch < 4; ch++) begin
+      addr.push_back(MSA_REG_MOT2_B0 + 13'(4 * ch));
+      data.push_back(cfg.mot2_b[ch]);
+    end
+  endfunction
+
+  // random triple configuration: STAGGER_VS and RATIO_VS drawn across and beyond their ranges,
+  // the second noise model scaled from the first, LFM on or off
+  function automatic msa_cfg_t random_triple_cfg(bit front, int min_width, int max_width, int min_height,
+                                                 int max_height);
+    msa_cfg_t cfg = random_cfg(front, min_width, max_width, min_height, max_height);
+    int ratio = int'(cfg.ratio);
+    cfg.linear_force = ($urandom_range(0, 19) == 0);
+    cfg.triple = 1;
+    cfg.lfm = $urandom_range(0, 1);
+    if (cfg.stagger > 24 && $urandom_range(0, 3) != 0) cfg.stagger = 6'($urandom_range(1, 24));
+    case ($urandom_range(0, 9))
+      0: cfg.stagger_vs = 4'd0;
+      1: cfg.stagger_vs = 4'($urandom_range(9, 15));
+      default: cfg.stagger_vs = 4'($urandom_range(1, 8));
+    endcase
+    case ($urandom_range(0, 9))
+      0: cfg.ratio_vs = 16'($urandom_range(0, ratio));
+      1: cfg.ratio_vs = 16'($urandom_range(16'h8000, 16'hFFFF));
+      2: cfg.ratio_vs = 16'h8000;
+      default: begin
+        int low = (ratio < 16'h0080) ? 16'h0080 : (ratio > 16'h8000 ? 16'h8000 : ratio);
+        cfg.ratio_vs = 16'($urandom_range(low, (low * 16 > 16'h8000) ? 16'h8000 : low * 16));
+      end
+    endcase
+    for (int ch = 0; ch < 4; ch++) begin
+      cfg.mot2_a[ch] = 24'($urandom_range(0, 24'hFF_FFFF) >> $urandom_range(0, 20));
+      cfg.mot2_b[ch] = $urandom() >> $urandom_range(2, 31);
+    end
+    cfg.lean_level2 = 24'($urandom_range(0, 24'hFF_FFFF) >> $urandom_range(0, 10));
+    cfg.lfm_min = 6'($urandom_range(0, 63) >> $urandom_range(0, 3));
+    return cfg;
+  endfunction
+
+  // register image of a configuration, in address order with the release 1.1 registers last
   function automatic void cfg_regs(msa_cfg_t cfg, ref int unsigned addr[$], ref int unsigned data[$]);
     addr.delete();
     data.delete();
     addr.push_back(MSA_REG_CTRL);
-    data.push_back({27'd0, cfg.motion_en, cfg.stats_en, cfg.tnr_en, cfg.linear_force, cfg.enable});
+    data.push_back({25'd0, cfg.lfm, cfg.triple, cfg.motion_en, cfg.stats_en, cfg.tnr_en, cfg.linear_force,
+                    cfg.enable});
     addr.push_back(MSA_REG_WIDTH);
     data.push_back({20'd0, cfg.width});
     addr.push_back(MSA_REG_HEIGHT);
@@ -580,6 +725,7 @@ package msa_tb_pkg;
       addr.push_back(MSA_REG_REF_SEG0 + 13'(8 * i + 4));
       data.push_back({4'd0, cfg.refc[i].start_value});
     end
+    if (uses_triple_regs(cfg)) triple_regs(cfg, addr, data);
   endfunction
 
   // output checking

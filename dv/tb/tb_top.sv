@@ -18,7 +18,7 @@ module tb;
   logic             powered_up = 1'b0;
   logic             presetn;
   logic [47:0]      s_tdata;
-  logic [1:0]       s_tuser;
+  logic [2:0]       s_tuser;
   logic             s_tlast;
   logic             s_tvalid;
   logic             s_tready;
@@ -471,11 +471,73 @@ module tb;
                power_blank[i], power_blank_first[i], power_blank_last[i], power_window[i], power_blank_awake[i]);
   endfunction
 
+  // release 1.1 registers
+
+  task automatic write_triple_ctrl(bit triple, bit lfm, msa_cfg_t cfg);
+    cfg.triple = triple;
+    cfg.lfm = lfm;
+    u_apb.write(MSA_REG_CTRL, {25'd0, cfg.lfm, cfg.triple, cfg.motion_en, cfg.stats_en, cfg.tnr_en,
+                               cfg.linear_force, cfg.enable});
+  endtask
+
+  task automatic write_stagger_vs(int value);
+    u_apb.write(MSA_REG_STAGGER_VS, 32'(value) & 32'hF);
+  endtask
+
+  task automatic write_ratio_vs(logic [15:0] value);
+    u_apb.write(MSA_REG_RATIO_VS, {16'd0, value});
+  endtask
+
+  task automatic write_lean_level2(logic [23:0] value);
+    u_apb.write(MSA_REG_LEAN_LEVEL2, {8'd0, value});
+  endtask
+
+  task automatic write_lfm_min(logic [5:0] value);
+    u_apb.write(MSA_REG_LFM, {26'd0, value});
+  endtask
+
+  task automatic write_mot2(int ch, logic [23:0] a, logic [31:0] b);
+    u_apb.write(MSA_REG_MOT2_A0 + 13'(4 * ch), {8'd0, a});
+    u_apb.write(MSA_REG_MOT2_B0 + 13'(4 * ch), b);
+  endtask
+
+  // every release 1.1 register of a configuration, whatever its values
+  task automatic write_triple_regs(msa_cfg_t cfg);
+    int unsigned addr[$];
+    int unsigned data[$];
+    triple_regs(cfg, addr, data);
+    foreach (addr[i]) u_apb.write(13'(addr[i]), data[i]);
+  endtask
+
+  task automatic read_status_triple(output bit triple);
+    logic [31:0] data;
+    u_apb.read(MSA_REG_STATUS, data);
+    triple = data[6];
+  endtask
+
+  // statistics window: VALID and VS_VALID of the finished bank, and a very-short bin
+  task automatic read_stats_valid(output bit valid, output bit vs_valid);
+    logic [31:0] data;
+    u_apb.read(MSA_REG_STATS_BASE + 13'h0A00, data);
+    valid = data[0];
+    vs_valid = data[1];
+  endtask
+
+  task automatic read_vshort_bin(int bin, output logic [31:0] data);
+    u_apb.read(MSA_REG_STATS_BASE + 13'h0C00 + 13'(4 * bin), data);
+  endtask
+
+  task automatic inject_lbuf_vshort(bit double_error);
+    u_apb.write(MSA_REG_ECC_INJECT, double_error ? 32'h20 : 32'h10);
+  endtask
+
   `include "tb_top_tests.svh"
   `include "tb_top_tnr.svh"
   `include "tb_top_cover.svh"
   `include "tb_top_full.svh"
   `include "tb_top_stress.svh"
+  `include "tb_top_triple.svh"
+  `include "tb_top_triple_err.svh"
 
   initial begin
     string name;
@@ -501,6 +563,8 @@ module tb;
     else if (is_tnr_test(name)) run_tnr_test(name);
     else if (is_cover_test(name)) run_cover_test(name);
     else if (is_stress_test(name)) run_stress_test(name);
+    else if (is_triple_test(name)) run_triple_test(name);
+    else if (is_triple_err_test(name)) run_triple_err_test(name);
     else run_test(name);
     test_done = 1;
     finish_test();
