@@ -16,7 +16,44 @@ package msa_model_pkg;
     logic [8:0]         weight;
     logic [23:0]        value;
     logic [7:0]         side;
+    // led flicker and stage 2
+    logic               flicker;
+    logic [23:0]        short_floor;
+    logic [23:0]        value1;
+    logic [15:0]        short_clip_max;
+    logic [8:0]         short_clip_weight;
+    logic [23:0]        vshort_norm;
+    logic [15:0]        mean_vshort;
+    logic [23:0]        mean_vshort_norm;
+    logic [23:0]        motion_diff2;
+    logic [47:0]        noise_var2;
+    logic signed [15:0] log_ratio2;
+    logic [5:0]         confidence2;
+    logic               flicker2;
+    logic [8:0]         weight2;
+    logic [23:0]        vshort_floor;
+    logic [8:0]         weight_combined;
   } msa_model_pixel_t;
+
+  // run mode of a frame after any fallback
+  typedef enum int {
+    MSA_MODEL_LINEAR = 0,
+    MSA_MODEL_DUAL   = 1,
+    MSA_MODEL_TRIPLE = 2
+  } msa_model_mode_e;
+
+  // what the input side makes of a frame's line sequence
+  typedef struct {
+    msa_model_mode_e mode;
+    bit              linear_event;
+    bit              dual_event;
+    bit              order_error;
+    int              fault_line;
+    bit              complete;
+    int              complete_line;
+    int              extra_rows;
+    int              kept[3];
+  } msa_model_order_t;
 
   // temporal filter result of one pixel
   typedef struct packed {
@@ -56,6 +93,10 @@ package msa_model_pkg;
     cfg.dec_nseg = 5'd1;
     cfg.enc_nseg = 5'd1;
     cfg.ref_nseg = 5'd1;
+    cfg.stagger_vs = 4'd8;
+    cfg.ratio_vs = 16'h8000;
+    cfg.lean_level2 = 24'h80_0000;
+    cfg.lfm_min = 6'd16;
     for (int i = 0; i < MSA_PWL_SEGS; i++) begin
       cfg.dec[i].shift = 4'd4;
       cfg.enc[i].shift = 5'd12;
@@ -78,6 +119,8 @@ package msa_model_pkg;
         next.tnr_en = data[2];
         next.stats_en = data[3];
         next.motion_en = data[4];
+        next.triple = data[5];
+        next.lfm = data[6];
       end
       MSA_REG_WIDTH: next.width = data[11:0];
       MSA_REG_HEIGHT: next.height = data[11:0];
@@ -131,6 +174,12 @@ package msa_model_pkg;
         next.zone_width = data[11:0];
         next.zone_height = data[27:16];
       end
+      MSA_REG_STAGGER_VS: next.stagger_vs = data[3:0];
+      MSA_REG_RATIO_VS: next.ratio_vs = data[15:0];
+      MSA_REG_LEAN_LEVEL2: next.lean_level2 = data[23:0];
+      MSA_REG_LFM: next.lfm_min = data[5:0];
+      [13'h0D0 : 13'h0DC]: if (offset[1:0] == 2'b00) next.mot2_a[offset[3:2]] = data[23:0];
+      [13'h0E0 : 13'h0EC]: if (offset[1:0] == 2'b00) next.mot2_b[offset[3:2]] = data;
       MSA_REG_PWL_NSEG: begin
         next.dec_nseg = data[4:0];
         next.enc_nseg = data[12:8];
@@ -165,41 +214,200 @@ package msa_model_pkg;
     return next;
   endfunction
 
-  // commit clamps
-  function automatic msa_cfg_t msa_model_commit(input msa_cfg_t pending, output bit cfg_err);
+  // commit clamps; clamps counts the clamped values, up to six
+  function automatic msa_cfg_t msa_model_commit_count(input msa_cfg_t pending, output int clamps);
     msa_cfg_t cfg;
     int       width;
     int       height;
     int       stagger;
+    int       stagger_vs;
+    int       limit;
 
     cfg = pending;
-    cfg_err = 1'b0;
+    clamps = 0;
 
     if (pending.ratio < 16'h0080) cfg.ratio = 16'h0080;
     else if (pending.ratio > 16'h8000) cfg.ratio = 16'h8000;
-    if (cfg.ratio != pending.ratio) cfg_err = 1'b1;
+    if (cfg.ratio != pending.ratio) clamps++;
 
     width = int'(pending.width);
     if (width < int'(MSA_MIN_WIDTH)) width = int'(MSA_MIN_WIDTH);
     if (width > int'(MSA_MAX_WIDTH)) width = int'(MSA_MAX_WIDTH);
     width = width & ~7;
     cfg.width = MSA_COL_W'(width);
-    if (cfg.width != pending.width) cfg_err = 1'b1;
+    if (cfg.width != pending.width) clamps++;
 
     height = int'(pending.height);
     if (height < int'(MSA_MIN_HEIGHT)) height = int'(MSA_MIN_HEIGHT);
     if (height > int'(MSA_MAX_HEIGHT)) height = int'(MSA_MAX_HEIGHT);
     cfg.height = MSA_ROW_W'(height);
-    if (cfg.height != pending.height) cfg_err = 1'b1;
+    if (cfg.height != pending.height) clamps++;
 
     stagger = int'(pending.stagger);
     if (stagger < 1) stagger = 1;
     if (stagger > int'(MSA_MAX_STAGGER)) stagger = int'(MSA_MAX_STAGGER);
     if (stagger > height - 1) stagger = height - 1;
     cfg.stagger = 6'(stagger);
-    if (cfg.stagger != pending.stagger) cfg_err = 1'b1;
+    if (cfg.stagger != pending.stagger) clamps++;
+
+    // triple frames
+    if (pending.triple && !pending.linear_force) begin
+      if (pending.ratio_vs < cfg.ratio) cfg.ratio_vs = cfg.ratio;
+      else if (pending.ratio_vs > 16'h8000) cfg.ratio_vs = 16'h8000;
+      if (cfg.ratio_vs != pending.ratio_vs) clamps++;
+
+      stagger_vs = int'(pending.stagger_vs);
+      if (stagger_vs < 1) stagger_vs = 1;
+      if (stagger_vs > int'(MSA_MAX_STAGGER_VS)) stagger_vs = int'(MSA_MAX_STAGGER_VS);
+      limit = ((height - 1 < int'(MSA_MAX_DELAY)) ? height - 1 : int'(MSA_MAX_DELAY)) - stagger;
+      if (limit < 1) begin
+        cfg.triple = 1'b0;
+        cfg.stagger_vs = 4'(stagger_vs);
+        clamps++;
+      end else begin
+        if (stagger_vs > limit) stagger_vs = limit;
+        cfg.stagger_vs = 4'(stagger_vs);
+        if (cfg.stagger_vs != pending.stagger_vs) clamps++;
+      end
+    end
 
     return cfg;
+  endfunction
+
+  function automatic msa_cfg_t msa_model_commit(input msa_cfg_t pending, output bit cfg_err);
+    int clamps;
+    msa_cfg_t cfg;
+    cfg = msa_model_commit_count(pending, clamps);
+    cfg_err = (clamps != 0);
+    return cfg;
+  endfunction
+
+  // mode a committed frame starts in
+  function automatic msa_model_mode_e msa_model_committed_mode(input msa_cfg_t cfg);
+    if (cfg.linear_force) return MSA_MODEL_LINEAR;
+    if (cfg.triple) return MSA_MODEL_TRIPLE;
+    return MSA_MODEL_DUAL;
+  endfunction
+
+  // exposures a mode keeps
+  function automatic bit msa_model_keeps(input msa_model_mode_e mode, input int exposure);
+    case (mode)
+      MSA_MODEL_LINEAR: return exposure == 0;
+      MSA_MODEL_DUAL: return exposure == 0 || exposure == 1;
+      default: return exposure >= 0 && exposure <= 2;
+    endcase
+  endfunction
+
+  // the only legal line sequence of a mode, as exposure and row per line; line time t carries
+  // VS(t - D), S(t - S) and L(t) in this order
+  function automatic void msa_model_line_order(input msa_cfg_t cfg, input msa_model_mode_e mode,
+                                               output int exposures[$], output int rows[$]);
+    int height;
+    int stagger;
+    int delay;
+    int times;
+    height = int'(cfg.height);
+    stagger = int'(cfg.stagger);
+    delay = stagger + int'(cfg.stagger_vs);
+    exposures.delete();
+    rows.delete();
+    case (mode)
+      MSA_MODEL_LINEAR: times = height;
+      MSA_MODEL_DUAL: times = height + stagger;
+      default: times = height + delay;
+    endcase
+    for (int t = 0; t < times; t++) begin
+      if (mode == MSA_MODEL_TRIPLE && t >= delay && t - delay < height) begin
+        exposures.push_back(2);
+        rows.push_back(t - delay);
+      end
+      if (mode != MSA_MODEL_LINEAR && t >= stagger && t - stagger < height) begin
+        exposures.push_back(1);
+        rows.push_back(t - stagger);
+      end
+      if (t < height) begin
+        exposures.push_back(0);
+        rows.push_back(t);
+      end
+    end
+  endfunction
+
+  // Line checks of one frame from the exposure ids of its line starts, the start-of-frame line
+  // first. Length faults, gaps and timing are left to the caller.
+  function automatic msa_model_order_t msa_model_order(input msa_cfg_t cfg, input int exposures[$]);
+    msa_model_order_t result;
+    msa_model_mode_e  committed;
+    int               order[$];
+    int               rows[$];
+    int               accepted;
+    int               exposure;
+    int               stagger;
+    int               stagger_vs;
+
+    committed = msa_model_committed_mode(cfg);
+    stagger = int'(cfg.stagger);
+    stagger_vs = int'(cfg.stagger_vs);
+    result.mode = committed;
+    result.linear_event = 0;
+    result.dual_event = 0;
+    result.order_error = 0;
+    result.fault_line = -1;
+    result.complete = 0;
+    result.complete_line = -1;
+    result.extra_rows = 0;
+    result.kept = '{0, 0, 0};
+    if (!cfg.enable) return result;
+
+    msa_model_line_order(cfg, committed, order, rows);
+    accepted = 0;
+    foreach (exposures[i]) begin
+      exposure = (i == 0) ? 0 : exposures[i];
+      if (result.order_error) break;
+
+      // id 3 is an order error in every mode, complete or not
+      if (exposure == 3) begin
+        result.order_error = 1;
+        result.fault_line = i;
+        continue;
+      end
+
+      // exposures the committed mode does not keep are discarded
+      if (!msa_model_keeps(committed, exposure)) continue;
+
+      if (result.complete) begin
+        result.extra_rows++;
+        continue;
+      end
+
+      if (msa_model_keeps(result.mode, exposure) && accepted < order.size() && order[accepted] == exposure) begin
+        accepted++;
+        result.kept[exposure]++;
+      end else if (result.mode != MSA_MODEL_LINEAR && exposure == 0 && result.kept[1] == 0 &&
+                   result.kept[0] == stagger) begin
+        result.mode = MSA_MODEL_LINEAR;
+        result.linear_event = 1;
+        msa_model_line_order(cfg, result.mode, order, rows);
+        accepted = result.kept[0] + 1;
+        result.kept[0]++;
+      end else if (result.mode == MSA_MODEL_TRIPLE && exposure == 1 && result.kept[2] == 0 &&
+                   result.kept[1] == stagger_vs) begin
+        result.mode = MSA_MODEL_DUAL;
+        result.dual_event = 1;
+        msa_model_line_order(cfg, result.mode, order, rows);
+        accepted = result.kept[0] + result.kept[1] + 1;
+        result.kept[1]++;
+      end else begin
+        result.order_error = 1;
+        result.fault_line = i;
+        continue;
+      end
+
+      if (accepted == order.size()) begin
+        result.complete = 1;
+        result.complete_line = i;
+      end
+    end
+    return result;
   endfunction
 
   // segment count of a pwl table
@@ -385,6 +593,15 @@ package msa_model_pkg;
     return 24'(sum >> 8);
   endfunction
 
+  function automatic msa_out_t msa_model_merge24(input msa_out_t first, input msa_out_t second,
+                                                 input msa_weight_t weight);
+    longint w;
+    longint sum;
+    w = longint'(weight);
+    sum = (256 - w) * longint'(first) + w * longint'(second) + 128;
+    return 24'(sum >> 8);
+  endfunction
+
   function automatic logic [7:0] msa_model_side(input msa_weight_t weight, input msa_weight_t clip_weight,
                                                 input msa_conf_t confidence, input bit bypass,
                                                 input bit error);
@@ -393,16 +610,70 @@ package msa_model_pkg;
     return {error, bypass, confidence != 0, clip_weight == 9'd256, weight_field};
   endfunction
 
-  // merge of one pixel from its taps; side carries neither BYPASS nor ERROR
-  function automatic msa_model_pixel_t msa_model_pixel(input msa_cfg_t cfg, input bit linear,
-                                                       input logic [1:0] channel, input msa_tap3_t taps_long,
-                                                       input msa_tap3_t taps_short);
+  // lean of either stage: the mean is the longer exposure's, a flagged pixel always leans long
+  function automatic msa_weight_t msa_model_lean_stage(input msa_weight_t clip_weight, input msa_conf_t confidence,
+                                                       input logic [23:0] mean, input logic [23:0] lean_level,
+                                                       input bit flicker);
+    int c;
+    int m;
+    c = int'(clip_weight);
+    m = int'(confidence);
+    if (c >= 256) return 9'd256;
+    if (mean >= lean_level && !flicker) return 9'(c + (((256 - c) * m) >> 6));
+    return 9'(c - ((c * m) >> 6));
+  endfunction
+
+  // confidence from a mean difference and its noise variance, shared by both stages
+  function automatic msa_conf_t msa_model_confidence(input msa_cfg_t cfg, input longint diff, input longint variance,
+                                                     output logic signed [15:0] log_ratio);
+    int z;
+    int t;
+    int m;
+    z = 2 * int'(msa_model_log2q4(48'(diff))) - int'(msa_model_log2q4(48'(variance)));
+    log_ratio = 16'(z);
+    t = (z - int'($signed(cfg.mot_gain.offset))) * int'(cfg.mot_gain.gain);
+    m = t >>> cfg.mot_gain.shift;
+    if (m < 0) m = 0;
+    if (m > 63) m = 63;
+    if (!cfg.motion_en || diff == 0) m = 0;
+    return 6'(m);
+  endfunction
+
+  function automatic bit msa_model_flicker(input msa_cfg_t cfg, input longint darker, input longint brighter,
+                                           input msa_conf_t confidence);
+    int floor;
+    floor = (cfg.lfm_min == 0) ? 1 : int'(cfg.lfm_min);
+    return cfg.lfm && darker < brighter && int'(confidence) >= floor;
+  endfunction
+
+  function automatic msa_out_t msa_model_norm_vshort(input msa_cfg_t cfg, input msa_lin_t vshort_px);
+    longint product;
+    product = longint'(vshort_px) * longint'(cfg.ratio_vs);
+    return 24'((product + 64) >> 7);
+  endfunction
+
+  // stage-2 floor F2: CLIP_HI in long units through RATIO
+  function automatic msa_out_t msa_model_vshort_floor(input msa_cfg_t cfg);
+    return 24'((longint'(cfg.clip_hi) * longint'(cfg.ratio) + 64) >> 7);
+  endfunction
+
+  // weight of the shorter exposures together, for the side byte
+  function automatic msa_weight_t msa_model_combined_weight(input msa_weight_t weight1, input msa_weight_t weight2);
+    int keep;
+    keep = ((256 - int'(weight1)) * (256 - int'(weight2))) >> 8;
+    return 9'(256 - keep);
+  endfunction
+
+  // merge of one pixel from its taps in any mode; side carries neither BYPASS nor ERROR
+  function automatic msa_model_pixel_t msa_model_pixel3(input msa_cfg_t cfg, input bit linear, input bit triple,
+                                                        input logic [1:0] channel, input msa_tap3_t taps_long,
+                                                        input msa_tap3_t taps_short, input msa_tap3_t taps_vshort);
     msa_model_pixel_t pixel;
     longint           diff;
     longint           variance;
-    int               z;
-    int               t;
-    int               m;
+    logic signed [15:0] log_ratio;
+    msa_out_t         short_in;
+    msa_out_t         vshort_in;
 
     pixel = '0;
 
@@ -419,13 +690,14 @@ package msa_model_pkg;
     if (linear) begin
       pixel.weight = '0;
       pixel.value = 24'(taps_long[1][1]);
+      pixel.value1 = pixel.value;
       pixel.side = msa_model_side(pixel.weight, pixel.clip_weight, '0, 1'b0, 1'b0);
       return pixel;
     end
 
     pixel.short_norm = msa_model_norm_short(cfg, taps_short[1][1]);
 
-    // motion confidence
+    // stage-1 confidence and flicker
     pixel.mean_short = msa_model_mean(taps_short);
     pixel.mean_short_norm = msa_model_norm_short(cfg, pixel.mean_short);
     diff = longint'(pixel.mean_short_norm) - longint'(pixel.mean_long);
@@ -433,20 +705,68 @@ package msa_model_pkg;
     pixel.motion_diff = 24'(diff);
     variance = ((longint'(cfg.mot_a[channel]) * longint'(pixel.mean_long)) >> 8) + longint'(cfg.mot_b[channel]);
     pixel.noise_var = 48'(variance);
-    z = 2 * int'(msa_model_log2q4(48'(diff))) - int'(msa_model_log2q4(48'(variance)));
-    pixel.log_ratio = 16'(z);
-    t = (z - int'($signed(cfg.mot_gain.offset))) * int'(cfg.mot_gain.gain);
-    m = t >>> cfg.mot_gain.shift;
-    if (m < 0) m = 0;
-    if (m > 63) m = 63;
-    if (!cfg.motion_en || diff == 0) m = 0;
-    pixel.confidence = 6'(m);
+    pixel.confidence = msa_model_confidence(cfg, diff, variance, log_ratio);
+    pixel.log_ratio = log_ratio;
+    pixel.flicker = msa_model_flicker(cfg, longint'(pixel.mean_short_norm), longint'(pixel.mean_long),
+                                      pixel.confidence);
 
-    // weight and merge
-    pixel.weight = msa_model_lean(pixel.clip_weight, pixel.confidence, pixel.mean_long, cfg.lean_level);
-    pixel.value = msa_model_merge(taps_long[1][1], pixel.short_norm, pixel.weight);
-    pixel.side = msa_model_side(pixel.weight, pixel.clip_weight, pixel.confidence, 1'b0, 1'b0);
+    // stage-1 weight and merge
+    pixel.weight = msa_model_lean_stage(pixel.clip_weight, pixel.confidence, 24'(pixel.mean_long),
+                                        24'(cfg.lean_level), pixel.flicker);
+    short_in = pixel.short_norm;
+    if (pixel.flicker && taps_long[1][1] >= cfg.clip_hi && short_in < 24'(cfg.clip_hi)) short_in = 24'(cfg.clip_hi);
+    pixel.short_floor = short_in;
+    pixel.value1 = msa_model_merge(taps_long[1][1], short_in, pixel.weight);
+    pixel.value = pixel.value1;
+    pixel.weight_combined = pixel.weight;
+
+    if (triple) begin
+      // short clip weight
+      pixel.short_clip_max = taps_short[0][0];
+      for (int i = 0; i < 3; i++) begin
+        for (int j = 0; j < 3; j++) begin
+          if (taps_short[i][j] > pixel.short_clip_max) pixel.short_clip_max = taps_short[i][j];
+        end
+      end
+      pixel.short_clip_weight = msa_model_clip_weight(cfg, pixel.short_clip_max);
+      pixel.vshort_norm = msa_model_norm_vshort(cfg, taps_vshort[1][1]);
+
+      // stage-2 confidence and flicker, in long units against the normalized short mean
+      pixel.mean_vshort = msa_model_mean(taps_vshort);
+      pixel.mean_vshort_norm = msa_model_norm_vshort(cfg, pixel.mean_vshort);
+      diff = longint'(pixel.mean_vshort_norm) - longint'(pixel.mean_short_norm);
+      if (diff < 0) diff = -diff;
+      pixel.motion_diff2 = 24'(diff);
+      variance = ((longint'(cfg.mot2_a[channel]) * longint'(pixel.mean_short_norm)) >> 8) +
+                 longint'(cfg.mot2_b[channel]);
+      pixel.noise_var2 = 48'(variance);
+      pixel.confidence2 = msa_model_confidence(cfg, diff, variance, log_ratio);
+      pixel.log_ratio2 = log_ratio;
+      pixel.flicker2 = msa_model_flicker(cfg, longint'(pixel.mean_vshort_norm), longint'(pixel.mean_short_norm),
+                                         pixel.confidence2);
+
+      // stage-2 weight and merge
+      if (pixel.weight == 0) pixel.weight2 = 9'd0;
+      else pixel.weight2 = msa_model_lean_stage(pixel.short_clip_weight, pixel.confidence2, pixel.mean_short_norm,
+                                                cfg.lean_level2, pixel.flicker2);
+      vshort_in = pixel.vshort_norm;
+      if (pixel.flicker2 && taps_short[1][1] >= cfg.clip_hi && vshort_in < msa_model_vshort_floor(cfg))
+        vshort_in = msa_model_vshort_floor(cfg);
+      pixel.vshort_floor = vshort_in;
+      pixel.value = msa_model_merge24(pixel.value1, vshort_in, pixel.weight2);
+      pixel.weight_combined = msa_model_combined_weight(pixel.weight, pixel.weight2);
+    end
+
+    pixel.side = msa_model_side(pixel.weight_combined, pixel.clip_weight,
+                                pixel.confidence | (triple ? pixel.confidence2 : 6'd0), 1'b0, 1'b0);
     return pixel;
+  endfunction
+
+  // dual or linear merge, as release 1.0 with LFM added
+  function automatic msa_model_pixel_t msa_model_pixel(input msa_cfg_t cfg, input bit linear,
+                                                       input logic [1:0] channel, input msa_tap3_t taps_long,
+                                                       input msa_tap3_t taps_short);
+    return msa_model_pixel3(cfg, linear, 1'b0, channel, taps_long, taps_short, '0);
   endfunction
 
   // same-colour taps of (row, col) from a decoded frame
@@ -479,16 +799,20 @@ package msa_model_pkg;
     end
   endfunction
 
-  // one frame; the taps are gathered inline because passing the decoded frame per pixel copies it
-  function automatic void msa_model_frame(input msa_cfg_t cfg, input bit front, input bit linear,
-                                          input msa_code_t long_px[], input msa_code_t short_px[],
-                                          output logic [31:0] beats[]);
+  // one frame in any mode; the taps are gathered inline because passing the decoded frame per pixel
+  // copies it
+  function automatic void msa_model_frame3(input msa_cfg_t cfg, input bit front, input bit linear, input bit triple,
+                                           input msa_code_t long_px[], input msa_code_t short_px[],
+                                           input msa_code_t vshort_px[], output logic [31:0] beats[]);
     int               width;
     int               height;
+    bit               use_vshort;
     msa_lin_t         long_lin[];
     msa_lin_t         short_lin[];
+    msa_lin_t         vshort_lin[];
     msa_tap3_t        taps_long;
     msa_tap3_t        taps_short;
+    msa_tap3_t        taps_vshort;
     msa_model_pixel_t pixel;
     int               tap_rows[3];
     int               tap_cols[3];
@@ -496,18 +820,22 @@ package msa_model_pkg;
 
     width = int'(cfg.width);
     height = int'(cfg.height);
+    use_vshort = triple && !linear;
     beats = new[width * height];
-    if (long_px.size() != width * height || (!linear && short_px.size() != width * height)) begin
-      $error("msa_model_frame: %0d long and %0d short codes for a %0dx%0d frame", long_px.size(),
-             short_px.size(), width, height);
+    if (long_px.size() != width * height || (!linear && short_px.size() != width * height) ||
+        (use_vshort && vshort_px.size() != width * height)) begin
+      $error("msa_model_frame3: %0d long, %0d short and %0d very-short codes for a %0dx%0d frame", long_px.size(),
+             short_px.size(), vshort_px.size(), width, height);
       beats.delete();
       return;
     end
 
     msa_model_decode_frame(cfg, long_px, long_lin);
     if (!linear) msa_model_decode_frame(cfg, short_px, short_lin);
+    if (use_vshort) msa_model_decode_frame(cfg, vshort_px, vshort_lin);
 
     taps_short = '0;
+    taps_vshort = '0;
     for (int row = 0; row < height; row++) begin
       for (int i = 0; i < 3; i++) tap_rows[i] = msa_model_mirror(row + 2 * i - 2, height);
       for (int col = 0; col < width; col++) begin
@@ -517,10 +845,12 @@ package msa_model_pkg;
             index = tap_rows[i] * width + tap_cols[j];
             taps_long[i][j] = long_lin[index];
             if (!linear) taps_short[i][j] = short_lin[index];
+            if (use_vshort) taps_vshort[i][j] = vshort_lin[index];
           end
         end
 
-        pixel = msa_model_pixel(cfg, linear, msa_model_channel(cfg, row, col), taps_long, taps_short);
+        pixel = msa_model_pixel3(cfg, linear, use_vshort, msa_model_channel(cfg, row, col), taps_long, taps_short,
+                                 taps_vshort);
         if (front) begin
           beats[row*width+col] = {pixel.side | 8'(1 << MSA_SIDE_BYPASS), pixel.value};
         end else begin
@@ -528,6 +858,13 @@ package msa_model_pkg;
         end
       end
     end
+  endfunction
+
+  function automatic void msa_model_frame(input msa_cfg_t cfg, input bit front, input bit linear,
+                                          input msa_code_t long_px[], input msa_code_t short_px[],
+                                          output logic [31:0] beats[]);
+    msa_code_t none[];
+    msa_model_frame3(cfg, front, linear, 1'b0, long_px, short_px, none, beats);
   endfunction
 
   // temporal filter of one pixel
@@ -716,16 +1053,20 @@ package msa_model_pkg;
   endfunction
 
   // histograms and zone counts of a good frame
-  function automatic void msa_model_stats(input msa_cfg_t cfg, input bit linear, input msa_code_t long_px[],
-                                          input msa_code_t short_px[],
-                                          output longint hist_long[MSA_MODEL_HIST_BINS],
-                                          output longint hist_short[MSA_MODEL_HIST_BINS],
-                                          output longint zone_long[MSA_MODEL_ZONES],
-                                          output longint zone_short[MSA_MODEL_ZONES]);
+  function automatic void msa_model_stats3(input msa_cfg_t cfg, input bit linear, input bit triple,
+                                           input msa_code_t long_px[], input msa_code_t short_px[],
+                                           input msa_code_t vshort_px[],
+                                           output longint hist_long[MSA_MODEL_HIST_BINS],
+                                           output longint hist_short[MSA_MODEL_HIST_BINS],
+                                           output longint hist_vshort[MSA_MODEL_HIST_BINS],
+                                           output longint zone_long[MSA_MODEL_ZONES],
+                                           output longint zone_short[MSA_MODEL_ZONES]);
     int          width;
     int          height;
     msa_lin_t    long_lin[];
     msa_lin_t    short_lin[];
+    msa_lin_t    vshort_lin[];
+    bit          use_vshort;
     msa_lin_t    clip_max;
     msa_lin_t    tap;
     int          tap_rows[3];
@@ -735,18 +1076,22 @@ package msa_model_pkg;
 
     foreach (hist_long[i]) hist_long[i] = 0;
     foreach (hist_short[i]) hist_short[i] = 0;
+    foreach (hist_vshort[i]) hist_vshort[i] = 0;
     foreach (zone_long[i]) zone_long[i] = 0;
     foreach (zone_short[i]) zone_short[i] = 0;
 
     width = int'(cfg.width);
     height = int'(cfg.height);
-    if (long_px.size() != width * height || (!linear && short_px.size() != width * height)) begin
-      $error("msa_model_stats: %0d long and %0d short codes for a %0dx%0d frame", long_px.size(),
-             short_px.size(), width, height);
+    use_vshort = triple && !linear;
+    if (long_px.size() != width * height || (!linear && short_px.size() != width * height) ||
+        (use_vshort && vshort_px.size() != width * height)) begin
+      $error("msa_model_stats3: %0d long, %0d short and %0d very-short codes for a %0dx%0d frame", long_px.size(),
+             short_px.size(), vshort_px.size(), width, height);
       return;
     end
     msa_model_decode_frame(cfg, long_px, long_lin);
     if (!linear) msa_model_decode_frame(cfg, short_px, short_lin);
+    if (use_vshort) msa_model_decode_frame(cfg, vshort_px, vshort_lin);
 
     for (int row = 0; row < height; row++) begin
       for (int i = 0; i < 3; i++) tap_rows[i] = msa_model_mirror(row + 2 * i - 2, height);
@@ -776,9 +1121,40 @@ package msa_model_pkg;
             zone_short[zone]++;
           end
         end
+
+        // very-short histogram, triple frames only
+        if (use_vshort) begin
+          bin = int'(msa_model_log2q4(48'(vshort_lin[row*width+col])));
+          if (hist_vshort[bin] < MSA_MODEL_COUNT_MAX) hist_vshort[bin]++;
+        end
       end
     end
   endfunction
+
+  function automatic void msa_model_stats(input msa_cfg_t cfg, input bit linear, input msa_code_t long_px[],
+                                          input msa_code_t short_px[],
+                                          output longint hist_long[MSA_MODEL_HIST_BINS],
+                                          output longint hist_short[MSA_MODEL_HIST_BINS],
+                                          output longint zone_long[MSA_MODEL_ZONES],
+                                          output longint zone_short[MSA_MODEL_ZONES]);
+    msa_code_t none[];
+    longint    hist_vshort[MSA_MODEL_HIST_BINS];
+    msa_model_stats3(cfg, linear, 1'b0, long_px, short_px, none, hist_long, hist_short, hist_vshort, zone_long,
+                     zone_short);
+  endfunction
+
+  // VALID and VS_VALID of a finished statistics bank
+  function automatic logic [1:0] msa_model_stats_valid(input bit good, input msa_model_mode_e mode);
+    return {good && mode == MSA_MODEL_TRIPLE, good};
+  endfunction
+
+  // A very-short bin reads zero unless VS_VALID is set. The bins of a bank whose frame ran no triple
+  // frame are never cleared, so the model holds no value for them.
+  function automatic longint msa_model_vshort_bin(input logic [1:0] valid,
+                                                  input longint hist_vshort[MSA_MODEL_HIST_BINS], input int bin);
+    return valid[1] ? hist_vshort[bin] : 0;
+  endfunction
+
 
   // scene files: a 'WIDTH HEIGHT' line, then one hex value per line, row-major
   function automatic bit msa_model_read_hex(input string path, output int width, output int height,

@@ -218,10 +218,25 @@ package msa_tb_pkg;
     endfunction
 
     function void predict(bit front);
-      msa_model_frame(cfg, front, linear, long_px, short_px, beats);
+      msa_model_frame3(cfg, front, linear, triple && !linear, long_px, short_px, vshort_px, beats);
       error_mask = new[beats.size()];
       if (beats.size() != width * height)
         tb_error($sformatf("%s: model gave %0d beats for %0dx%0d", name, beats.size(), width, height));
+    endfunction
+
+    // Run mode and expectation from the exposure ids of the lines as they stand, through the model's
+    // line checks. Lines with a length fault are left to the test.
+    function msa_model_order_t follow_order();
+      int exposures[$];
+      msa_model_order_t result;
+      foreach (lines[i]) exposures.push_back(line_exposure(lines[i]));
+      result = msa_model_order(cfg, exposures);
+      linear = (result.mode == MSA_MODEL_LINEAR);
+      triple = (result.mode == MSA_MODEL_TRIPLE);
+      // a fault after completion lands before or after the frame leaves the pipeline
+      if (cfg.enable && result.complete && (result.order_error || result.extra_rows != 0)) expect_kind = EXPECT_GOOD_OR_BAD;
+      else if (cfg.enable && (result.order_error || !result.complete)) expect_kind = EXPECT_BAD;
+      return result;
     endfunction
 
     // V of the sensor in a frame that is not committed as triple: the register limited to 1 to 8

@@ -1309,6 +1309,115 @@ task automatic test_power();
   end
 endtask
 
+// three exposures end to end
+
+function automatic msa_cfg_t triple_base_cfg(int width, int height, int stagger, int stagger_vs);
+  msa_cfg_t cfg = base_cfg(width, height, stagger);
+  cfg.triple = 1;
+  cfg.stagger_vs = 4'(stagger_vs);
+  cfg.ratio_vs = 16'h8000;
+  for (int ch = 0; ch < 4; ch++) begin
+    cfg.mot2_a[ch] = 24'h00_4400;
+    cfg.mot2_b[ch] = 32'd200000;
+  end
+  return cfg;
+endfunction
+
+function automatic void show_triple(msa_frame f);
+  $display("%s: %0dx%0d stagger %0d stagger_vs %0d ratio %04h ratio_vs %04h mode %s lfm %0d min %0d motion %0d vs lines %0d cfg_err %0d",
+           f.name, f.width, f.height, f.cfg.stagger, f.cfg.stagger_vs, f.cfg.ratio, f.cfg.ratio_vs,
+           f.linear ? "linear" : (f.triple ? "triple" : "dual"), f.cfg.lfm, f.cfg.lfm_min, f.cfg.motion_en,
+           f.send_vshort, f.cfg_err);
+endfunction
+
+// triple frames with LFM off and on, then a dual and a linear frame that discard very-short lines
+task automatic test_triple_basic();
+  msa_cfg_t cfg = triple_base_cfg(64, 16, 4, 3);
+  msa_frame frames[$];
+  msa_frame f;
+  logic [31:0] ctrl;
+  frames.push_back(make_frame("triple0", cfg, SCENE_NATURAL));
+  cfg.lfm = 1;
+  cfg.lfm_min = 6'd4;
+  cfg.stagger_vs = 4'd8;
+  cfg.ratio_vs = 16'h2000;
+  frames.push_back(make_frame("triple1", cfg, SCENE_NATURAL));
+  cfg.triple = 0;
+  f = make_frame("dual_vs", cfg, SCENE_NATURAL);
+  f.send_vshort = 1;
+  build_lines(f, slot_for(f.width), 4, 0);
+  frames.push_back(f);
+  cfg.triple = 1;
+  cfg.lfm = 0;
+  cfg.linear_force = 1;
+  f = make_frame("linear_vs", cfg, SCENE_NATURAL);
+  f.send_vshort = 1;
+  build_lines(f, slot_for(f.width), 4, 0);
+  frames.push_back(f);
+  foreach (frames[i]) begin
+    void'(frames[i].follow_order());
+    tb_check(frames[i].expect_kind == EXPECT_GOOD, $sformatf("%s: the sensor's line order is not legal", frames[i].name));
+    tb_check(frames[i].triple == (i < 2), $sformatf("%s: run mode %0d", frames[i].name, frames[i].triple));
+    show_triple(frames[i]);
+  end
+  write_cfg(frames[0].pending);
+  read_reg(MSA_REG_CTRL, ctrl);
+  tb_check(ctrl[6:5] == 2'b01, $sformatf("CTRL reads %08h, TRIPLE set and LFM clear expected", ctrl));
+  u_apb.read_expect(MSA_REG_STAGGER_VS, 32'd3);
+  u_apb.read_expect(MSA_REG_RATIO_VS, 32'h8000);
+  sink_ready_permille = 950;
+  send_frames(frames, 0);
+  drain(good_beats(frames), 4000);
+  void'(check_output(frames, FRONT));
+  expect_events(event_bit(MSA_EV_FRAME_START) | event_bit(MSA_EV_FRAME_DONE),
+                ERROR_EVENTS | event_bit(MSA_EV_LINEAR) | event_bit(MSA_EV_DUAL));
+  expect_counter(MSA_CNT_FRAME, frames.size(), frames.size());
+  expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
+  expect_counter(MSA_CNT_ORDER, 0, 0);
+  tb_check(in_lost == 0, $sformatf("%0d input beats lost", in_lost));
+endtask
+
+// random triple configurations, some clamped to dual at commit, some linear, some dual frames that
+// carry very-short lines
+task automatic test_triple_random();
+  int configs;
+  msa_frame frames[$];
+  bit any_cfg_err = 0;
+  if (!$value$plusargs("configs=%d", configs)) configs = 6;
+  sink_ready_permille = 950;
+  for (int n = 0; n < configs; n++) begin
+    msa_cfg_t cfg = random_triple_cfg(FRONT, 16, 192, 6, 40);
+    int scenes = $urandom_range(1, 2);
+    if ($urandom_range(0, 5) == 0) cfg.triple = 0;
+    for (int k = 0; k < scenes; k++) begin
+      msa_frame f;
+      msa_scene_e kind = msa_scene_e'($urandom_range(0, 4));
+      f = make_frame($sformatf("triple_random%0d_%0d", n, k), cfg, kind);
+      if (!f.triple && $urandom_range(0, 1) == 0) begin
+        f.send_vshort = 1;
+        build_lines(f, slot_for(f.width), 4, 0);
+      end
+      if ($urandom_range(0, 3) == 0) f.vblank = $urandom_range(2, 40);
+      void'(f.follow_order());
+      tb_check(f.expect_kind == EXPECT_GOOD, $sformatf("%s: the sensor's line order is not legal", f.name));
+      any_cfg_err |= f.cfg_err;
+      show_triple(f);
+      frames.push_back(f);
+    end
+  end
+  sensor_gap_permille = 50;
+  run_and_check(frames);
+  expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
+  expect_counter(MSA_CNT_FRAME, frames.size(), frames.size());
+  if (any_cfg_err) begin
+    expect_events(event_bit(MSA_EV_CFG_ERR), event_bit(MSA_EV_LINEAR) | event_bit(MSA_EV_DUAL));
+    expect_counter(MSA_CNT_CFG, 1);
+  end else begin
+    expect_events(0, event_bit(MSA_EV_CFG_ERR) | event_bit(MSA_EV_LINEAR) | event_bit(MSA_EV_DUAL));
+  end
+  tb_check(in_lost == 0, $sformatf("%0d input beats lost", in_lost));
+endtask
+
 task automatic run_test(string name);
   // each test runs as a process of its own, which fork-join waits for as for a call; verilator
   // then compiles every test as a function of its own rather than one function for all of them
@@ -1351,6 +1460,8 @@ task automatic run_test(string name);
     "regs_clamp_height", "regs_irq": run_regs_test(name);
     "motion_noise": fork test_motion_noise(); join
     "motion_edge": fork test_motion_edge(); join
+    "hdr3_basic": fork test_triple_basic(); join
+    "hdr3_random": fork test_triple_random(); join
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
