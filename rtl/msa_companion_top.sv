@@ -9,7 +9,7 @@ module msa_companion_top
     input logic presetn,
 
     input  logic [MSA_IN_DATA_W-1:0] s_axis_tdata,
-    input  logic [              1:0] s_axis_tuser,
+    input  logic [MSA_IN_USER_W-1:0] s_axis_tuser,
     input  logic                     s_axis_tlast,
     input  logic                     s_axis_tvalid,
     output logic                     s_axis_tready,
@@ -30,10 +30,11 @@ module msa_companion_top
     output logic irq
 );
 
-  // The head takes a credit one clock before its issue, and the pixel reaches the FIFO 33 clocks
-  // after the issue (8 line buffer, 13 motion with sat beside it, 7 blend, 5 encoder).
+  // The head takes a credit one clock before its issue, and the pixel reaches the FIFO after 8
+  // line buffer clocks, the merge latency of the slowest mode and the encoder.
+  localparam int unsigned LBUF_LATENCY = 8;
   localparam int unsigned ENC_LATENCY = 5;
-  localparam int unsigned HEAD_TO_FIFO = 34;
+  localparam int unsigned HEAD_TO_FIFO = 1 + LBUF_LATENCY + MSA_MERGE_LATENCY + ENC_LATENCY;
   localparam int unsigned FIFO_MARGIN = 16;
   localparam int unsigned OUT_DEPTH = HEAD_TO_FIFO + FIFO_MARGIN;
   localparam int unsigned FLAGS_W = 4;

@@ -17,7 +17,7 @@ module msa_core
     input logic qch_rst_n,
 
     input  logic [MSA_IN_DATA_W-1:0] s_axis_tdata,
-    input  logic [              1:0] s_axis_tuser,
+    input  logic [MSA_IN_USER_W-1:0] s_axis_tuser,
     input  logic                     s_axis_tlast,
     input  logic                     s_axis_tvalid,
     output logic                     s_axis_tready,
@@ -58,11 +58,6 @@ module msa_core
     input  logic        back_busy
 );
 
-  // the motion detector takes 13 clocks and sat 7, so sat results wait 6 clocks for it
-  localparam int unsigned SAT_LATENCY = 7;
-  localparam int unsigned MOTION_LATENCY = 13;
-  localparam int unsigned SAT_DELAY = MOTION_LATENCY - SAT_LATENCY;
-
   // control
   msa_cfg_t                               cfg_pending;
   msa_cfg_t                               cfg_frame;
@@ -85,8 +80,6 @@ module msa_core
   logic                                   rx_clk;
   logic                                   stagger_clk;
   logic                                   lbuf_clk;
-  logic                                   merge_clk;
-  logic                                   motion_clk;
   logic                                   stats_clk;
   logic                                   stats_busy;
   logic                                   head_active_q;
@@ -97,6 +90,8 @@ module msa_core
   logic                                   frame_start;
   logic                                   frame_enable;
   logic                                   frame_linear;
+  logic                                   frame_triple;
+  logic             [                3:0] frame_stagger_vs;
   msa_col_idx_t                           frame_width;
   msa_row_idx_t                           frame_height;
   logic             [                5:0] frame_stagger;
@@ -127,20 +122,16 @@ module msa_core
   msa_events_t                            lbuf_events;
   logic                                   lbuf_busy_long;
   logic                                   lbuf_busy_short;
+  logic                                   lbuf_busy_vshort;
   logic                                   lbuf_ack_single;
   logic                                   lbuf_ack_double;
+  logic                                   lbuf_ack_vs_single;
+  logic                                   lbuf_ack_vs_double;
 
   // merge
   logic                                   sat_valid;
   msa_sat_t                               sat;
-  logic                                   sat_busy;
-  logic             [      SAT_DELAY-1:0] sat_delay_valid;
-  msa_sat_t                               sat_delay          [SAT_DELAY];
-  logic                                   motion_valid;
-  msa_motion_t                            motion;
-  msa_meta_t                              motion_meta;
-  logic                                   motion_busy;
-  logic                                   blend_busy;
+  logic                                   merge_busy;
 
   msa_ctrl #(
       .apb_req_t(apb_req_t),
@@ -165,7 +156,8 @@ module msa_core
       .events          (events),
       .status          (status),
       .inject          (inject),
-      .inject_ack      ({stagger_ack_single, stagger_ack_double, lbuf_ack_single, lbuf_ack_double}),
+      .inject_ack      ({stagger_ack_single, stagger_ack_double, lbuf_ack_single, lbuf_ack_double,
+                         lbuf_ack_vs_single, lbuf_ack_vs_double}),
       .run_en          (run_en),
       .stopped         (stopped),
       .qreqn           (qreqn),
@@ -186,9 +178,7 @@ module msa_core
     gate_en.rx        = (run_en.rx | stopped) & (s_axis_tvalid | rx_busy);
     gate_en.stagger   = run_en.stagger & (stagger_wake | stagger_busy | credit_return | frame_done);
     gate_en.lbuf_long = run_en.lbuf_long & (issue_valid | lbuf_busy_long);
-    // the short half of the line buffers has its own gate inside msa_lbuf
-    gate_en.merge     = run_en.merge & (win_valid | sat_busy | (|sat_delay_valid) | blend_busy);
-    gate_en.motion    = run_en.motion & (win_valid | motion_busy);
+    // the short and very-short planes, the merge and stage 2 have their own gates inside units
     gate_en.out       = run_en.out & (out_valid | out_busy);
     gate_en.stats     = run_en.stats & (sat_valid | stats_busy | frame_done);
   end
@@ -212,20 +202,6 @@ module msa_core
       .en     (gate_en.lbuf_long),
       .test_en(1'b0),
       .gclk   (lbuf_clk)
-  );
-
-  msa_clk_gate u_merge_gate (
-      .clk    (clk),
-      .en     (gate_en.merge),
-      .test_en(1'b0),
-      .gclk   (merge_clk)
-  );
-
-  msa_clk_gate u_motion_gate (
-      .clk    (clk),
-      .en     (gate_en.motion),
-      .test_en(1'b0),
-      .gclk   (motion_clk)
   );
 
   msa_clk_gate u_stats_gate (
@@ -259,9 +235,11 @@ module msa_core
       .frame_start  (frame_start),
       .frame_enable (frame_enable),
       .frame_linear (frame_linear),
+      .frame_triple (frame_triple),
       .frame_width  (frame_width),
       .frame_height (frame_height),
       .frame_stagger(frame_stagger),
+      .frame_stagger_vs(frame_stagger_vs),
       .frame_gap_max(frame_gap_max),
       .line_start   (line_start),
       .line_exposure(line_exposure),
@@ -286,9 +264,11 @@ module msa_core
       .frame_start      (frame_start),
       .frame_enable     (frame_enable),
       .frame_linear     (frame_linear),
+      .frame_triple     (frame_triple),
       .frame_width      (frame_width),
       .frame_height     (frame_height),
       .frame_stagger    (frame_stagger),
+      .frame_stagger_vs (frame_stagger_vs),
       .frame_gap_max    (frame_gap_max),
       .line_start       (line_start),
       .line_exposure    (line_exposure),
@@ -331,61 +311,27 @@ module msa_core
       .inject           (inject),
       .inject_ack_single(lbuf_ack_single),
       .inject_ack_double(lbuf_ack_double),
+      .inject_ack_vs_single(lbuf_ack_vs_single),
+      .inject_ack_vs_double(lbuf_ack_vs_double),
       .events           (lbuf_events),
       .busy_long        (lbuf_busy_long),
-      .busy_short       (lbuf_busy_short)
+      .busy_short       (lbuf_busy_short),
+      .busy_vshort      (lbuf_busy_vshort)
   );
 
-  // merge
-  msa_sat u_sat (
-      .clk      (merge_clk),
+  // merge, with its own clock gates
+  msa_merge u_merge (
+      .clk      (clk),
       .rst_n    (core_rst_n),
       .cfg_pipe (cfg_pipe),
-      .in_valid (win_valid),
+      .run_en   (run_en),
+      .win_valid(win_valid),
       .win      (win),
-      .out_valid(sat_valid),
+      .sat_valid(sat_valid),
       .sat      (sat),
-      .busy     (sat_busy)
-  );
-
-  always_ff @(posedge merge_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      sat_delay_valid <= '0;
-    end else begin
-      sat_delay_valid <= {sat_delay_valid[SAT_DELAY-2:0], sat_valid};
-    end
-  end
-
-  always_ff @(posedge merge_clk) begin
-    if (sat_valid) sat_delay[0] <= sat;
-    for (int stage = 1; stage < SAT_DELAY; stage++) begin
-      if (sat_delay_valid[stage-1]) sat_delay[stage] <= sat_delay[stage-1];
-    end
-  end
-
-  // The detector is stopped in linear frames, and blend then ignores its stale output.
-  msa_motion u_motion (
-      .clk      (motion_clk),
-      .rst_n    (core_rst_n),
-      .cfg_pipe (cfg_pipe),
-      .in_valid (win_valid),
-      .win      (win),
-      .out_valid(motion_valid),
-      .motion   (motion),
-      .meta     (motion_meta),
-      .busy     (motion_busy)
-  );
-
-  msa_blend u_blend (
-      .clk      (merge_clk),
-      .rst_n    (core_rst_n),
-      .cfg_pipe (cfg_pipe),
-      .in_valid (sat_delay_valid[SAT_DELAY-1]),
-      .sat      (sat_delay[SAT_DELAY-1]),
-      .motion   (motion),
       .out_valid(out_valid),
-      .merged   (out),
-      .busy     (blend_busy)
+      .out      (out),
+      .busy     (merge_busy)
   );
 
   // frame boundaries
@@ -438,9 +384,8 @@ module msa_core
   // The intake is included because a start of frame takes a few clocks to reach the stagger
   // buffer's input status, and a request must not be accepted in between.
   assign quiescent = status.blanking & ~status.input_active & ~rx_busy & ~stagger_busy &
-      ~lbuf_busy_long & ~lbuf_busy_short &
-      ~sat_busy & ~(|sat_delay_valid) & ~motion_busy & ~blend_busy & ~out_busy & ~stats_busy &
-      ~back_busy;
+      ~lbuf_busy_long & ~lbuf_busy_short & ~lbuf_busy_vshort & ~merge_busy & ~out_busy &
+      ~stats_busy & ~back_busy;
 
 `ifndef SYNTHESIS
   // assertions
@@ -457,21 +402,15 @@ module msa_core
   assert property (@(posedge clk) disable iff (!core_rst_n) issue_valid |-> !status.blanking)
   else $error("msa_core: head issue during blanking");
 
-  a_merge_runs_with_data :
+  a_merge_enabled_with_data :
   assert property (@(posedge clk) disable iff (!core_rst_n)
-      win_valid || sat_busy || (|sat_delay_valid) || blend_busy |-> gate_en.merge)
-  else $error("msa_core: merge clock stopped with pixels in flight");
+      win_valid || merge_busy |-> run_en.merge)
+  else $error("msa_core: merge stopped with pixels in flight");
 
   a_line_buffers_run_with_data :
   assert property (@(posedge clk) disable iff (!core_rst_n)
       issue_valid || lbuf_busy_long |-> gate_en.lbuf_long)
   else $error("msa_core: line buffer clock stopped with columns in flight");
-
-  a_motion_aligned :
-  assert property (@(posedge clk) disable iff (!core_rst_n)
-      sat_delay_valid[SAT_DELAY-1] && !sat_delay[SAT_DELAY-1].meta.linear |->
-      motion_valid && motion_meta == sat_delay[SAT_DELAY-1].meta)
-  else $error("msa_core: motion result not aligned with the sat result");
 
   msa_events_t back_other;
 
@@ -489,10 +428,10 @@ module msa_core
   assert property (@(posedge clk) disable iff (!core_rst_n) head_take |-> status.head_active)
   else $error("msa_core: pixel taken with the head idle");
 
-  a_motion_only_with_sat :
+  a_vshort_only_triple :
   assert property (@(posedge clk) disable iff (!core_rst_n)
-      motion_valid |-> sat_delay_valid[SAT_DELAY-1])
-  else $error("msa_core: motion result without a sat result");
+      issue_valid && issue.triple |-> run_en.lbuf_vshort && run_en.stage2)
+  else $error("msa_core: triple column issued with the very-short units stopped");
 `endif
 
 endmodule

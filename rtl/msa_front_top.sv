@@ -11,7 +11,7 @@ module msa_front_top
     input logic presetn,
 
     input  logic [MSA_IN_DATA_W-1:0] s_axis_tdata,
-    input  logic [              1:0] s_axis_tuser,
+    input  logic [MSA_IN_USER_W-1:0] s_axis_tuser,
     input  logic                     s_axis_tlast,
     input  logic                     s_axis_tvalid,
     output logic                     s_axis_tready,
@@ -36,13 +36,14 @@ module msa_front_top
 );
 
   // output fifo depth
-  // The head takes a credit one clock before its issue. The merge delivers the pixel 28 clocks
-  // after the issue (8 line buffer, 13 motion with sat beside it, 7 blend) and the filter adds
-  // TNR_LATENCY (24), so a pixel reaches the FIFO 53 clocks after its credit was taken. The FIFO
-  // holds that plus 16 entries (69) and hands out as many credits. The filter refuses to elaborate
-  // when TNR_LATENCY differs from its own stages.
+  // The head takes a credit one clock before its issue. The merge delivers the pixel 8 line
+  // buffer clocks and MSA_MERGE_LATENCY clocks after the issue, the latency of its slowest mode,
+  // and the filter adds TNR_LATENCY, so the FIFO holds the clocks from credit to FIFO plus 16
+  // entries and hands out as many credits. The filter refuses to elaborate when TNR_LATENCY
+  // differs from its own stages.
+  localparam int unsigned LBUF_LATENCY = 8;
   localparam int unsigned TNR_LATENCY = 24;
-  localparam int unsigned HEAD_TO_MERGE = 29;
+  localparam int unsigned HEAD_TO_MERGE = 1 + LBUF_LATENCY + MSA_MERGE_LATENCY;
   localparam int unsigned HEAD_TO_FIFO = HEAD_TO_MERGE + TNR_LATENCY;
   localparam int unsigned FIFO_MARGIN = 16;
   localparam int unsigned OUT_DEPTH = HEAD_TO_FIFO + FIFO_MARGIN;
