@@ -7,6 +7,7 @@ module tb_top_smoke #(
   localparam int unsigned WIDTH = 16;
   localparam int unsigned HEIGHT = 6;
   localparam int unsigned STAGGER = 1;
+  localparam int unsigned STAGGER_VS = 1;
   localparam int unsigned BAD_ROW = 4;
   localparam int unsigned BEATS_PER_LINE = WIDTH / MSA_PIX_PER_BEAT;
   localparam int unsigned WATCHDOG_CYCLES = 20_000;
@@ -16,7 +17,7 @@ module tb_top_smoke #(
   logic                             aresetn;
   logic                             presetn;
   logic         [MSA_IN_DATA_W-1:0] s_tdata;
-  logic         [              1:0] s_tuser;
+  logic         [MSA_IN_USER_W-1:0] s_tuser;
   logic                             s_tlast;
   logic                             s_tvalid;
   logic                             s_tready;
@@ -44,6 +45,8 @@ module tb_top_smoke #(
   int unsigned                      frames;
   int unsigned                      bad_frame;
   int unsigned                      motion_on;
+  int unsigned                      triple_on;
+  int unsigned                      triple_issues;
   int unsigned                      motion_beats;
   int unsigned                      last_beats;
   int unsigned                      frames_seen;
@@ -96,6 +99,9 @@ module tb_top_smoke #(
         issue_seen <= 1'b1;
         first_issue_cycle <= cycle;
       end
+      if (armed && u_dut.u_core.issue_valid && u_dut.u_core.issue.triple) begin
+        triple_issues <= triple_issues + 1;
+      end
       if (armed && u_dut.u_out.in_valid && !push_seen) begin
         push_seen <= 1'b1;
         first_push_cycle <= cycle;
@@ -142,6 +148,9 @@ module tb_top_smoke #(
         issue_seen <= 1'b1;
         first_issue_cycle <= cycle;
       end
+      if (armed && u_dut.u_core.issue_valid && u_dut.u_core.issue.triple) begin
+        triple_issues <= triple_issues + 1;
+      end
       if (armed && u_dut.u_out.in_valid && !push_seen) begin
         push_seen <= 1'b1;
         first_push_cycle <= cycle;
@@ -184,7 +193,7 @@ module tb_top_smoke #(
       for (int pixel = 0; pixel < MSA_PIX_PER_BEAT; pixel++) begin
         s_tdata[pixel*MSA_CODE_W+:MSA_CODE_W] = msa_code_t'(row * 64 + beat * 4 + pixel + 16);
       end
-      s_tuser  = {exposure == MSA_EXP_SHORT, first_of_frame && beat == 0};
+      s_tuser  = {exposure, first_of_frame && beat == 0};
       s_tlast  = (beat == BEATS_PER_LINE - 1);
       s_tvalid = 1'b1;
       @(posedge aclk);
@@ -202,6 +211,10 @@ module tb_top_smoke #(
 
   // a bad frame has its long line BAD_ROW cut to half its beats
   task automatic send_frame(input bit bad);
+    if (triple_on != 0) begin
+      send_triple_frame(bad);
+      return;
+    end
     for (int unsigned row = 0; row < STAGGER; row++) send_line(row == 0, MSA_EXP_LONG, row);
     for (int unsigned row = STAGGER; row < HEIGHT; row++) begin
       send_line(1'b0, MSA_EXP_SHORT, row - STAGGER);
@@ -210,6 +223,21 @@ module tb_top_smoke #(
     end
     for (int unsigned row = HEIGHT - STAGGER; row < HEIGHT; row++) begin
       send_line(1'b0, MSA_EXP_SHORT, row);
+    end
+  endtask
+
+  // In line time t a triple frame sends very-short row t - D, short row t - S and long row t,
+  // each when it exists.
+  task automatic send_triple_frame(input bit bad);
+    int unsigned delay;
+    delay = STAGGER + STAGGER_VS;
+    for (int unsigned t = 0; t < HEIGHT + delay; t++) begin
+      if (t >= delay && t - delay < HEIGHT) send_line(1'b0, MSA_EXP_VSHORT, t - delay);
+      if (t >= STAGGER && t - STAGGER < HEIGHT) send_line(1'b0, MSA_EXP_SHORT, t - STAGGER);
+      if (t < HEIGHT) begin
+        send_line(t == 0, MSA_EXP_LONG, t,
+                  (bad && t == BAD_ROW) ? BEATS_PER_LINE / 2 : BEATS_PER_LINE);
+      end
     end
   endtask
 
@@ -277,6 +305,7 @@ module tb_top_smoke #(
     last_beats = 0;
     column = 0;
     issue_seen = 1'b0;
+    triple_issues = 0;
     armed = 1'b0;
     push_seen = 1'b0;
     apb_req = '0;
@@ -307,12 +336,10 @@ module tb_top_smoke #(
     apb_write(MSA_REG_HEIGHT, HEIGHT);
     apb_write(MSA_REG_STAGGER, STAGGER);
     if (!$value$plusargs("motion=%d", motion_on)) motion_on = 0;
-    if (motion_on) begin
-      apb_write(MSA_REG_MOT_PARAM, 32'h0010_0000);
-      apb_write(MSA_REG_CTRL, 32'h11);
-    end else begin
-      apb_write(MSA_REG_CTRL, 32'h1);
-    end
+    if (!$value$plusargs("triple=%d", triple_on)) triple_on = 0;
+    apb_write(MSA_REG_STAGGER_VS, STAGGER_VS);
+    if (motion_on) apb_write(MSA_REG_MOT_PARAM, 32'h0010_0000);
+    apb_write(MSA_REG_CTRL, {26'h0, triple_on != 0, motion_on != 0, 4'b0001});
     repeat (4) @(negedge aclk);
 
     if (!$value$plusargs("bad_frame=%d", bad_frame)) bad_frame = 0;
@@ -358,6 +385,11 @@ module tb_top_smoke #(
       errors++;
       $error("MOTION on %0d pixels with motion detection %s", motion_beats,
              motion_on ? "on" : "off");
+    end
+    $display("%0d triple columns issued", triple_issues);
+    if ((triple_on != 0) != (triple_issues != 0)) begin
+      errors++;
+      $error("%0d triple columns issued with TRIPLE %0d", triple_issues, triple_on);
     end
     if (last_beats * WIDTH != beats) begin
       errors++;
