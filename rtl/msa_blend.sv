@@ -18,6 +18,7 @@ module msa_blend
     input  msa_motion_t motion,
     output logic        out_valid,
     output msa_merged_t merged,
+    output msa_weight_t weight,
     output logic        busy
 );
 
@@ -60,6 +61,7 @@ module msa_blend
   msa_weight_t                       lean_operand;
 
   logic                              s1_lean_up;
+  logic                              s1_floor;
   msa_weight_t                       s1_lean_operand;
   msa_conf_t                         s1_confidence;
   msa_weight_t                       s1_clip_weight;
@@ -105,6 +107,11 @@ module msa_blend
   logic          [              7:0] s6_side;
   msa_meta_t                         s6_meta;
 
+  // short weight for stage 2, carried by triple pixels only
+  msa_weight_t                       s4_weight;
+  msa_weight_t                       s5_weight;
+  msa_weight_t                       s6_weight;
+
   // valid pipe
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,15 +127,19 @@ module msa_blend
   // stage 1
   // Force m to 0 here rather than trusting the motion unit, because that unit is clock-gated in
   // linear mode and with motion off, so its output register is stale there.
+  logic flicker;
+
   always_comb begin
     confidence = (cfg_pipe.motion_en && !sat.meta.linear) ? motion.confidence : '0;
-    lean_up = (motion.mean_long >= cfg_pipe.lean_level);
+    flicker = cfg_pipe.motion_en & ~sat.meta.linear & motion.flicker;
+    lean_up = (motion.mean_long >= cfg_pipe.lean_level) & ~flicker;
     lean_operand = lean_up ? (FULL_WEIGHT - sat.clip_weight) : sat.clip_weight;
   end
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
       s1_lean_up <= lean_up;
+      s1_floor <= flicker & sat.long_at_clip;
       s1_lean_operand <= lean_operand;
       s1_confidence <= confidence;
       s1_clip_weight <= sat.clip_weight;
@@ -148,7 +159,9 @@ module msa_blend
       s2_clipped <= s1_clipped;
       s2_motion <= (s1_confidence != '0);
       s2_long <= s1_long;
-      s2_short_norm <= s1_short_norm;
+      // a flagged pixel with its own long value clipped takes the short raised to CLIP_HI
+      s2_short_norm <= (s1_floor && s1_short_norm < msa_out_t'(cfg_pipe.clip_hi)) ?
+          msa_out_t'(cfg_pipe.clip_hi) : s1_short_norm;
       s2_meta <= s1_meta;
     end
   end
@@ -211,6 +224,13 @@ module msa_blend
       s4_side <= s3_side;
       s4_meta <= s3_meta;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[2] && s3_meta.triple) s4_weight <= s3_weight_short;
+    if (valid_q[3] && s4_meta.triple) s5_weight <= s4_weight;
+    if (valid_q[4] && s5_meta.triple) s6_weight <= s5_weight;
+    if (valid_q[5] && s6_meta.triple) weight <= s6_weight;
   end
 
   // stage 5
@@ -276,6 +296,14 @@ module msa_blend
 
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(merged))
   else $error("msa_blend: unknown output with out_valid");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && merged.meta.triple |-> !$isunknown(weight) && (weight <= FULL_WEIGHT))
+  else $error("msa_blend: short weight of a triple pixel unknown or above 256");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_q[0] && s1_floor |-> !s1_lean_up && !s1_meta.linear)
+  else $error("msa_blend: clip floor on a pixel not flagged as flicker");
 `endif
 
 endmodule

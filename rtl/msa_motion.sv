@@ -9,9 +9,10 @@ module msa_motion
     // lint_off: the unit reads only its own fields of the pipeline set
     /* verilator lint_off UNUSEDSIGNAL */
     input  msa_cfg_t    cfg_pipe,
+    // the very-short taps belong to stage 2
+    input  msa_window_t win,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        in_valid,
-    input  msa_window_t win,
     output logic        out_valid,
     output msa_motion_t motion,
     output msa_meta_t   meta,
@@ -96,6 +97,8 @@ module msa_motion
   logic          [      GAIN_W-1:0]                    gain_q;
   logic          [     SHIFT_W-1:0]                    shift_q;
   logic                                                motion_en_q;
+  logic                                                lfm_q;
+  msa_conf_t                                           lfm_min_q;
 
   // stage 1: row sums, noise slope of the channel
   row_sum_t      [        TAPS-1:0]                    s1_rows_long;
@@ -146,6 +149,7 @@ module msa_motion
   noise_t                                              s7_noise;
   msa_lin_t                                            s7_mean_long;
   msa_meta_t                                           s7_meta;
+  logic                                                s7_below;
 
   // stages 8 and 9: logarithms, in the two detectors
   log_diff_t                                           log_diff;
@@ -155,15 +159,18 @@ module msa_motion
   logic                                                s8_diff_zero;
   msa_lin_t                                            s8_mean_long;
   msa_meta_t                                           s8_meta;
+  logic                                                s8_below;
   logic                                                s9_diff_zero;
   msa_lin_t                                            s9_mean_long;
   msa_meta_t                                           s9_meta;
+  logic                                                s9_below;
 
   // stage 10: log ratio less the offset
   excess_t                                             s10_excess;
   logic                                                s10_diff_zero;
   msa_lin_t                                            s10_mean_long;
   msa_meta_t                                           s10_meta;
+  logic                                                s10_below;
 
   // stage 11: gain in two nibbles
   scaled_piece_t                                       s11_scaled_low;
@@ -171,12 +178,14 @@ module msa_motion
   logic                                                s11_diff_zero;
   msa_lin_t                                            s11_mean_long;
   msa_meta_t                                           s11_meta;
+  logic                                                s11_below;
 
   // stage 12: gain
   scaled_t                                             s12_scaled;
   logic                                                s12_diff_zero;
   msa_lin_t                                            s12_mean_long;
   msa_meta_t                                           s12_meta;
+  logic                                                s12_below;
 
   // valid pipe
   always_ff @(posedge clk or negedge rst_n) begin
@@ -200,6 +209,8 @@ module msa_motion
       gain_q <= cfg_pipe.mot_gain.gain;
       shift_q <= cfg_pipe.mot_gain.shift;
       motion_en_q <= cfg_pipe.motion_en;
+      lfm_q <= cfg_pipe.lfm;
+      lfm_min_q <= cfg_pipe.lfm_min;
     end
   end
 
@@ -330,6 +341,7 @@ module msa_motion
       };
       s7_mean_long <= s6_mean_long;
       s7_meta <= s6_meta;
+      s7_below <= lfm_q & s6_diff_borrow;
     end
   end
 
@@ -361,6 +373,7 @@ module msa_motion
       s8_diff_zero <= s7_diff_zero;
       s8_mean_long <= s7_mean_long;
       s8_meta <= s7_meta;
+      s8_below <= s7_below;
     end
   end
 
@@ -369,6 +382,7 @@ module msa_motion
       s9_diff_zero <= s8_diff_zero;
       s9_mean_long <= s8_mean_long;
       s9_meta <= s8_meta;
+      s9_below <= s8_below;
     end
   end
 
@@ -379,6 +393,7 @@ module msa_motion
       s10_diff_zero <= s9_diff_zero;
       s10_mean_long <= s9_mean_long;
       s10_meta <= s9_meta;
+      s10_below <= s9_below;
     end
   end
 
@@ -390,6 +405,7 @@ module msa_motion
       s11_diff_zero <= s10_diff_zero;
       s11_mean_long <= s10_mean_long;
       s11_meta <= s10_meta;
+      s11_below <= s10_below;
     end
   end
 
@@ -400,6 +416,7 @@ module msa_motion
       s12_diff_zero <= s11_diff_zero;
       s12_mean_long <= s11_mean_long;
       s12_meta <= s11_meta;
+      s12_below <= s11_below;
     end
   end
 
@@ -407,6 +424,7 @@ module msa_motion
   scaled_t   shifted;
   msa_conf_t confidence;
   logic      no_motion;
+  logic      flicker;
 
   always_comb begin
     shifted   = s12_scaled >>> shift_q;
@@ -418,12 +436,15 @@ module msa_motion
     end else begin
       confidence = msa_conf_t'(shifted);
     end
+    // the short mean is the darker one and the confidence reaches max(LFM_MIN, 1)
+    flicker = s12_below & (confidence != '0) & (confidence >= lfm_min_q);
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[LATENCY-2]) begin
       motion.confidence <= confidence;
       motion.mean_long <= s12_mean_long;
+      motion.flicker <= flicker;
       meta <= s12_meta;
     end
   end
@@ -443,13 +464,18 @@ module msa_motion
 
   // every stage reads the pipeline set live, so it may change only while the unit is empty
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> $stable(
-      {cfg_pipe.motion_en, cfg_pipe.ratio, cfg_pipe.mot_a, cfg_pipe.mot_b, cfg_pipe.mot_gain}
+      {cfg_pipe.motion_en, cfg_pipe.ratio, cfg_pipe.mot_a, cfg_pipe.mot_b, cfg_pipe.mot_gain,
+       cfg_pipe.lfm, cfg_pipe.lfm_min}
   ))
   else $error("msa_motion: pipeline set changed with pixels in flight");
 
   assert property (@(posedge clk) disable iff (!rst_n)
     out_valid && (meta.linear || meta.fill || !cfg_pipe.motion_en) |-> motion.confidence == '0)
   else $error("msa_motion: confidence set for a pixel without motion detection");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && motion.flicker |-> cfg_pipe.lfm && (motion.confidence != '0))
+  else $error("msa_motion: flicker flag without flicker mitigation or confidence");
 
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown({motion, meta}))
   else $error("msa_motion: unknown output with out_valid");

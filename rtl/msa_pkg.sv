@@ -39,7 +39,7 @@ package msa_pkg;
   localparam int unsigned MSA_COMP_OUT_W = 16;
 
   // merge latency from window to merged pixel, the longest mode's (triple)
-  localparam int unsigned MSA_MERGE_LATENCY = 20;
+  localparam int unsigned MSA_MERGE_LATENCY = 26;
 
   // pwl tables
   localparam int unsigned MSA_PWL_SEGS = 16;

@@ -90,12 +90,15 @@ module msa_sat
   msa_lin_t                 clip_hi_q;
   logic      [  GAIN_W-1:0] clip_gain_q;
   logic      [ SHIFT_W-1:0] clip_shift_q;
+  logic      [ RATIO_W-1:0] ratio_vs_q;
+  logic                     lfm_q;
 
   // stage 1: row maxima
   msa_lin_t  [TAP_ROWS-1:0] s1_row_max;
   msa_lin_t                 s1_long;
   msa_lin_t                 s1_short;
   msa_meta_t                s1_meta;
+  logic                     s1_long_at_clip;
 
   // stage 2: window maximum, short times ratio in pieces
   msa_lin_t                 s2_window_max;
@@ -103,6 +106,7 @@ module msa_sat
   msa_lin_t                 s2_long;
   msa_lin_t                 s2_short;
   msa_meta_t                s2_meta;
+  logic                     s2_long_at_clip;
 
   // stage 3: thresholds, norm rows
   logic                     s3_at_high;
@@ -112,6 +116,7 @@ module msa_sat
   msa_lin_t                 s3_long;
   msa_lin_t                 s3_short;
   msa_meta_t                s3_meta;
+  logic                     s3_long_at_clip;
 
   // stage 4: ramp pieces, normalized short
   logic                     s4_at_high;
@@ -121,6 +126,7 @@ module msa_sat
   msa_lin_t                 s4_long;
   msa_lin_t                 s4_short;
   msa_meta_t                s4_meta;
+  logic                     s4_long_at_clip;
 
   // stage 5: ramp rows
   logic                     s5_at_high;
@@ -130,6 +136,7 @@ module msa_sat
   msa_lin_t                 s5_long;
   msa_lin_t                 s5_short;
   msa_meta_t                s5_meta;
+  logic                     s5_long_at_clip;
 
   // stage 6: ramp product
   logic                     s6_at_high;
@@ -139,6 +146,50 @@ module msa_sat
   msa_lin_t                 s6_long;
   msa_lin_t                 s6_short;
   msa_meta_t                s6_meta;
+  logic                     s6_long_at_clip;
+
+  // stage 2 of the merge, loaded for triple pixels only: short clip map and very short times
+  // RATIO_VS, in the same steps as above
+  msa_lin_t  [TAP_ROWS-1:0] t1_row_max;
+  msa_lin_t                 t1_vshort;
+  logic                     t1_short_at_clip;
+  msa_lin_t                 t2_window_max;
+  pieces_t                  t2_norm_pieces;
+  msa_lin_t                 t2_vshort;
+  logic                     t2_short_at_clip;
+  logic                     t3_at_high;
+  logic                     t3_at_low;
+  msa_lin_t                 t3_excess;
+  rows_t                    t3_norm_rows;
+  msa_lin_t                 t3_vshort;
+  logic                     t3_short_at_clip;
+  logic                     t4_at_high;
+  logic                     t4_at_low;
+  pieces_t                  t4_ramp_pieces;
+  msa_out_t                 t4_vshort_norm;
+  msa_lin_t                 t4_vshort;
+  logic                     t4_short_at_clip;
+  logic                     t5_at_high;
+  logic                     t5_at_low;
+  rows_t                    t5_ramp_rows;
+  msa_out_t                 t5_vshort_norm;
+  msa_lin_t                 t5_vshort;
+  logic                     t5_short_at_clip;
+  logic                     t6_at_high;
+  logic                     t6_at_low;
+  product_t                 t6_ramp_product;
+  msa_out_t                 t6_vshort_norm;
+  msa_lin_t                 t6_vshort;
+  logic                     t6_short_at_clip;
+
+  // clip weight from the thresholds and the shifted ramp
+  function automatic msa_weight_t limit_ramp(input logic at_high, input logic at_low,
+                                             input product_t ramp_shifted);
+    if (at_high) return FULL_WEIGHT;
+    else if (at_low) return '0;
+    else if (ramp_shifted >= PRODUCT_W'(FULL_WEIGHT)) return FULL_WEIGHT;
+    else return msa_weight_t'(ramp_shifted);
+  endfunction
 
   // valid pipe
   always_ff @(posedge clk or negedge rst_n) begin
@@ -163,6 +214,8 @@ module msa_sat
       clip_hi_q <= cfg_pipe.clip_hi;
       clip_gain_q <= cfg_pipe.clip_gain;
       clip_shift_q <= cfg_pipe.clip_shift;
+      ratio_vs_q <= cfg_pipe.ratio_vs;
+      lfm_q <= cfg_pipe.lfm;
     end
   end
 
@@ -176,6 +229,7 @@ module msa_sat
       s1_long  <= win.taps_long[CENTRE][CENTRE];
       s1_short <= win.taps_short[CENTRE][CENTRE];
       s1_meta  <= win.meta;
+      s1_long_at_clip <= cfg_pipe.lfm & (win.taps_long[CENTRE][CENTRE] >= cfg_pipe.clip_hi);
     end
   end
 
@@ -187,6 +241,7 @@ module msa_sat
       s2_long <= s1_long;
       s2_short <= s1_short;
       s2_meta <= s1_meta;
+      s2_long_at_clip <= s1_long_at_clip;
     end
   end
 
@@ -200,6 +255,7 @@ module msa_sat
       s3_long <= s2_long;
       s3_short <= s2_short;
       s3_meta <= s2_meta;
+      s3_long_at_clip <= s2_long_at_clip;
     end
   end
 
@@ -213,6 +269,7 @@ module msa_sat
       s4_long <= s3_long;
       s4_short <= s3_short;
       s4_meta <= s3_meta;
+      s4_long_at_clip <= s3_long_at_clip;
     end
   end
 
@@ -226,6 +283,7 @@ module msa_sat
       s5_long <= s4_long;
       s5_short <= s4_short;
       s5_meta <= s4_meta;
+      s5_long_at_clip <= s4_long_at_clip;
     end
   end
 
@@ -239,25 +297,86 @@ module msa_sat
       s6_long <= s5_long;
       s6_short <= s5_short;
       s6_meta <= s5_meta;
+      s6_long_at_clip <= s5_long_at_clip;
+    end
+  end
+
+  // stage 1 to 6 of the short clip map and the very short
+  logic [LATENCY-2:0] triple_q;
+
+  assign triple_q = valid_q[LATENCY-2:0] & {s6_meta.triple, s5_meta.triple, s4_meta.triple,
+                                            s3_meta.triple, s2_meta.triple, s1_meta.triple};
+
+  always_ff @(posedge clk) begin
+    if (in_valid && win.meta.triple) begin
+      for (int row = 0; row < TAP_ROWS; row++) begin
+        t1_row_max[row] <=
+            max_of_three(win.taps_short[row][0], win.taps_short[row][1], win.taps_short[row][2]);
+      end
+      t1_vshort <= win.taps_vshort[CENTRE][CENTRE];
+      t1_short_at_clip <= (win.taps_short[CENTRE][CENTRE] >= cfg_pipe.clip_hi);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (triple_q[0]) begin
+      t2_window_max <= max_of_three(t1_row_max[0], t1_row_max[1], t1_row_max[2]);
+      t2_norm_pieces <= multiply_pieces(t1_vshort, ratio_vs_q);
+      t2_vshort <= t1_vshort;
+      t2_short_at_clip <= t1_short_at_clip;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (triple_q[1]) begin
+      t3_at_high <= (t2_window_max >= clip_hi_q);
+      t3_at_low <= (t2_window_max <= clip_lo_q);
+      t3_excess <= t2_window_max - clip_lo_q;
+      t3_norm_rows <= sum_rows(t2_norm_pieces, NORM_HALF);
+      t3_vshort <= t2_vshort;
+      t3_short_at_clip <= t2_short_at_clip;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (triple_q[2]) begin
+      t4_at_high <= t3_at_high;
+      t4_at_low <= t3_at_low;
+      t4_ramp_pieces <= multiply_pieces(t3_excess, clip_gain_q);
+      t4_vshort_norm <= msa_out_t'(join_rows(t3_norm_rows) >> RATIO_FRAC_W);
+      t4_vshort <= t3_vshort;
+      t4_short_at_clip <= t3_short_at_clip;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (triple_q[3]) begin
+      t5_at_high <= t4_at_high;
+      t5_at_low <= t4_at_low;
+      t5_ramp_rows <= sum_rows(t4_ramp_pieces, '0);
+      t5_vshort_norm <= t4_vshort_norm;
+      t5_vshort <= t4_vshort;
+      t5_short_at_clip <= t4_short_at_clip;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (triple_q[4]) begin
+      t6_at_high <= t5_at_high;
+      t6_at_low <= t5_at_low;
+      t6_ramp_product <= join_rows(t5_ramp_rows);
+      t6_vshort_norm <= t5_vshort_norm;
+      t6_vshort <= t5_vshort;
+      t6_short_at_clip <= t5_short_at_clip;
     end
   end
 
   // stage 7: shift and limit
-  product_t    ramp_shifted;
   msa_weight_t clip_weight;
+  msa_weight_t short_clip_weight;
 
-  always_comb begin
-    ramp_shifted = s6_ramp_product >> clip_shift_q;
-    if (s6_at_high) begin
-      clip_weight = FULL_WEIGHT;
-    end else if (s6_at_low) begin
-      clip_weight = '0;
-    end else if (ramp_shifted >= PRODUCT_W'(FULL_WEIGHT)) begin
-      clip_weight = FULL_WEIGHT;
-    end else begin
-      clip_weight = msa_weight_t'(ramp_shifted);
-    end
-  end
+  assign clip_weight = limit_ramp(s6_at_high, s6_at_low, s6_ramp_product >> clip_shift_q);
+  assign short_clip_weight = limit_ramp(t6_at_high, t6_at_low, t6_ramp_product >> clip_shift_q);
 
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
@@ -267,6 +386,16 @@ module msa_sat
       sat.short_norm <= s6_short_norm;
       sat.clip_weight <= clip_weight;
       sat.clipped <= (clip_weight == FULL_WEIGHT);
+      sat.long_at_clip <= s6_long_at_clip;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (triple_q[5]) begin
+      sat.vshort_px <= t6_vshort;
+      sat.vshort_norm <= t6_vshort_norm;
+      sat.short_clip_weight <= short_clip_weight;
+      sat.short_at_clip <= t6_short_at_clip;
     end
   end
 
@@ -276,8 +405,10 @@ module msa_sat
   else $error("msa_sat: valid pipe unknown");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    |valid_q[LATENCY-2:0] |-> {ratio_q, clip_lo_q, clip_hi_q, clip_gain_q, clip_shift_q} ==
-        {cfg_pipe.ratio, cfg_pipe.clip_lo, cfg_pipe.clip_hi, cfg_pipe.clip_gain, cfg_pipe.clip_shift})
+    |valid_q[LATENCY-2:0] |->
+        {ratio_q, clip_lo_q, clip_hi_q, clip_gain_q, clip_shift_q, ratio_vs_q, lfm_q} ==
+        {cfg_pipe.ratio, cfg_pipe.clip_lo, cfg_pipe.clip_hi, cfg_pipe.clip_gain, cfg_pipe.clip_shift,
+         cfg_pipe.ratio_vs, cfg_pipe.lfm})
   else $error("msa_sat: pipeline set changed with pixels in flight");
 
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> sat.clip_weight <= FULL_WEIGHT)
@@ -287,8 +418,22 @@ module msa_sat
     out_valid |-> (sat.clipped == (sat.clip_weight == FULL_WEIGHT)))
   else $error("msa_sat: clipped flag disagrees with the clip weight");
 
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(sat))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid |-> !$isunknown({sat.meta, sat.long_px, sat.short_px, sat.short_norm, sat.clip_weight,
+                               sat.clipped, sat.long_at_clip}))
   else $error("msa_sat: unknown output with out_valid");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && sat.meta.triple |->
+        !$isunknown({sat.vshort_px, sat.vshort_norm, sat.short_clip_weight, sat.short_at_clip}))
+  else $error("msa_sat: unknown stage-2 output with a triple pixel");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && sat.meta.triple |-> sat.short_clip_weight <= FULL_WEIGHT)
+  else $error("msa_sat: short clip weight above 256");
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !lfm_q |-> !sat.long_at_clip)
+  else $error("msa_sat: long clip flag set with flicker mitigation off");
 `endif
 
 endmodule

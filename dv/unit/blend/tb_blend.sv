@@ -16,6 +16,7 @@ module tb_blend;
   msa_motion_t motion;
   logic        out_valid;
   msa_merged_t merged;
+  msa_weight_t weight;
   logic        busy;
 
   msa_blend dut (
@@ -27,10 +28,16 @@ module tb_blend;
       .motion   (motion),
       .out_valid(out_valid),
       .merged   (merged),
+      .weight   (weight),
       .busy     (busy)
   );
 
-  msa_merged_t expected_q[$];
+  typedef struct {
+    msa_merged_t merged;
+    int unsigned weight;
+  } expected_t;
+
+  expected_t   expected_q[$];
   int unsigned issue_cycles[$];
   int unsigned cycle;
   int unsigned errors;
@@ -43,6 +50,9 @@ module tb_blend;
   int unsigned hit_clipped;
   int unsigned hit_long_exact;
   int unsigned hit_short_exact;
+  int unsigned hit_flicker_lean;
+  int unsigned hit_floor_raised;
+  int unsigned hit_floor_kept;
 
   initial begin
     clk = 1'b0;
@@ -50,6 +60,12 @@ module tb_blend;
   end
 
   // model from the specification
+  // the detector is stopped in linear frames, so its flag counts only outside them
+  function automatic bit model_flicker(input msa_cfg_t config_set, input msa_sat_t pixel,
+                                       input msa_motion_t motion_in);
+    return config_set.motion_en && !pixel.meta.linear && motion_in.flicker;
+  endfunction
+
   function automatic int unsigned model_weight(input msa_cfg_t config_set, input msa_sat_t pixel,
                                                input msa_motion_t motion_in);
     int unsigned confidence;
@@ -58,9 +74,18 @@ module tb_blend;
     clip_weight = pixel.clip_weight;
     if (pixel.meta.linear || pixel.meta.fill) return 0;
     if (clip_weight == FULL_WEIGHT) return FULL_WEIGHT;
-    if (motion_in.mean_long >= config_set.lean_level)
+    if (motion_in.mean_long >= config_set.lean_level && !model_flicker(config_set, pixel, motion_in))
       return clip_weight + (((FULL_WEIGHT - clip_weight) * confidence) >> 6);
     return clip_weight - ((clip_weight * confidence) >> 6);
+  endfunction
+
+  function automatic longint unsigned model_short(input msa_cfg_t config_set, input msa_sat_t pixel,
+                                                 input msa_motion_t motion_in);
+    if (model_flicker(config_set, pixel, motion_in) && pixel.long_at_clip &&
+        pixel.short_norm < config_set.clip_hi) begin
+      return config_set.clip_hi;
+    end
+    return pixel.short_norm;
   endfunction
 
   function automatic msa_merged_t model(input msa_cfg_t config_set, input msa_sat_t pixel,
@@ -78,7 +103,8 @@ module tb_blend;
       result.side  = 8'h80;
       return result;
     end
-    total = longint'(FULL_WEIGHT - weight) * pixel.long_px + longint'(weight) * pixel.short_norm + 128;
+    total = longint'(FULL_WEIGHT - weight) * pixel.long_px +
+        longint'(weight) * model_short(config_set, pixel, motion_in) + 128;
     result.value = msa_out_t'(total >> 8);
     result.side = '0;
     result.side[3:0] = ((weight >> 4) > 15) ? 4'd15 : 4'(weight >> 4);
@@ -101,6 +127,7 @@ module tb_blend;
     meta.channel = 2'($urandom);
     meta.row = msa_row_idx_t'($urandom);
     meta.col = msa_col_idx_t'($urandom);
+    meta.triple = 1'($urandom);
     return meta;
   endfunction
 
@@ -112,6 +139,7 @@ module tb_blend;
     pixel.short_norm = short_value;
     pixel.clip_weight = msa_weight_t'(clip_weight);
     pixel.clipped = (clip_weight == FULL_WEIGHT);
+    pixel.long_at_clip = 1'b0;
     return pixel;
   endfunction
 
@@ -120,6 +148,7 @@ module tb_blend;
     msa_motion_t motion_out;
     motion_out.confidence = msa_conf_t'(confidence);
     motion_out.mean_long  = mean_long;
+    motion_out.flicker    = 1'b0;
     return motion_out;
   endfunction
 
@@ -146,7 +175,7 @@ module tb_blend;
 
   // stimulus, driven on the falling edge
   task automatic send(input msa_sat_t pixel_in, input msa_motion_t motion_argument);
-    msa_merged_t expected;
+    expected_t   expected;
     int unsigned weight;
     msa_sat_t    pixel;
     msa_motion_t motion_in;
@@ -155,9 +184,20 @@ module tb_blend;
     sat = pixel;
     motion = motion_in;
     in_valid = 1'b1;
-    expected = model(cfg, pixel, motion_in);
+    expected.merged = model(cfg, pixel, motion_in);
+    expected.weight = model_weight(cfg, pixel, motion_in);
     expected_q.push_back(expected);
-    weight = model_weight(cfg, pixel, motion_in);
+    weight = expected.weight;
+    if (!pixel.meta.fill && !pixel.meta.linear && !pixel.clipped &&
+        model_flicker(cfg, pixel, motion_in) && motion_in.mean_long >= cfg.lean_level &&
+        motion_in.confidence != 0 && pixel.clip_weight != 0) begin
+      hit_flicker_lean++;
+    end
+    if (!pixel.meta.fill && model_flicker(cfg, pixel, motion_in) && pixel.long_at_clip &&
+        weight != 0) begin
+      if (pixel.short_norm < cfg.clip_hi) hit_floor_raised++;
+      else hit_floor_kept++;
+    end
     if (!pixel.meta.fill && !pixel.meta.linear && pixel.clip_weight != FULL_WEIGHT &&
         cfg.motion_en && motion_in.confidence != 0) begin
       if (motion_in.mean_long >= cfg.lean_level) hit_lean_up++;
@@ -186,6 +226,47 @@ module tb_blend;
     drain();
     cfg = config_set;
     @(negedge clk);
+  endtask
+
+  // flicker flags and the long clip flag, with short values around CLIP_HI
+  task automatic flicker_directed();
+    msa_cfg_t    config_set;
+    msa_sat_t    pixel;
+    msa_motion_t motion_in;
+    msa_lin_t    lean_levels_lfm[] = '{16'h0000, 16'h8000, 16'hFFFF, 16'h1234};
+    config_set = '0;
+    config_set.motion_en = 1'b1;
+    config_set.lfm = 1'b1;
+    foreach (lean_levels_lfm[level_index]) begin
+      config_set.lean_level = lean_levels_lfm[level_index];
+      config_set.clip_hi = msa_lin_t'($urandom);
+      if (level_index == 0) config_set.clip_hi = 16'hFFFF;
+      if (level_index == 1) config_set.clip_hi = 16'h0000;
+      set_config(config_set);
+      for (int index = 0; index < 400; index++) begin
+        pixel = make_pixel(random_clip_weight(), msa_lin_t'($urandom), random_short());
+        if (index % 3 == 0) begin
+          pixel.short_norm = msa_out_t'(int'(config_set.clip_hi) + $urandom_range(0, 2) - 1);
+        end
+        pixel.long_at_clip = 1'($urandom);
+        pixel.meta.linear = (index % 16 == 5);
+        motion_in = make_motion($urandom_range(1, 63), msa_lin_t'($urandom));
+        if (index % 2 == 0) motion_in.mean_long = msa_lin_t'(int'(config_set.lean_level) + index % 4);
+        motion_in.flicker = (index % 5 != 0);
+        send(pixel, motion_in);
+      end
+    end
+    // motion off masks the flag as well
+    config_set.motion_en = 1'b0;
+    set_config(config_set);
+    for (int index = 0; index < 100; index++) begin
+      pixel = make_pixel(random_clip_weight(), msa_lin_t'($urandom), random_short());
+      pixel.long_at_clip = 1'b1;
+      motion_in = make_motion($urandom_range(1, 63), 16'hFFFF);
+      motion_in.flicker = 1'b1;
+      send(pixel, motion_in);
+    end
+    drain();
   endtask
 
   task automatic directed();
@@ -272,6 +353,8 @@ module tb_blend;
       if (vector % VECTORS_PER_CONFIG == 0) begin
         config_set.motion_en  = ($urandom_range(0, 5) != 0);
         config_set.lean_level = msa_lin_t'($urandom);
+        config_set.lfm = 1'($urandom);
+        config_set.clip_hi = msa_lin_t'($urandom);
         set_config(config_set);
       end
       pixel.meta = random_meta(1'b1, 1'b1);
@@ -279,9 +362,13 @@ module tb_blend;
       pixel.short_norm = random_short();
       pixel.clip_weight = msa_weight_t'(random_clip_weight());
       pixel.clipped = (pixel.clip_weight == FULL_WEIGHT);
+      // the flags come from units that set them only with flicker mitigation on
+      pixel.long_at_clip = config_set.lfm && ($urandom_range(0, 2) == 0);
+      if ($urandom_range(0, 7) == 0) pixel.short_norm = msa_out_t'(config_set.clip_hi) - 1;
       motion_in.confidence = ($urandom_range(0, 3) == 0) ? '0 : msa_conf_t'($urandom);
       motion_in.mean_long = ($urandom_range(0, 3) == 0) ?
           msa_lin_t'(int'(config_set.lean_level) + $urandom_range(0, 2) - 1) : msa_lin_t'($urandom);
+      motion_in.flicker = config_set.lfm && motion_in.confidence != 0 && ($urandom_range(0, 1) == 0);
       send(pixel, motion_in);
       if ($urandom_range(0, 3) == 0) idle($urandom_range(1, 3));
     end
@@ -304,18 +391,23 @@ module tb_blend;
           $error("unexpected output at cycle %0d", cycle);
           errors++;
         end else begin
-          msa_merged_t expected;
+          expected_t   expected;
           int unsigned issued;
           expected = expected_q.pop_front();
           issued   = issue_cycles.pop_front();
           checked++;
-          if (merged !== expected) begin
+          if (merged !== expected.merged) begin
             errors++;
             if (errors < 20) begin
               $error("mismatch: got value=%h side=%h meta=%h, expected value=%h side=%h meta=%h",
-                     merged.value, merged.side, merged.meta, expected.value, expected.side,
-                     expected.meta);
+                     merged.value, merged.side, merged.meta, expected.merged.value,
+                     expected.merged.side, expected.merged.meta);
             end
+          end
+          // the weight is handed to stage 2 for triple pixels only
+          if (expected.merged.meta.triple && weight !== msa_weight_t'(expected.weight)) begin
+            errors++;
+            if (errors < 20) $error("weight %0d, expected %0d", weight, expected.weight);
           end
           if (cycle - issued != LATENCY) begin
             errors++;
@@ -354,17 +446,21 @@ module tb_blend;
     @(negedge clk);
 
     directed();
+    flicker_directed();
     random_vectors(RANDOM_VECTORS);
 
     $display("sent %0d, checked %0d, errors %0d", sent, checked, errors);
     $display("outcomes: lean up %0d, lean down %0d, clipped %0d, long exact %0d, short exact %0d",
              hit_lean_up, hit_lean_down, hit_clipped, hit_long_exact, hit_short_exact);
+    $display("flicker: leaned down above the level %0d, floor raised %0d, floor kept %0d",
+             hit_flicker_lean, hit_floor_raised, hit_floor_kept);
     if (checked != sent) begin
       errors++;
       $error("%0d pixels sent but %0d checked", sent, checked);
     end
     if (hit_lean_up == 0 || hit_lean_down == 0 || hit_clipped == 0 || hit_long_exact == 0 ||
-        hit_short_exact == 0) begin
+        hit_short_exact == 0 || hit_flicker_lean == 0 || hit_floor_raised == 0 ||
+        hit_floor_kept == 0) begin
       errors++;
       $error("stimulus missed a weight outcome");
     end

@@ -57,6 +57,9 @@ module tb_motion;
   int unsigned hit_noise_wide;
   int unsigned hit_diff_wide;
   int unsigned hit_channel    [CHANNELS];
+  int unsigned hit_flicker;
+  int unsigned hit_flicker_below_min;
+  int unsigned hit_flicker_brighter;
 
   initial begin
     clk = 1'b0;
@@ -115,12 +118,20 @@ module tb_motion;
       result.motion.confidence = msa_conf_t'(result.shifted);
     end
     result.motion.mean_long = msa_lin_t'(mean_long);
+    result.motion.flicker = config_set.lfm && (mean_norm < mean_long) &&
+        (result.motion.confidence >= 1) && (result.motion.confidence >= config_set.lfm_min);
     result.meta = window.meta;
     return result;
   endfunction
 
-  function automatic void count_outcome(input expected_t result, input msa_meta_t window_meta);
+  function automatic void count_outcome(input msa_cfg_t config_set, input expected_t result,
+                                       input msa_meta_t window_meta);
     hit_channel[window_meta.channel]++;
+    if (result.motion.flicker) hit_flicker++;
+    else if (config_set.lfm && result.motion.confidence != 0 && config_set.lfm_min != 0) begin
+      if (result.motion.confidence < config_set.lfm_min) hit_flicker_below_min++;
+      else hit_flicker_brighter++;
+    end
     if (result.noise == 0) hit_noise_zero++;
     if (result.noise >= 64'h1_0000_0000) hit_noise_wide++;
     if (result.diff >= 64'h80_0000) hit_diff_wide++;
@@ -145,6 +156,7 @@ module tb_motion;
     window_meta.channel = 2'($urandom);
     window_meta.row = msa_row_idx_t'($urandom);
     window_meta.col = msa_col_idx_t'($urandom);
+    window_meta.triple = 1'($urandom);
     return window_meta;
   endfunction
 
@@ -237,6 +249,8 @@ module tb_motion;
       config_set.mot_gain.gain   = 8'($urandom_range(1, 255));
       config_set.mot_gain.shift  = 4'($urandom_range(5, 12));
     end
+    config_set.lfm = ($urandom_range(0, 2) != 0);
+    config_set.lfm_min = ($urandom_range(0, 3) == 0) ? '0 : msa_conf_t'($urandom_range(1, 63));
     return config_set;
   endfunction
 
@@ -246,7 +260,7 @@ module tb_motion;
     win = window;
     in_valid = 1'b1;
     expected_q.push_back(result);
-    count_outcome(result, window.meta);
+    count_outcome(cfg, result, window.meta);
     sent++;
     @(negedge clk);
     in_valid = 1'b0;
@@ -295,6 +309,7 @@ module tb_motion;
     // equal means: d is 0, under settings that would otherwise give 63
     config_set = '0;
     config_set.motion_en = 1'b1;
+    config_set.lfm = 1'b1;
     config_set.ratio = 16'h0080;
     config_set.mot_gain.offset = 12'sh800;
     config_set.mot_gain.gain = 8'd255;
@@ -479,10 +494,10 @@ module tb_motion;
             errors++;
             if (errors < 20) begin
               $error(
-                  "mismatch: got m=%0d xL=%0d meta=%h, expected m=%0d xL=%0d meta=%h (d=%0d v=%0d t>>>s=%0d)",
-                  motion.confidence, motion.mean_long, meta, expected.motion.confidence,
-                  expected.motion.mean_long, expected.meta, expected.diff, expected.noise,
-                  expected.shifted);
+                  "mismatch: got m=%0d f=%0d xL=%0d meta=%h, expected m=%0d f=%0d xL=%0d meta=%h (d=%0d v=%0d t>>>s=%0d)",
+                  motion.confidence, motion.flicker, motion.mean_long, meta,
+                  expected.motion.confidence, expected.motion.flicker, expected.motion.mean_long,
+                  expected.meta, expected.diff, expected.noise, expected.shifted);
             end
           end
           if (cycle - issued != LATENCY) begin
@@ -536,12 +551,15 @@ module tb_motion;
         "outcomes: d zero %0d, forced %0d, below %0d, above %0d, between %0d, v zero %0d, v 33 bits %0d, d 24 bits %0d",
         hit_diff_zero, hit_forced, hit_below, hit_above, hit_between, hit_noise_zero,
         hit_noise_wide, hit_diff_wide);
+    $display("flicker: flagged %0d, below LFM_MIN %0d, short brighter %0d", hit_flicker,
+             hit_flicker_below_min, hit_flicker_brighter);
     if (checked + lost_in_reset != sent) begin
       errors++;
       $error("%0d pixels sent but %0d checked and %0d lost in reset", sent, checked, lost_in_reset);
     end
     if (hit_diff_zero == 0 || hit_forced == 0 || hit_below == 0 || hit_above == 0 ||
-        hit_between < 100 || hit_noise_zero == 0 || hit_noise_wide == 0 || hit_diff_wide == 0)
+        hit_between < 100 || hit_noise_zero == 0 || hit_noise_wide == 0 || hit_diff_wide == 0 ||
+        hit_flicker == 0 || hit_flicker_below_min == 0 || hit_flicker_brighter == 0)
     begin
       errors++;
       $error("stimulus missed an outcome");

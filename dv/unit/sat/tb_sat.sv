@@ -39,6 +39,10 @@ module tb_sat;
   int unsigned hit_high;
   int unsigned hit_ramp;
   int unsigned hit_ramp_limit;
+  int unsigned hit_triple;
+  int unsigned hit_short_clipped;
+  int unsigned hit_short_ramp;
+  int unsigned hit_long_at_clip;
 
   initial begin
     clk = 1'b0;
@@ -46,40 +50,71 @@ module tb_sat;
   end
 
   // model from the specification
-  function automatic msa_sat_t model(input msa_cfg_t config_set, input msa_window_t window);
-    msa_sat_t    result;
+  function automatic int unsigned clip_of(input msa_cfg_t config_set, input msa_tap3_t taps);
     int unsigned maximum;
     longint unsigned ramp;
-    longint unsigned short_product;
-
     maximum = 0;
     for (int row = 0; row < 3; row++) begin
       for (int col = 0; col < 3; col++) begin
-        if (window.taps_long[row][col] > maximum) maximum = window.taps_long[row][col];
+        if (taps[row][col] > maximum) maximum = taps[row][col];
       end
     end
+    if (maximum >= config_set.clip_hi) return FULL_WEIGHT;
+    if (maximum <= config_set.clip_lo) return 0;
+    ramp = (longint'(maximum - config_set.clip_lo) * config_set.clip_gain) >> config_set.clip_shift;
+    return (ramp > FULL_WEIGHT) ? FULL_WEIGHT : int'(ramp);
+  endfunction
 
-    if (maximum >= config_set.clip_hi) begin
-      result.clip_weight = FULL_WEIGHT;
-    end else if (maximum <= config_set.clip_lo) begin
-      result.clip_weight = 0;
-    end else begin
-      ramp = (longint'(maximum - config_set.clip_lo) * config_set.clip_gain) >> config_set.clip_shift;
-      result.clip_weight = (ramp > FULL_WEIGHT) ? FULL_WEIGHT : msa_weight_t'(ramp);
-    end
+  function automatic msa_sat_t model(input msa_cfg_t config_set, input msa_window_t window);
+    msa_sat_t    result;
+    longint unsigned short_product;
+
+    result = 'x;
+    result.clip_weight = msa_weight_t'(clip_of(config_set, window.taps_long));
     result.clipped = (result.clip_weight == FULL_WEIGHT);
-
     short_product = longint'(window.taps_short[1][1]) * config_set.ratio;
     result.short_norm = msa_out_t'((short_product + 64) >> 7);
     result.long_px = window.taps_long[1][1];
     result.short_px = window.taps_short[1][1];
+    result.long_at_clip = config_set.lfm && (window.taps_long[1][1] >= config_set.clip_hi);
     result.meta = window.meta;
+
+    // stage-2 fields, defined for triple pixels only
+    if (window.meta.triple) begin
+      result.short_clip_weight = msa_weight_t'(clip_of(config_set, window.taps_short));
+      result.short_at_clip = (window.taps_short[1][1] >= config_set.clip_hi);
+      result.vshort_px = window.taps_vshort[1][1];
+      result.vshort_norm = msa_out_t'((longint'(window.taps_vshort[1][1]) * config_set.ratio_vs + 64) >> 7);
+    end
     return result;
+  endfunction
+
+  function automatic bit sat_equal(input msa_sat_t got, input msa_sat_t expected);
+    if ({got.meta, got.long_px, got.short_px, got.short_norm, got.clip_weight, got.clipped,
+         got.long_at_clip} !== {expected.meta, expected.long_px, expected.short_px,
+         expected.short_norm, expected.clip_weight, expected.clipped, expected.long_at_clip}) begin
+      return 1'b0;
+    end
+    if (expected.meta.triple &&
+        {got.vshort_px, got.vshort_norm, got.short_clip_weight, got.short_at_clip} !==
+        {expected.vshort_px, expected.vshort_norm, expected.short_clip_weight,
+         expected.short_at_clip}) begin
+      return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   function automatic void count_outcome(input msa_cfg_t config_set, input msa_window_t window);
     int unsigned maximum;
     longint unsigned ramp;
+    int unsigned short_clip;
+    if (window.meta.triple) begin
+      hit_triple++;
+      short_clip = clip_of(config_set, window.taps_short);
+      if (short_clip == FULL_WEIGHT) hit_short_clipped++;
+      else if (short_clip != 0) hit_short_ramp++;
+    end
+    if (config_set.lfm && window.taps_long[1][1] >= config_set.clip_hi) hit_long_at_clip++;
     maximum = 0;
     for (int row = 0; row < 3; row++) begin
       for (int col = 0; col < 3; col++) begin
@@ -109,6 +144,7 @@ module tb_sat;
     meta.channel = 2'($urandom);
     meta.row = msa_row_idx_t'($urandom);
     meta.col = msa_col_idx_t'($urandom);
+    meta.triple = 1'($urandom);
     return meta;
   endfunction
 
@@ -135,10 +171,13 @@ module tb_sat;
       for (int col = 0; col < 3; col++) begin
         window.taps_long[row][col] = ($urandom_range(0, 3) == 0) ? random_long(config_set) :
             msa_lin_t'($urandom_range(0, int'(config_set.clip_lo)));
-        window.taps_short[row][col] = msa_lin_t'($urandom);
+        window.taps_short[row][col] = ($urandom_range(0, 3) == 0) ? random_long(config_set) :
+            msa_lin_t'($urandom);
+        window.taps_vshort[row][col] = msa_lin_t'($urandom);
       end
     end
     if ($urandom_range(0, 7) == 0) window.taps_short[1][1] = 16'hFFFF;
+    if ($urandom_range(0, 7) == 0) window.taps_vshort[1][1] = 16'hFFFF;
     return window;
   endfunction
 
@@ -156,6 +195,9 @@ module tb_sat;
     if ($urandom_range(0, 3) == 0) config_set.clip_gain = 16'($urandom_range(0, 64));
     config_set.clip_shift = 5'($urandom);
     if ($urandom_range(0, 3) == 0) config_set.clip_shift = 5'($urandom_range(0, 12));
+    config_set.ratio_vs = 16'($urandom_range(int'(config_set.ratio), 16'h8000));
+    if ($urandom_range(0, 7) == 0) config_set.ratio_vs = 16'h8000;
+    config_set.lfm = 1'($urandom);
     return config_set;
   endfunction
 
@@ -196,6 +238,7 @@ module tb_sat;
       for (int col = 0; col < 3; col++) begin
         window.taps_long[row][col]  = long_value;
         window.taps_short[row][col] = short_value;
+        window.taps_vshort[row][col] = short_value;
       end
     end
     return window;
@@ -221,6 +264,8 @@ module tb_sat;
 
     // ratio at both ends
     config_set = '0;
+    config_set.ratio_vs = 16'h8000;
+    config_set.lfm = 1'b1;
     config_set.clip_lo = 16'hE000;
     config_set.clip_hi = 16'hF000;
     config_set.clip_gain = 16'd1;
@@ -325,7 +370,7 @@ module tb_sat;
           expected = expected_q.pop_front();
           issued   = issue_cycles.pop_front();
           checked++;
-          if (sat !== expected) begin
+          if (!sat_equal(sat, expected)) begin
             errors++;
             if (errors < 20) begin
               $error(
@@ -376,11 +421,14 @@ module tb_sat;
     $display("sent %0d, checked %0d, errors %0d", sent, checked, errors);
     $display("outcomes: low %0d, high %0d, ramp %0d, ramp limited %0d", hit_low, hit_high,
              hit_ramp, hit_ramp_limit);
+    $display("stage 2: triple %0d, short clipped %0d, short ramp %0d, long at clip %0d", hit_triple,
+             hit_short_clipped, hit_short_ramp, hit_long_at_clip);
     if (checked != sent) begin
       errors++;
       $error("%0d pixels sent but %0d checked", sent, checked);
     end
-    if (hit_low == 0 || hit_high == 0 || hit_ramp == 0 || hit_ramp_limit == 0) begin
+    if (hit_low == 0 || hit_high == 0 || hit_ramp == 0 || hit_ramp_limit == 0 || hit_triple == 0 ||
+        hit_short_clipped == 0 || hit_short_ramp == 0 || hit_long_at_clip == 0) begin
       errors++;
       $error("stimulus missed a clip outcome");
     end
