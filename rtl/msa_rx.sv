@@ -10,7 +10,7 @@ module msa_rx
     input  msa_cfg_t                            cfg_pending,
     input  logic                                stopped,
     input  logic          [  MSA_IN_DATA_W-1:0] s_axis_tdata,
-    input  logic          [                1:0] s_axis_tuser,
+    input  logic          [  MSA_IN_USER_W-1:0] s_axis_tuser,
     input  logic                                s_axis_tlast,
     input  logic                                s_axis_tvalid,
     output logic                                s_axis_tready,
@@ -19,6 +19,8 @@ module msa_rx
     output logic                                frame_start,
     output logic                                frame_enable,
     output logic                                frame_linear,
+    output logic                                frame_triple,
+    output logic          [                3:0] frame_stagger_vs,
     output msa_col_idx_t                        frame_width,
     output msa_row_idx_t                        frame_height,
     output logic          [                5:0] frame_stagger,
@@ -93,7 +95,7 @@ module msa_rx
     if (accept) begin
       beat_data_q     <= s_axis_tdata;
       beat_sof_q      <= s_axis_tuser[0];
-      beat_exposure_q <= msa_exposure_e'({1'b0, s_axis_tuser[1]});
+      beat_exposure_q <= msa_exposure_e'(s_axis_tuser[2:1]);
       beat_last_q     <= s_axis_tlast;
     end
   end
@@ -207,12 +209,14 @@ module msa_rx
 
   always_ff @(posedge clk) begin
     if (take_sof) begin
-      frame_enable  <= cfg_frame.enable;
-      frame_linear  <= cfg_frame.linear_force;
-      frame_width   <= cfg_frame.width;
-      frame_height  <= cfg_frame.height;
-      frame_stagger <= cfg_frame.stagger;
-      frame_gap_max <= cfg_frame.line_gap_max;
+      frame_enable     <= cfg_frame.enable;
+      frame_linear     <= cfg_frame.linear_force;
+      frame_triple     <= cfg_frame.triple & ~cfg_frame.linear_force;
+      frame_width      <= cfg_frame.width;
+      frame_height     <= cfg_frame.height;
+      frame_stagger    <= cfg_frame.stagger;
+      frame_gap_max    <= cfg_frame.line_gap_max;
+      frame_stagger_vs <= cfg_frame.stagger_vs;
     end
   end
 
@@ -233,11 +237,13 @@ module msa_rx
   assign word_valid  = word_valid_q;
   assign sof_pending = take_sof | frame_start_q;
 
-  // Short lines of a forced linear frame need the stagger buffer only for their faults, or for
-  // the line-gap watchdog, which keeps its own clock running.
+  // Lines of an exposure that the committed mode discards need the stagger buffer only for their
+  // faults, or for the line-gap watchdog, which keeps its own clock running. Id-3 lines wake it,
+  // because the order checker reports them.
   logic line_dropped;
 
-  assign line_dropped = frame_linear & (line_exposure == MSA_EXP_SHORT);
+  assign line_dropped = frame_linear & (line_exposure == MSA_EXP_SHORT) |
+      ~frame_triple & (line_exposure == MSA_EXP_VSHORT);
   assign stagger_wake = frame_start_q | line_abort_q |
       ((line_start_q | line_end_q | word_valid_q) & ~line_dropped);
 

@@ -9,8 +9,10 @@ module msa_stagger_order
     input  logic                 frame_start,
     input  logic                 frame_enable,
     input  logic                 frame_linear,
+    input  logic                 frame_triple,
     input  msa_row_idx_t         frame_height,
     input  logic          [ 5:0] frame_stagger,
+    input  logic          [ 3:0] frame_stagger_vs,
     input  logic          [19:0] frame_gap_max,
     input  logic                 line_start,
     input  msa_exposure_e        line_exposure,
@@ -19,13 +21,15 @@ module msa_stagger_order
     output logic                 active,
     output logic                 complete,
     output logic                 linear,
+    output logic                 triple,
     output logic                 gap_running,
     output logic                 line_store,
     output logic                 early_sof,
     output logic                 extra_row,
     output logic                 order_err,
     output logic                 gap_err,
-    output logic                 linear_enter
+    output logic                 linear_enter,
+    output logic                 dual_enter
 );
 
   localparam msa_row_idx_t COUNT_MAX = '1;
@@ -33,25 +37,34 @@ module msa_stagger_order
   logic                active_q;
   msa_row_idx_t        long_count_q;
   msa_row_idx_t        short_count_q;
+  msa_row_idx_t        vshort_count_q;
   logic                auto_linear_q;
+  logic                triple_q;
   logic                open_q;
   logic         [19:0] gap_count_q;
   logic                gap_fired_q;
   logic                linear_force_q;
+  logic                triple_force_q;
   msa_row_idx_t        height_q;
   logic         [ 5:0] stagger_q;
+  logic         [ 3:0] stagger_vs_q;
   logic         [19:0] gap_max_q;
 
   logic                reached_q;
-  logic                expect_long_q;
-  logic                enter_ok_q;
+  msa_exposure_e       expect_q;
+  logic                linear_ok_q;
+  logic                dual_ok_q;
 
   logic                frame_linear_now;
-  logic                reached;
   logic                is_long;
-  logic                forced_short;
-  logic                expect_long;
+  logic                is_short;
+  logic                is_vshort;
+  logic                is_illegal;
+  logic                discarded;
+  logic                kept;
+  logic                kept_start;
   logic                enter_linear;
+  logic                enter_dual;
   logic                legal;
   logic                counted;
   logic                next_line;
@@ -62,13 +75,17 @@ module msa_stagger_order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       linear_force_q <= 1'b0;
+      triple_force_q <= 1'b0;
       height_q       <= '0;
       stagger_q      <= '0;
+      stagger_vs_q   <= '0;
       gap_max_q      <= '0;
     end else if (frame_start) begin
       linear_force_q <= frame_linear;
+      triple_force_q <= frame_triple & ~frame_linear;
       height_q       <= frame_height;
       stagger_q      <= frame_stagger;
+      stagger_vs_q   <= frame_stagger_vs;
       gap_max_q      <= frame_gap_max;
     end
   end
@@ -77,91 +94,128 @@ module msa_stagger_order
   // The order state is registered from the next counts, so a line start sees it without the
   // count comparisons in its path.
   function automatic logic reached_of(msa_row_idx_t long_count, msa_row_idx_t short_count,
-                                      msa_row_idx_t height, logic linear_now);
-    return long_count >= height && (linear_now || short_count >= height);
+                                      msa_row_idx_t vshort_count, msa_row_idx_t height,
+                                      logic linear_now, logic triple_now);
+    return long_count >= height && (linear_now || short_count >= height) &&
+        (linear_now || !triple_now || vshort_count >= height);
   endfunction
 
-  function automatic logic expect_long_of(msa_row_idx_t long_count, msa_row_idx_t short_count,
-                                          msa_row_idx_t height, logic [5:0] stagger,
-                                          logic linear_now);
-    if (linear_now) return 1'b1;
-    if (long_count < msa_row_idx_t'(stagger)) return 1'b1;
-    if (long_count < height) return short_count + msa_row_idx_t'(stagger) != long_count;
-    return 1'b0;
+  // In a legal prefix a short line is due when it shares the line time of the next long line,
+  // and a very-short line when it also shares that of the next short line.
+  function automatic msa_exposure_e expect_of(msa_row_idx_t long_count, msa_row_idx_t short_count,
+                                              msa_row_idx_t vshort_count, msa_row_idx_t height,
+                                              logic [5:0] stagger, logic [3:0] stagger_vs,
+                                              logic linear_now, logic triple_now);
+    logic short_turn;
+    logic vshort_turn;
+    short_turn  = long_count >= height || short_count + msa_row_idx_t'(stagger) == long_count;
+    vshort_turn = short_count >= height || vshort_count + msa_row_idx_t'(stagger_vs) == short_count;
+    if (linear_now) return MSA_EXP_LONG;
+    if (triple_now && vshort_count < height && vshort_turn && short_turn) return MSA_EXP_VSHORT;
+    if (short_count < height && short_turn) return MSA_EXP_SHORT;
+    return MSA_EXP_LONG;
   endfunction
 
-  function automatic logic enter_ok_of(msa_row_idx_t long_count, msa_row_idx_t short_count,
-                                       logic [5:0] stagger, logic linear_now,
-                                       logic expect_long_now);
-    return ~linear_now & ~expect_long_now & long_count == msa_row_idx_t'(stagger) &
+  function automatic logic linear_ok_of(msa_row_idx_t long_count, msa_row_idx_t short_count,
+                                        logic [5:0] stagger, logic linear_now,
+                                        msa_exposure_e expect_now);
+    return ~linear_now & expect_now != MSA_EXP_LONG & long_count == msa_row_idx_t'(stagger) &
         short_count == '0;
   endfunction
 
-  msa_row_idx_t       long_next;
-  msa_row_idx_t       short_next;
-  msa_row_idx_t       height_next;
-  logic         [5:0] stagger_next;
-  logic               linear_next;
-  logic               expect_long_next;
+  function automatic logic dual_ok_of(msa_row_idx_t vshort_count, logic triple_now,
+                                      msa_exposure_e expect_now);
+    return triple_now & expect_now == MSA_EXP_VSHORT & vshort_count == '0;
+  endfunction
+
+  msa_row_idx_t        long_next;
+  msa_row_idx_t        short_next;
+  msa_row_idx_t        vshort_next;
+  msa_row_idx_t        height_next;
+  logic          [5:0] stagger_next;
+  logic          [3:0] stagger_vs_next;
+  logic                linear_next;
+  logic                triple_next;
+  msa_exposure_e       expect_next;
 
   assign height_next = frame_start ? frame_height : height_q;
   assign stagger_next = frame_start ? frame_stagger : stagger_q;
+  assign stagger_vs_next = frame_start ? frame_stagger_vs : stagger_vs_q;
   assign linear_next = frame_start ? frame_linear : linear_force_q | auto_linear_q | linear_enter;
-  assign expect_long_next = expect_long_of(
-      long_next, short_next, height_next, stagger_next, linear_next
+  assign triple_next = frame_start ? frame_triple & ~frame_linear :
+      triple_q & ~linear_enter & ~dual_enter;
+  assign expect_next = expect_of(
+      long_next, short_next, vshort_next, height_next, stagger_next, stagger_vs_next, linear_next,
+      triple_next
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reached_q     <= 1'b1;
-      expect_long_q <= 1'b0;
-      enter_ok_q    <= 1'b1;
+      reached_q   <= 1'b1;
+      expect_q    <= MSA_EXP_LONG;
+      linear_ok_q <= 1'b0;
+      dual_ok_q   <= 1'b0;
     end else begin
-      reached_q <= reached_of(long_next, short_next, height_next, linear_next);
-      expect_long_q <= expect_long_next;
-      enter_ok_q <= enter_ok_of(long_next, short_next, stagger_next, linear_next, expect_long_next);
+      reached_q <= reached_of(long_next, short_next, vshort_next, height_next, linear_next,
+                              triple_next);
+      expect_q <= expect_next;
+      linear_ok_q <= linear_ok_of(long_next, short_next, stagger_next, linear_next, expect_next);
+      dual_ok_q <= dual_ok_of(vshort_next, triple_next, expect_next);
     end
   end
 
   assign frame_linear_now = linear_force_q | auto_linear_q;
-  assign reached = reached_q;
-  assign expect_long = expect_long_q;
   assign is_long = line_exposure == MSA_EXP_LONG;
-  assign forced_short = linear_force_q & ~is_long;
-  assign enter_linear = is_long & enter_ok_q;
-  assign legal = (is_long == expect_long) | enter_linear;
+  assign is_short = line_exposure == MSA_EXP_SHORT;
+  assign is_vshort = line_exposure == MSA_EXP_VSHORT;
+  assign is_illegal = line_exposure == MSA_EXP_ILLEGAL;
+  assign enter_linear = is_long & linear_ok_q;
+  assign enter_dual = is_short & dual_ok_q;
+  assign legal = line_exposure == expect_q | enter_linear | enter_dual;
 
   // line classification
+  // Lines of an exposure that the committed mode does not keep are dropped without a trace. An
+  // id-3 line is never kept and is an order error even after completion.
+  assign discarded = is_short & linear_force_q | is_vshort & ~triple_force_q;
+  assign kept = ~discarded & ~is_illegal;
   assign next_line = line_start & ~frame_start & active_q;
-  assign counted = next_line & ~forced_short & ~reached;
-  assign extra_row = next_line & ~forced_short & reached;
-  assign order_err = counted & ~legal;
+  assign counted = next_line & kept & ~reached_q;
+  assign extra_row = next_line & kept & reached_q;
+  assign order_err = counted & ~legal | next_line & is_illegal;
   assign linear_enter = counted & enter_linear;
+  assign dual_enter = counted & enter_dual;
   assign line_store = frame_start ? frame_enable : counted & legal;
-  assign early_sof = frame_start & active_q & ~(reached & ~open_q);
+  assign early_sof = frame_start & active_q & ~(reached_q & ~open_q);
 
   always_comb begin
-    long_next  = long_count_q;
-    short_next = short_count_q;
+    long_next   = long_count_q;
+    short_next  = short_count_q;
+    vshort_next = vshort_count_q;
     if (frame_start) begin
-      long_next  = msa_row_idx_t'(1);
-      short_next = '0;
+      long_next   = msa_row_idx_t'(1);
+      short_next  = '0;
+      vshort_next = '0;
     end else if (active_q && counted) begin
       if (is_long && long_count_q != COUNT_MAX) long_next = long_count_q + 1'b1;
-      if (!is_long && short_count_q != COUNT_MAX) short_next = short_count_q + 1'b1;
+      if (is_short && short_count_q != COUNT_MAX) short_next = short_count_q + 1'b1;
+      if (is_vshort && vshort_count_q != COUNT_MAX) vshort_next = vshort_count_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q      <= 1'b0;
-      long_count_q  <= '0;
-      short_count_q <= '0;
-      auto_linear_q <= 1'b0;
-      open_q        <= 1'b0;
+      active_q       <= 1'b0;
+      long_count_q   <= '0;
+      short_count_q  <= '0;
+      vshort_count_q <= '0;
+      auto_linear_q  <= 1'b0;
+      triple_q       <= 1'b0;
+      open_q         <= 1'b0;
     end else begin
-      long_count_q  <= long_next;
-      short_count_q <= short_next;
+      long_count_q   <= long_next;
+      short_count_q  <= short_next;
+      vshort_count_q <= vshort_next;
+      triple_q       <= triple_next;
       if (frame_start) begin
         active_q      <= frame_enable;
         auto_linear_q <= 1'b0;
@@ -175,14 +229,16 @@ module msa_stagger_order
   end
 
   // line-gap watchdog
-  assign gap_running = active_q & ~reached & ~frame_bad & ~gap_fired_q & (gap_max_q != '0);
-  assign gap_err     = gap_running & ~line_start & (gap_count_q == gap_max_q);
+  // Only kept lines restart the count, so a lost line among discarded ones is still caught.
+  assign kept_start  = line_start & (frame_start | kept);
+  assign gap_running = active_q & ~reached_q & ~frame_bad & ~gap_fired_q & (gap_max_q != '0);
+  assign gap_err     = gap_running & ~kept_start & (gap_count_q == gap_max_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gap_count_q <= '0;
       gap_fired_q <= 1'b0;
-    end else if (line_start) begin
+    end else if (kept_start) begin
       gap_count_q <= '0;
       if (frame_start) gap_fired_q <= 1'b0;
     end else if (gap_running) begin
@@ -192,21 +248,32 @@ module msa_stagger_order
   end
 
   assign active   = active_q;
-  assign complete = active_q & reached & ~open_q;
+  assign complete = active_q & reached_q & ~open_q;
   assign linear   = frame_linear_now;
+  assign triple   = triple_q;
 
   // assertions
-  logic [2:0] order_now;
+  msa_exposure_e expect_held;
+  logic    [2:0] order_now;
 
+  assign expect_held = expect_of(
+      long_count_q, short_count_q, vshort_count_q, height_q, stagger_q, stagger_vs_q,
+      frame_linear_now, triple_q
+  );
   assign order_now = {
-    reached_of(long_count_q, short_count_q, height_q, frame_linear_now),
-    expect_long_of(long_count_q, short_count_q, height_q, stagger_q, frame_linear_now),
-    enter_ok_of(long_count_q, short_count_q, stagger_q, frame_linear_now, expect_long_q)
+    reached_of(long_count_q, short_count_q, vshort_count_q, height_q, frame_linear_now, triple_q),
+    linear_ok_of(long_count_q, short_count_q, stagger_q, frame_linear_now, expect_held),
+    dual_ok_of(vshort_count_q, triple_q, expect_held)
   };
 
   a_stagger_below_height :
   assert property (@(posedge clk) disable iff (!rst_n)
       active_q |-> msa_row_idx_t'(stagger_q) < height_q);
+
+  a_delay_below_height :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_q && triple_force_q |-> stagger_vs_q != '0 &&
+      msa_row_idx_t'(stagger_q) + msa_row_idx_t'(stagger_vs_q) < height_q);
 
   a_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -216,9 +283,15 @@ module msa_stagger_order
   a_linear_once :
   assert property (@(posedge clk) disable iff (!rst_n) linear_enter |-> !auto_linear_q);
 
+  a_dual_from_triple :
+  assert property (@(posedge clk) disable iff (!rst_n) dual_enter |-> triple_q && !linear_enter);
+
+  a_triple_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) triple_q |-> triple_force_q);
+
   a_order_state_current :
   assert property (@(posedge clk) disable iff (!rst_n)
-      {reached_q, expect_long_q, enter_ok_q} == order_now);
+      {reached_q, linear_ok_q, dual_ok_q} == order_now && expect_q == expect_held);
 
   a_gap_fires_once :
   assert property (@(posedge clk) disable iff (!rst_n) gap_err |=> !gap_err);
@@ -226,43 +299,105 @@ module msa_stagger_order
 
 `ifndef SYNTHESIS
   // legal line sequence
-  typedef logic [MSA_ROW_W:0] seq_pos_t;
+  // The reference walks the line times of the order. Each line time has a very-short, a short and
+  // a long slot, sent in that order, and a slot holds a line only when its row is in the frame.
+  localparam int unsigned SLOT_VSHORT = 0;
+  localparam int unsigned SLOT_SHORT = 1;
+  localparam int unsigned SLOT_LONG = 2;
 
-  seq_pos_t seq_pos_q;
+  int       seq_time_q;
+  int       seq_slot_q;
   logic     seq_auto_q;
+  logic     seq_dual_q;
   logic     seq_bad_q;
   logic     seq_linear;
+  logic     seq_triple;
+  int       seq_delay;
+  int       seq_next_time;
+  int       seq_next_slot;
   logic     seq_done;
+  logic     seq_discarded;
   logic     seq_counted;
-  logic     seq_enter;
-  logic     seq_long;
+  logic     seq_enter_linear;
+  logic     seq_enter_dual;
   logic     seq_error;
+  msa_exposure_e seq_exposure;
+
+  function automatic logic seq_holds(int line_time, int slot, int height, int stagger, int delay,
+                                     logic linear_now, logic triple_now);
+    case (slot)
+      SLOT_VSHORT: return triple_now && line_time >= delay && line_time - delay < height;
+      SLOT_SHORT:  return !linear_now && line_time >= stagger && line_time - stagger < height;
+      default:     return line_time < height;
+    endcase
+  endfunction
 
   assign seq_linear = linear_force_q | seq_auto_q;
-  assign seq_done = seq_linear ? seq_pos_q >= seq_pos_t'(height_q) : seq_pos_q >= {height_q, 1'b0};
-  assign seq_counted = next_line & ~forced_short & ~seq_done;
-  assign seq_enter = seq_counted & ~seq_linear & is_long & seq_pos_q == seq_pos_t'(stagger_q);
-  assign seq_error = seq_counted & ~seq_enter & (is_long != seq_long);
+  assign seq_triple = triple_force_q & ~seq_auto_q & ~seq_dual_q;
+  assign seq_delay  = int'(stagger_q) + int'(stagger_vs_q);
+
+  // next occupied slot after the last line taken
+  always_comb begin
+    int line_time;
+    int slot;
+    line_time = seq_time_q;
+    slot      = seq_slot_q;
+    seq_done  = 1'b1;
+    for (int step = 0; step < 6; step++) begin
+      if (slot == SLOT_LONG) begin
+        line_time = line_time + 1;
+        slot      = SLOT_VSHORT;
+      end else begin
+        slot = slot + 1;
+      end
+      if (seq_done && seq_holds(line_time, slot, int'(height_q), int'(stagger_q), seq_delay,
+                                seq_linear, seq_triple)) begin
+        seq_done = 1'b0;
+        break;
+      end
+    end
+    seq_next_time = line_time;
+    seq_next_slot = slot;
+  end
 
   always_comb begin
-    if (seq_linear || seq_pos_q < seq_pos_t'(stagger_q)) seq_long = 1'b1;
-    else if (seq_pos_q < {height_q, 1'b0} - seq_pos_t'(stagger_q))
-      seq_long = seq_pos_q[0] != stagger_q[0];
-    else seq_long = 1'b0;
+    case (seq_next_slot)
+      SLOT_VSHORT: seq_exposure = MSA_EXP_VSHORT;
+      SLOT_SHORT:  seq_exposure = MSA_EXP_SHORT;
+      default:     seq_exposure = MSA_EXP_LONG;
+    endcase
   end
+
+  assign seq_discarded = linear_force_q && line_exposure == MSA_EXP_SHORT ||
+      !triple_force_q && line_exposure == MSA_EXP_VSHORT;
+  assign seq_counted = next_line && !seq_discarded && line_exposure != MSA_EXP_ILLEGAL && !seq_done;
+  assign seq_enter_linear = seq_counted && !seq_linear && line_exposure == MSA_EXP_LONG &&
+      seq_next_time == int'(stagger_q) && seq_next_slot == SLOT_SHORT;
+  assign seq_enter_dual = seq_counted && seq_triple && line_exposure == MSA_EXP_SHORT &&
+      seq_next_time == seq_delay && seq_next_slot == SLOT_VSHORT;
+  assign seq_error = seq_counted && !seq_enter_linear && !seq_enter_dual &&
+      line_exposure != seq_exposure || next_line && line_exposure == MSA_EXP_ILLEGAL;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_pos_q  <= '0;
+      seq_time_q <= 0;
+      seq_slot_q <= SLOT_LONG;
       seq_auto_q <= 1'b0;
+      seq_dual_q <= 1'b0;
       seq_bad_q  <= 1'b0;
     end else if (frame_start) begin
-      seq_pos_q  <= seq_pos_t'(1);
+      seq_time_q <= 0;
+      seq_slot_q <= SLOT_LONG;
       seq_auto_q <= 1'b0;
+      seq_dual_q <= 1'b0;
       seq_bad_q  <= 1'b0;
-    end else if (seq_counted) begin
-      seq_pos_q <= seq_pos_q + 1'b1;
-      if (seq_enter) seq_auto_q <= 1'b1;
+    end else begin
+      if (seq_counted) begin
+        seq_time_q <= seq_next_time;
+        seq_slot_q <= seq_enter_linear ? SLOT_LONG : seq_enter_dual ? SLOT_SHORT : seq_next_slot;
+      end
+      if (seq_enter_linear) seq_auto_q <= 1'b1;
+      if (seq_enter_dual) seq_dual_q <= 1'b1;
       if (seq_error) seq_bad_q <= 1'b1;
     end
   end
@@ -273,11 +408,24 @@ module msa_stagger_order
 
   a_linear_enter_sequence :
   assert property (@(posedge clk) disable iff (!rst_n)
-      active_q && !seq_bad_q |-> linear_enter == seq_enter);
+      active_q && !seq_bad_q |-> linear_enter == seq_enter_linear);
+
+  a_dual_enter_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_q && !seq_bad_q |-> dual_enter == seq_enter_dual);
+
+  a_mode_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_q && !seq_bad_q |-> linear == seq_linear && triple == seq_triple);
+
+  a_store_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_q && !seq_bad_q && !frame_start |-> line_store == (seq_counted && !seq_error));
 
   a_extra_row_sequence :
   assert property (@(posedge clk) disable iff (!rst_n)
-      active_q && !seq_bad_q |-> extra_row == (next_line && !forced_short && seq_done));
+      active_q && !seq_bad_q |-> extra_row == (next_line && !seq_discarded &&
+      line_exposure != MSA_EXP_ILLEGAL && seq_done));
 
   a_complete_sequence :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -289,7 +437,7 @@ module msa_stagger_order
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !active_q |-> !order_err && !extra_row && !linear_enter && !complete);
+      !active_q |-> !order_err && !extra_row && !linear_enter && !dual_enter && !complete);
 `endif
 
 endmodule

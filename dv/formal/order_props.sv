@@ -1,23 +1,26 @@
 module order_props
   import msa_pkg::*;
 #(
-    parameter int unsigned HEIGHT_MAX  = 6,
-    parameter int unsigned STAGGER_MAX = 4
+    parameter int unsigned HEIGHT_MAX     = 7,
+    parameter int unsigned STAGGER_MAX    = 4,
+    parameter int unsigned STAGGER_VS_MAX = 3
 ) (
-    input logic               clk,
-    input logic               frame_start,
-    input logic               frame_enable,
-    input logic               frame_linear,
-    input msa_row_idx_t       frame_height,
-    input logic         [5:0] frame_stagger,
-    input logic        [19:0] frame_gap_max,
-    input logic               line_start,
-    input logic               line_short,
-    input logic               line_close,
-    input logic               frame_bad
+    input logic                clk,
+    input logic                frame_start,
+    input logic                frame_enable,
+    input logic                frame_linear,
+    input logic                frame_triple,
+    input msa_row_idx_t        frame_height,
+    input logic          [5:0] frame_stagger,
+    input logic          [3:0] frame_stagger_vs,
+    input logic         [19:0] frame_gap_max,
+    input logic                line_start,
+    input logic          [1:0] line_id,
+    input logic                line_close,
+    input logic                frame_bad
 );
 
-  localparam int unsigned POS_W = 5;
+  localparam int unsigned POS_W = 6;
 
   typedef logic [POS_W-1:0] pos_t;
 
@@ -26,9 +29,14 @@ module order_props
 
   always_ff @(posedge clk) rst_n <= 1'b1;
 
+  msa_exposure_e line_exposure;
+
+  assign line_exposure = msa_exposure_e'(line_id);
+
   logic active;
   logic complete;
   logic linear;
+  logic triple;
   logic gap_running;
   logic line_store;
   logic early_sof;
@@ -36,30 +44,35 @@ module order_props
   logic order_err;
   logic gap_err;
   logic linear_enter;
+  logic dual_enter;
 
   msa_stagger_order u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .frame_start  (frame_start),
-      .frame_enable (frame_enable),
-      .frame_linear (frame_linear),
-      .frame_height (frame_height),
-      .frame_stagger(frame_stagger),
-      .frame_gap_max(frame_gap_max),
-      .line_start   (line_start),
-      .line_exposure(line_short ? MSA_EXP_SHORT : MSA_EXP_LONG),
-      .line_close   (line_close),
-      .frame_bad    (frame_bad),
-      .active       (active),
-      .complete     (complete),
-      .linear       (linear),
-      .gap_running  (gap_running),
-      .line_store   (line_store),
-      .early_sof    (early_sof),
-      .extra_row    (extra_row),
-      .order_err    (order_err),
-      .gap_err      (gap_err),
-      .linear_enter (linear_enter)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .frame_start     (frame_start),
+      .frame_enable    (frame_enable),
+      .frame_linear    (frame_linear),
+      .frame_triple    (frame_triple),
+      .frame_height    (frame_height),
+      .frame_stagger   (frame_stagger),
+      .frame_stagger_vs(frame_stagger_vs),
+      .frame_gap_max   (frame_gap_max),
+      .line_start      (line_start),
+      .line_exposure   (line_exposure),
+      .line_close      (line_close),
+      .frame_bad       (frame_bad),
+      .active          (active),
+      .complete        (complete),
+      .linear          (linear),
+      .triple          (triple),
+      .gap_running     (gap_running),
+      .line_store      (line_store),
+      .early_sof       (early_sof),
+      .extra_row       (extra_row),
+      .order_err       (order_err),
+      .gap_err         (gap_err),
+      .linear_enter    (linear_enter),
+      .dual_enter      (dual_enter)
   );
 
   // line framing as the intake delivers it
@@ -80,6 +93,9 @@ module order_props
     end
   end
 
+  // The intake takes the triple bit only with linear clear, and the commit clamps STAGGER_VS of a
+  // triple frame so that the very-short delay stays below the height. Dual and linear frames
+  // pass any STAGGER_VS.
   always_comb begin
     if (rst_n) begin
       if (frame_start && frame_enable) begin
@@ -87,7 +103,12 @@ module order_props
         assume (frame_stagger >= 6'd1 && 32'(frame_stagger) <= STAGGER_MAX);
         assume (frame_height > msa_row_idx_t'(frame_stagger));
         assume (32'(frame_height) <= HEIGHT_MAX);
+        if (frame_triple) begin
+          assume (frame_stagger_vs >= 4'd1 && 32'(frame_stagger_vs) <= STAGGER_VS_MAX);
+          assume (frame_height > msa_row_idx_t'(frame_stagger) + msa_row_idx_t'(frame_stagger_vs));
+        end
       end
+      if (frame_start) assume (!(frame_triple && frame_linear));
       if (frame_start && !frame_enable) assume (!line_start && !line_close);
       if (!frame_start && !env_on_q) assume (!line_start && !line_close);
       if (line_start && !frame_start) assume (!env_open_q);
@@ -97,67 +118,106 @@ module order_props
   end
 
   // reference line order
-  logic         ref_on_q;
-  logic         ref_forced_q;
-  logic         ref_auto_q;
-  logic         ref_bad_q;
-  logic         ref_open_q;
-  pos_t         ref_pos_q;
-  pos_t         ref_height_q;
-  pos_t         ref_stagger_q;
+  // Legal lines are numbered by one position counter. Per line time the order sends the very
+  // short, the short and the long line, so the triple order falls into five stretches: long only,
+  // short and long, all three, very short and short, and very short only.
+  logic ref_on_q;
+  logic ref_forced_q;
+  logic ref_triple_kept_q;
+  logic ref_auto_q;
+  logic ref_dual_q;
+  logic ref_bad_q;
+  logic ref_open_q;
+  pos_t ref_pos_q;
+  pos_t ref_height_q;
+  pos_t ref_stagger_q;
+  pos_t ref_stagger_vs_q;
 
-  logic         ref_linear;
-  logic         ref_done;
-  logic         ref_line;
-  logic         ref_ignored;
-  logic         ref_extra;
-  logic         ref_counted;
-  logic         ref_want_long;
-  logic         ref_enter;
-  logic         ref_legal;
-  logic         ref_error;
-  logic         ref_complete;
-  logic         ref_checked;
+  logic ref_linear;
+  logic ref_triple;
+  logic ref_done;
+  logic ref_line;
+  logic ref_illegal;
+  logic ref_ignored;
+  logic ref_extra;
+  logic ref_counted;
+  logic [1:0] ref_want;
+  logic ref_enter_linear;
+  logic ref_enter_dual;
+  logic ref_legal;
+  logic ref_error;
+  logic ref_complete;
+  logic ref_checked;
 
-  assign ref_linear  = ref_forced_q | ref_auto_q;
-  assign ref_done    = ref_linear ? ref_pos_q >= ref_height_q : ref_pos_q >= 2 * ref_height_q;
-  assign ref_line    = ref_on_q & line_start & ~frame_start;
-  assign ref_ignored = ref_line & ref_forced_q & line_short;
-  assign ref_extra   = ref_line & ~ref_ignored & ref_done;
-  assign ref_counted = ref_line & ~ref_ignored & ~ref_done;
+  pos_t pair_end;
+  pos_t trio_end;
+  pos_t tail_end;
+
+  assign ref_linear = ref_forced_q | ref_auto_q;
+  assign ref_triple = ref_triple_kept_q & ~ref_auto_q & ~ref_dual_q;
 
   always_comb begin
-    if (ref_linear || ref_pos_q < ref_stagger_q) ref_want_long = 1'b1;
-    else if (ref_pos_q < 2 * ref_height_q - ref_stagger_q)
-      ref_want_long = (ref_pos_q - ref_stagger_q) % 2 == 1;
-    else ref_want_long = 1'b0;
+    if (ref_linear) ref_done = ref_pos_q >= ref_height_q;
+    else if (ref_triple) ref_done = ref_pos_q >= 3 * ref_height_q;
+    else ref_done = ref_pos_q >= 2 * ref_height_q;
   end
 
-  assign ref_enter    = ref_counted & ~ref_linear & ref_pos_q == ref_stagger_q & ~line_short;
-  assign ref_legal    = ref_enter | (line_short != ref_want_long);
-  assign ref_error    = ref_counted & ~ref_legal;
+  assign ref_line = ref_on_q & line_start & ~frame_start;
+  assign ref_illegal = line_id == 2'd3;
+  assign ref_ignored = ref_forced_q & (line_id == 2'd1 | line_id == 2'd2) |
+      ~ref_triple_kept_q & line_id == 2'd2;
+  assign ref_extra = ref_line & ~ref_ignored & ~ref_illegal & ref_done;
+  assign ref_counted = ref_line & ~ref_ignored & ~ref_illegal & ~ref_done;
+
+  assign pair_end = ref_stagger_q + 2 * ref_stagger_vs_q;
+  assign trio_end = pair_end + 3 * (ref_height_q - ref_stagger_q - ref_stagger_vs_q);
+  assign tail_end = trio_end + 2 * ref_stagger_q;
+
+  // ids: 0 long, 1 short, 2 very short
+  always_comb begin
+    if (ref_linear || ref_pos_q < ref_stagger_q) ref_want = 2'd0;
+    else if (!ref_triple) begin
+      if (ref_pos_q < 2 * ref_height_q - ref_stagger_q)
+        ref_want = (ref_pos_q - ref_stagger_q) % 2 == 1 ? 2'd0 : 2'd1;
+      else ref_want = 2'd1;
+    end else if (ref_pos_q < pair_end) ref_want = (ref_pos_q - ref_stagger_q) % 2 == 1 ? 2'd0 : 2'd1;
+    else if (ref_pos_q < trio_end) ref_want = 2'd2 - 2'((ref_pos_q - pair_end) % 3);
+    else if (ref_pos_q < tail_end) ref_want = (ref_pos_q - trio_end) % 2 == 1 ? 2'd1 : 2'd2;
+    else ref_want = 2'd2;
+  end
+
+  assign ref_enter_linear = ref_counted & ~ref_linear & ref_pos_q == ref_stagger_q & line_id == 2'd0;
+  assign ref_enter_dual = ref_counted & ref_triple & ref_pos_q == pair_end & line_id == 2'd1;
+  assign ref_legal = ref_enter_linear | ref_enter_dual | line_id == ref_want;
+  assign ref_error = ref_counted & ~ref_legal | ref_line & ref_illegal;
   assign ref_complete = ref_on_q & ref_done & ~ref_open_q;
-  assign ref_checked  = ref_on_q & ~ref_bad_q;
+  assign ref_checked = ref_on_q & ~ref_bad_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ref_on_q      <= 1'b0;
-      ref_forced_q  <= 1'b0;
-      ref_auto_q    <= 1'b0;
-      ref_bad_q     <= 1'b0;
-      ref_open_q    <= 1'b0;
-      ref_pos_q     <= '0;
-      ref_height_q  <= '0;
-      ref_stagger_q <= '0;
+      ref_on_q          <= 1'b0;
+      ref_forced_q      <= 1'b0;
+      ref_triple_kept_q <= 1'b0;
+      ref_auto_q        <= 1'b0;
+      ref_dual_q        <= 1'b0;
+      ref_bad_q         <= 1'b0;
+      ref_open_q        <= 1'b0;
+      ref_pos_q         <= '0;
+      ref_height_q      <= '0;
+      ref_stagger_q     <= '0;
+      ref_stagger_vs_q  <= '0;
     end else if (frame_start) begin
-      ref_on_q      <= frame_enable;
-      ref_forced_q  <= frame_linear;
-      ref_auto_q    <= 1'b0;
-      ref_bad_q     <= 1'b0;
-      ref_open_q    <= frame_enable & ~line_close;
-      ref_pos_q     <= pos_t'(1);
-      ref_height_q  <= pos_t'(frame_height);
-      ref_stagger_q <= pos_t'(frame_stagger);
+      ref_on_q          <= frame_enable;
+      ref_forced_q      <= frame_linear;
+      ref_triple_kept_q <= frame_triple;
+      ref_auto_q        <= 1'b0;
+      ref_dual_q        <= 1'b0;
+      ref_bad_q         <= 1'b0;
+      ref_open_q        <= frame_enable & ~line_close;
+      ref_pos_q         <= pos_t'(1);
+      ref_height_q      <= pos_t'(frame_height);
+      ref_stagger_q     <= pos_t'(frame_stagger);
+      ref_stagger_vs_q  <= pos_t'(frame_stagger_vs);
     end else if (ref_on_q) begin
       if (ref_counted) begin
         ref_pos_q  <= ref_pos_q + 1'b1;
@@ -165,7 +225,8 @@ module order_props
       end else if (line_close) begin
         ref_open_q <= 1'b0;
       end
-      if (ref_enter) ref_auto_q <= 1'b1;
+      if (ref_enter_linear) ref_auto_q <= 1'b1;
+      if (ref_enter_dual) ref_dual_q <= 1'b1;
       if (ref_error) ref_bad_q <= 1'b1;
     end
   end
@@ -176,15 +237,18 @@ module order_props
       a_active : assert (active == ref_on_q);
       if (ref_checked) begin
         a_order_err : assert (order_err == ref_error);
-        a_linear_enter : assert (linear_enter == ref_enter);
+        a_linear_enter : assert (linear_enter == ref_enter_linear);
+        a_dual_enter : assert (dual_enter == ref_enter_dual);
         a_extra_row : assert (extra_row == ref_extra);
         a_complete : assert (complete == ref_complete);
         a_linear : assert (linear == ref_linear);
+        a_triple : assert (triple == ref_triple);
         a_early_sof : assert (early_sof == (frame_start & ~ref_complete));
         a_store : assert (line_store == (frame_start ? frame_enable : ref_counted & ref_legal));
       end
       if (!ref_on_q) begin
-        a_idle_quiet : assert (!order_err && !extra_row && !linear_enter && !complete);
+        a_idle_quiet : assert (!order_err && !extra_row && !linear_enter && !dual_enter &&
+            !complete);
         a_idle_store : assert (line_store == (frame_start & frame_enable));
       end
     end
@@ -193,12 +257,21 @@ module order_props
   // reachability
   always_comb begin
     if (rst_n) begin
-      c_paired_done : cover (complete && !ref_linear && ref_height_q == pos_t'(HEIGHT_MAX) &&
-          ref_stagger_q == pos_t'(STAGGER_MAX));
+      c_paired_done : cover (complete && !ref_linear && !ref_triple_kept_q &&
+          ref_height_q == pos_t'(HEIGHT_MAX) && ref_stagger_q == pos_t'(STAGGER_MAX));
       c_auto_done : cover (complete && ref_auto_q && ref_height_q == pos_t'(HEIGHT_MAX));
       c_forced_done : cover (complete && ref_forced_q && ref_pos_q == pos_t'(3));
       c_short_lost : cover (order_err && ref_checked && ref_auto_q);
       c_extra : cover (extra_row && ref_checked);
+      c_triple_done : cover (complete && ref_triple && ref_height_q == pos_t'(4));
+      c_triple_wide_done : cover (complete && ref_triple && ref_stagger_vs_q == pos_t'(2) &&
+          ref_height_q == pos_t'(5));
+      c_dual_done : cover (complete && ref_dual_q && ref_checked && ref_height_q == pos_t'(4));
+      c_triple_auto : cover (linear_enter && ref_triple_kept_q);
+      c_vshort_lost : cover (order_err && ref_checked && ref_triple && line_id == 2'd1);
+      c_vshort_dropped : cover (ref_line && ref_ignored && line_id == 2'd2 && !ref_forced_q &&
+          ref_checked);
+      c_id3 : cover (order_err && ref_checked && ref_illegal);
     end
   end
 
