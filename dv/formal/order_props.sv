@@ -20,7 +20,7 @@ module order_props
     input logic                frame_bad
 );
 
-  localparam int unsigned POS_W = 6;
+  localparam int unsigned POS_W = 5;
 
   typedef logic [POS_W-1:0] pos_t;
 
@@ -118,9 +118,10 @@ module order_props
   end
 
   // reference line order
-  // Legal lines are numbered by one position counter. Per line time the order sends the very
-  // short, the short and the long line, so the triple order falls into five stretches: long only,
-  // short and long, all three, very short and short, and very short only.
+  // The reference counts the legal lines of each exposure. Long row l is sent in line time l,
+  // short row s in line time s + STAGGER and very-short row v in line time v + STAGGER +
+  // STAGGER_VS, so the next legal line is the one of the earliest line time, and within a line
+  // time the very short comes first and the long last.
   logic ref_on_q;
   logic ref_forced_q;
   logic ref_triple_kept_q;
@@ -128,38 +129,54 @@ module order_props
   logic ref_dual_q;
   logic ref_bad_q;
   logic ref_open_q;
-  pos_t ref_pos_q;
+  pos_t ref_long_q;
+  pos_t ref_short_q;
+  pos_t ref_vshort_q;
   pos_t ref_height_q;
   pos_t ref_stagger_q;
   pos_t ref_stagger_vs_q;
 
-  logic ref_linear;
-  logic ref_triple;
-  logic ref_done;
-  logic ref_line;
-  logic ref_illegal;
-  logic ref_ignored;
-  logic ref_extra;
-  logic ref_counted;
+  logic       ref_linear;
+  logic       ref_triple;
+  logic       ref_done;
+  logic       ref_line;
+  logic       ref_illegal;
+  logic       ref_ignored;
+  logic       ref_extra;
+  logic       ref_counted;
+  logic       ref_long_due;
+  logic       ref_short_due;
+  logic       ref_vshort_due;
+  pos_t       ref_long_time;
+  pos_t       ref_short_time;
+  pos_t       ref_vshort_time;
   logic [1:0] ref_want;
-  logic ref_enter_linear;
-  logic ref_enter_dual;
-  logic ref_legal;
-  logic ref_error;
-  logic ref_complete;
-  logic ref_checked;
-
-  pos_t pair_end;
-  pos_t trio_end;
-  pos_t tail_end;
+  logic       ref_enter_linear;
+  logic       ref_enter_dual;
+  logic       ref_legal;
+  logic       ref_error;
+  logic       ref_complete;
+  logic       ref_checked;
 
   assign ref_linear = ref_forced_q | ref_auto_q;
   assign ref_triple = ref_triple_kept_q & ~ref_auto_q & ~ref_dual_q;
 
+  assign ref_long_due = ref_long_q < ref_height_q;
+  assign ref_short_due = ~ref_linear & ref_short_q < ref_height_q;
+  assign ref_vshort_due = ref_triple & ref_vshort_q < ref_height_q;
+  assign ref_done = ~ref_long_due & ~ref_short_due & ~ref_vshort_due;
+
+  assign ref_long_time = ref_long_q;
+  assign ref_short_time = ref_short_q + ref_stagger_q;
+  assign ref_vshort_time = ref_vshort_q + ref_stagger_q + ref_stagger_vs_q;
+
+  // ids: 0 long, 1 short, 2 very short
   always_comb begin
-    if (ref_linear) ref_done = ref_pos_q >= ref_height_q;
-    else if (ref_triple) ref_done = ref_pos_q >= 3 * ref_height_q;
-    else ref_done = ref_pos_q >= 2 * ref_height_q;
+    if (ref_vshort_due && (!ref_short_due || ref_vshort_time <= ref_short_time) &&
+        (!ref_long_due || ref_vshort_time <= ref_long_time))
+      ref_want = 2'd2;
+    else if (ref_short_due && (!ref_long_due || ref_short_time <= ref_long_time)) ref_want = 2'd1;
+    else ref_want = 2'd0;
   end
 
   assign ref_line = ref_on_q & line_start & ~frame_start;
@@ -169,25 +186,10 @@ module order_props
   assign ref_extra = ref_line & ~ref_ignored & ~ref_illegal & ref_done;
   assign ref_counted = ref_line & ~ref_ignored & ~ref_illegal & ~ref_done;
 
-  assign pair_end = ref_stagger_q + 2 * ref_stagger_vs_q;
-  assign trio_end = pair_end + 3 * (ref_height_q - ref_stagger_q - ref_stagger_vs_q);
-  assign tail_end = trio_end + 2 * ref_stagger_q;
-
-  // ids: 0 long, 1 short, 2 very short
-  always_comb begin
-    if (ref_linear || ref_pos_q < ref_stagger_q) ref_want = 2'd0;
-    else if (!ref_triple) begin
-      if (ref_pos_q < 2 * ref_height_q - ref_stagger_q)
-        ref_want = (ref_pos_q - ref_stagger_q) % 2 == 1 ? 2'd0 : 2'd1;
-      else ref_want = 2'd1;
-    end else if (ref_pos_q < pair_end) ref_want = (ref_pos_q - ref_stagger_q) % 2 == 1 ? 2'd0 : 2'd1;
-    else if (ref_pos_q < trio_end) ref_want = 2'd2 - 2'((ref_pos_q - pair_end) % 3);
-    else if (ref_pos_q < tail_end) ref_want = (ref_pos_q - trio_end) % 2 == 1 ? 2'd1 : 2'd2;
-    else ref_want = 2'd2;
-  end
-
-  assign ref_enter_linear = ref_counted & ~ref_linear & ref_pos_q == ref_stagger_q & line_id == 2'd0;
-  assign ref_enter_dual = ref_counted & ref_triple & ref_pos_q == pair_end & line_id == 2'd1;
+  assign ref_enter_linear = ref_counted & ~ref_linear & line_id == 2'd0 &
+      ref_long_q == ref_stagger_q & ref_short_q == '0;
+  assign ref_enter_dual = ref_counted & ref_triple & line_id == 2'd1 & ref_want == 2'd2 &
+      ref_short_q == ref_stagger_vs_q & ref_vshort_q == '0;
   assign ref_legal = ref_enter_linear | ref_enter_dual | line_id == ref_want;
   assign ref_error = ref_counted & ~ref_legal | ref_line & ref_illegal;
   assign ref_complete = ref_on_q & ref_done & ~ref_open_q;
@@ -202,7 +204,9 @@ module order_props
       ref_dual_q        <= 1'b0;
       ref_bad_q         <= 1'b0;
       ref_open_q        <= 1'b0;
-      ref_pos_q         <= '0;
+      ref_long_q        <= '0;
+      ref_short_q       <= '0;
+      ref_vshort_q      <= '0;
       ref_height_q      <= '0;
       ref_stagger_q     <= '0;
       ref_stagger_vs_q  <= '0;
@@ -214,13 +218,17 @@ module order_props
       ref_dual_q        <= 1'b0;
       ref_bad_q         <= 1'b0;
       ref_open_q        <= frame_enable & ~line_close;
-      ref_pos_q         <= pos_t'(1);
+      ref_long_q        <= pos_t'(1);
+      ref_short_q       <= '0;
+      ref_vshort_q      <= '0;
       ref_height_q      <= pos_t'(frame_height);
       ref_stagger_q     <= pos_t'(frame_stagger);
       ref_stagger_vs_q  <= pos_t'(frame_stagger_vs);
-    end else if (ref_on_q) begin
+    end else if (ref_on_q && !ref_bad_q) begin
       if (ref_counted) begin
-        ref_pos_q  <= ref_pos_q + 1'b1;
+        if (line_id == 2'd0) ref_long_q <= ref_long_q + 1'b1;
+        if (line_id == 2'd1) ref_short_q <= ref_short_q + 1'b1;
+        if (line_id == 2'd2) ref_vshort_q <= ref_vshort_q + 1'b1;
         ref_open_q <= ~line_close;
       end else if (line_close) begin
         ref_open_q <= 1'b0;
@@ -257,17 +265,18 @@ module order_props
   // reachability
   always_comb begin
     if (rst_n) begin
-      c_paired_done : cover (complete && !ref_linear && !ref_triple_kept_q &&
+      c_paired_done : cover (ref_checked && complete && !ref_linear && !ref_triple_kept_q &&
           ref_height_q == pos_t'(HEIGHT_MAX) && ref_stagger_q == pos_t'(STAGGER_MAX));
-      c_auto_done : cover (complete && ref_auto_q && ref_height_q == pos_t'(HEIGHT_MAX));
-      c_forced_done : cover (complete && ref_forced_q && ref_pos_q == pos_t'(3));
+      c_auto_done : cover (ref_checked && complete && ref_auto_q &&
+          ref_height_q == pos_t'(HEIGHT_MAX));
+      c_forced_done : cover (ref_checked && complete && ref_forced_q && ref_long_q == pos_t'(3));
       c_short_lost : cover (order_err && ref_checked && ref_auto_q);
       c_extra : cover (extra_row && ref_checked);
-      c_triple_done : cover (complete && ref_triple && ref_height_q == pos_t'(4));
-      c_triple_wide_done : cover (complete && ref_triple && ref_stagger_vs_q == pos_t'(2) &&
-          ref_height_q == pos_t'(5));
-      c_dual_done : cover (complete && ref_dual_q && ref_checked && ref_height_q == pos_t'(4));
-      c_triple_auto : cover (linear_enter && ref_triple_kept_q);
+      c_triple_done : cover (ref_checked && complete && ref_triple && ref_height_q == pos_t'(4));
+      c_triple_wide_done : cover (ref_checked && complete && ref_triple &&
+          ref_stagger_vs_q == pos_t'(2) && ref_height_q == pos_t'(5));
+      c_dual_done : cover (ref_checked && complete && ref_dual_q && ref_height_q == pos_t'(4));
+      c_triple_auto : cover (linear_enter && ref_checked && ref_triple_kept_q);
       c_vshort_lost : cover (order_err && ref_checked && ref_triple && line_id == 2'd1);
       c_vshort_dropped : cover (ref_line && ref_ignored && line_id == 2'd2 && !ref_forced_q &&
           ref_checked);
