@@ -390,8 +390,27 @@ module msa_stagger_head
     else issue_valid_q <= go;
   end
 
+  // The very-short fields load in triple frames only and are ignored in the others.
   always_ff @(posedge clk) begin
-    if (go) issue_q <= issue_next;
+    if (go) begin
+      issue_q.frame_start <= issue_next.frame_start;
+      issue_q.frame_end   <= issue_next.frame_end;
+      issue_q.row_end     <= issue_next.row_end;
+      issue_q.row         <= issue_next.row;
+      issue_q.col         <= issue_next.col;
+      issue_q.fill        <= issue_next.fill;
+      issue_q.linear      <= issue_next.linear;
+      issue_q.filter      <= issue_next.filter;
+      issue_q.code_long   <= issue_next.code_long;
+      issue_q.code_short  <= issue_next.code_short;
+      issue_q.err_long    <= issue_next.err_long;
+      issue_q.err_short   <= issue_next.err_short;
+      issue_q.triple      <= issue_next.triple;
+    end
+    if (go && head_triple) begin
+      issue_q.code_vshort <= issue_next.code_vshort;
+      issue_q.err_vshort  <= issue_next.err_vshort;
+    end
   end
 
   assign issue_valid = issue_valid_q;

@@ -196,6 +196,8 @@ module tb;
   localparam int unsigned DONE_DELAY = 3;
   localparam int unsigned EXP_LONG = 0;
   localparam int unsigned EXP_SHORT = 1;
+  localparam int unsigned EXP_VSHORT = 2;
+  localparam int unsigned EXP_ILLEGAL = 3;
 
   typedef enum int {
     FAULT_NONE,
@@ -213,6 +215,7 @@ module tb;
     EV_GAP,
     EV_OVERFLOW,
     EV_LINEAR,
+    EV_DUAL,
     EV_BAD,
     EV_SEC,
     EV_DED,
@@ -238,6 +241,9 @@ module tb;
     int    stagger;
     int    gap_max;
     bit    linear_force;
+    bit    triple;
+    int    stagger_vs;
+    int    parts;
     int    period;
     int    pause_after;
     int    pause;
@@ -245,6 +251,7 @@ module tb;
     longint start_times[$];
     // specification model
     bit    exp_linear;
+    bit    exp_triple;
     int    exp_bad;
     // head side
     bit    seen_at_head;
@@ -400,6 +407,7 @@ module tb;
       got_events[EV_GAP] += int'(events.gap_err);
       got_events[EV_OVERFLOW] += int'(events.overflow);
       got_events[EV_LINEAR] += int'(events.linear_auto);
+      got_events[EV_DUAL] += int'(events.dual_auto);
       got_events[EV_BAD] += int'(events.frame_bad);
       got_events[EV_SEC] += int'(events.stg_sec[0]) + int'(events.stg_sec[1]);
       got_events[EV_DED] += int'(events.stg_ded[0]) + int'(events.stg_ded[1]);
@@ -524,6 +532,7 @@ module tb;
   bit     ended;
   int     err_words;
   int     err_issues;
+  int     err_vshort_issues;
   longint issue_count;
   longint last_issue_cycle;
 
@@ -569,6 +578,7 @@ module tb;
     bit          data_cell;
     logic [11:0] want_long;
     logic [11:0] want_short;
+    logic [11:0] want_vshort;
     if (head_frame == null) begin
       fail("issue with no frame at the head");
       return;
@@ -597,11 +607,14 @@ module tb;
       fail($sformatf("frame %0d row_end %0d at col %0d", head_frame.id, item.row_end, exp_col));
     if (item.linear != head_frame.exp_linear)
       fail($sformatf("frame %0d linear flag %0d", head_frame.id, item.linear));
+    if (item.triple != head_frame.exp_triple)
+      fail($sformatf("frame %0d triple flag %0d", head_frame.id, item.triple));
     if (item.fill) begin
       if (exp_row < 2) fail($sformatf("frame %0d fill in head row %0d", head_frame.id, exp_row));
       if (!filling && exp_col == 0) fail($sformatf("frame %0d fill starts a row", head_frame.id));
       filling = 1'b1;
-      if (item.code_long != '0 || item.code_short != '0 || item.err_long || item.err_short)
+      if (item.code_long != '0 || item.code_short != '0 || item.err_long || item.err_short ||
+          (item.triple && (item.code_vshort != '0 || item.err_vshort)))
         fail($sformatf("frame %0d fill issue carries data", head_frame.id));
       if (item.frame_end != (exp_col == width + 1))
         fail($sformatf("frame %0d fill frame_end at col %0d", head_frame.id, exp_col));
@@ -613,13 +626,17 @@ module tb;
       want_long = data_cell ? code_of(head_frame.id, exp_row, EXP_LONG, exp_col) : '0;
       want_short = (data_cell && !head_frame.exp_linear) ?
           code_of(head_frame.id, exp_row, EXP_SHORT, exp_col) : '0;
-      if (item.err_long || item.err_short) begin
+      want_vshort = (data_cell && head_frame.exp_triple) ?
+          code_of(head_frame.id, exp_row, EXP_VSHORT, exp_col) : '0;
+      if (item.err_long || item.err_short || item.err_vshort) begin
         // an uncorrectable word reaches the head raw, with data bits 0 and 1 inverted
         err_issues++;
+        if (item.err_vshort) err_vshort_issues++;
         if (exp_col % 8 == 0) begin
           err_words++;
           if (item.err_long) want_long ^= 12'h003;
           if (item.err_short) want_short ^= 12'h003;
+          if (item.err_vshort) want_vshort ^= 12'h003;
         end
         if (!data_cell) fail("error flag on a mirror issue");
       end
@@ -640,6 +657,15 @@ module tb;
              exp_col,
              item.code_short,
              want_short
+             ));
+      if (head_frame.exp_triple && item.code_vshort != want_vshort)
+        fail($sformatf(
+             "frame %0d row %0d col %0d very-short code %03h, expected %03h",
+             head_frame.id,
+             exp_row,
+             exp_col,
+             item.code_vshort,
+             want_vshort
              ));
     end
     if (item.frame_end) ended = 1'b1;
@@ -833,13 +859,13 @@ module tb;
     // previous frame is never outrun
     period = frame.period;
     if (period == 0) period = (pace(frame.width) > last_period) ? pace(frame.width) : last_period;
-    if (period < frame.width / 2 + 8) period = frame.width / 2 + 8;
+    if (period < frame.parts * frame.width / 4 + 8) period = frame.parts * frame.width / 4 + 8;
     last_period = period;
     origin = cycle + 1;
     foreach (frame.lines[index]) begin
       line_t line;
       line   = frame.lines[index];
-      target = origin + longint'(line.slot) * period + line.half * (period / 2);
+      target = origin + longint'(line.slot) * period + line.half * (period / frame.parts);
       if (frame.pause_after >= 0 && index > frame.pause_after) target += frame.pause;
       if (jitter > 0) target += $urandom % (jitter + 1);
       while (cycle + 1 < target) idle(1);
@@ -862,6 +888,7 @@ module tb;
     frame.gap_max      = gap_max;
     frames.push_back(frame);
     frame.pause_after = -1;
+    frame.parts       = 2;
     if (!two_exposures) begin
       for (int row = 0; row < height; row++)
       frame.lines.push_back('{row, EXP_LONG, FAULT_NONE, 0, row, 0});
@@ -905,6 +932,8 @@ module tb;
     cfg_pending.height       = msa_row_idx_t'(frame.height);
     cfg_pending.stagger      = 6'(frame.stagger);
     cfg_pending.line_gap_max = 20'(frame.gap_max);
+    cfg_pending.triple       = frame.triple;
+    cfg_pending.stagger_vs   = 4'(frame.stagger_vs);
   endfunction
 
   // Line order model, written as a walk along the one legal sequence of the frame. Counts by
@@ -913,12 +942,16 @@ module tb;
                                       bit dry = 0);
     int     want        [EV_COUNT];
     int     legal       [       $];
+    int     dual_legal  [       $];
     int     long_count;
     int     short_count;
+    int     vshort_count;
     int     position;
+    int     delay;
     bit     bad;
     bit     maybe;
     bit     linear;
+    bit     triple;
     bit     forced;
     bit     departed;
     bit     reached;
@@ -927,32 +960,52 @@ module tb;
     foreach (want[kind]) want[kind] = 0;
     forced = frame.linear_force;
     linear = forced;
+    triple = frame.triple && !forced;
     if (!frame.enable) begin
       frame.exp_bad = 0;
       return;
     end
-    for (int row = 0; row < frame.stagger; row++) legal.push_back(EXP_LONG);
+    for (int row = 0; row < frame.stagger; row++) dual_legal.push_back(EXP_LONG);
     for (int row = 0; row < frame.height - frame.stagger; row++) begin
-      legal.push_back(EXP_SHORT);
-      legal.push_back(EXP_LONG);
+      dual_legal.push_back(EXP_SHORT);
+      dual_legal.push_back(EXP_LONG);
     end
-    for (int row = 0; row < frame.stagger; row++) legal.push_back(EXP_SHORT);
-    long_count  = 0;
-    short_count = 0;
-    position    = 0;
-    bad         = 1'b0;
-    maybe       = 1'b0;
-    departed    = 1'b0;
-    open_line   = 1'b0;
+    for (int row = 0; row < frame.stagger; row++) dual_legal.push_back(EXP_SHORT);
+    delay = frame.stagger + frame.stagger_vs;
+    if (triple) begin
+      for (int time_slot = 0; time_slot < frame.height + delay; time_slot++) begin
+        if (time_slot >= delay && time_slot - delay < frame.height) legal.push_back(EXP_VSHORT);
+        if (time_slot >= frame.stagger && time_slot - frame.stagger < frame.height)
+          legal.push_back(EXP_SHORT);
+        if (time_slot < frame.height) legal.push_back(EXP_LONG);
+      end
+    end else begin
+      legal = dual_legal;
+    end
+    long_count   = 0;
+    short_count  = 0;
+    vshort_count = 0;
+    position     = 0;
+    bad          = 1'b0;
+    maybe        = 1'b0;
+    departed     = 1'b0;
+    open_line    = 1'b0;
     foreach (frame.lines[index]) begin
       line_t line;
       int    exposure;
+      bit    kept;
       line      = frame.lines[index];
       exposure  = (index == 0) ? EXP_LONG : line.exposure;
-      reached   = long_count >= frame.height && (linear || short_count >= frame.height);
+      kept      = kept_line(frame, exposure);
+      reached   = long_count >= frame.height && (linear || short_count >= frame.height) &&
+          (!triple || vshort_count >= frame.height);
       open_line = 1'b0;
-      if (forced && exposure == EXP_SHORT) begin
+      if (!kept) begin
         // discarded without error
+      end else if (exposure == EXP_ILLEGAL) begin
+        if (!departed && !bad) want[EV_ORDER]++;
+        departed = 1'b1;
+        bad      = 1'b1;
       end else if (reached) begin
         want[EV_SOF]++;
         // extra_late: 0 the frame is still in the pipeline, 1 unknown, 2 it has left
@@ -965,7 +1018,13 @@ module tb;
           end else if (exposure == EXP_LONG && legal[position] == EXP_SHORT &&
                        position == frame.stagger && short_count == 0) begin
             linear = 1'b1;
+            triple = 1'b0;
             want[EV_LINEAR]++;
+          end else if (triple && exposure == EXP_SHORT && legal[position] == EXP_VSHORT &&
+                       vshort_count == 0 && short_count == frame.stagger_vs) begin
+            triple = 1'b0;
+            legal  = dual_legal;
+            want[EV_DUAL]++;
           end else if (exposure != legal[position]) begin
             departed = 1'b1;
           end
@@ -976,7 +1035,8 @@ module tb;
         end
         position++;
         if (exposure == EXP_LONG) long_count++;
-        else short_count++;
+        else if (exposure == EXP_SHORT) short_count++;
+        else vshort_count++;
         open_line = line.fault == FAULT_CUT;
       end
       if (line.fault == FAULT_TRUNC) begin
@@ -987,10 +1047,16 @@ module tb;
         want[EV_LONG]++;
         bad = 1'b1;
       end
-      // line-gap watchdog over the time to the next line of the frame
-      reached = long_count >= frame.height && (linear || short_count >= frame.height);
-      if (frame.gap_max != 0 && !bad && !reached) begin
-        if (index + 1 < frame.lines.size()) next_start = frame.start_times[index+1];
+      // line-gap watchdog over the time from this kept line to the next, which discarded lines
+      // do not restart
+      reached = long_count >= frame.height && (linear || short_count >= frame.height) &&
+          (!triple || vshort_count >= frame.height);
+      if (frame.gap_max != 0 && !bad && !reached && (index == 0 || kept)) begin
+        int next_index;
+        next_index = index + 1;
+        while (next_index < frame.lines.size() && !kept_line(frame, frame.lines[next_index].exposure))
+          next_index++;
+        if (next_index < frame.lines.size()) next_start = frame.start_times[next_index];
         else next_start = followed ? next_sof : 64'h7FFF_FFFF_FFFF_FFFF;
         // the error comes when the count reaches LINE_GAP_MAX + 1 with no line starting
         if (next_start - frame.start_times[index] > frame.gap_max + 1) begin
@@ -999,12 +1065,14 @@ module tb;
         end
       end
     end
-    reached = long_count >= frame.height && (linear || short_count >= frame.height);
+    reached = long_count >= frame.height && (linear || short_count >= frame.height) &&
+        (!triple || vshort_count >= frame.height);
     if (followed && !(reached && !open_line)) begin
       want[EV_SOF]++;
       bad = 1'b1;
     end
     frame.exp_linear = linear;
+    frame.exp_triple = triple;
     frame.exp_bad    = bad ? 1 : (maybe ? 2 : 0);
     if (dry) return;
     foreach (want[kind]) begin
@@ -1013,6 +1081,12 @@ module tb;
     end
     exp_max[EV_BAD] += (bad || maybe) ? 1 : 0;
     exp_min[EV_BAD] += bad ? 1 : 0;
+  endfunction
+
+  function automatic bit kept_line(frame_c frame, int exposure);
+    if (exposure == EXP_SHORT) return !frame.linear_force;
+    if (exposure == EXP_VSHORT) return frame.triple && !frame.linear_force;
+    return 1'b1;
   endfunction
 
   // frames are modelled when the next start of frame is known
@@ -1508,9 +1582,8 @@ module tb;
   endtask
 
   // Frames separated by blanking: staggered, forced linear with short lines after the output
-  // has ended, single exposure, and forced linear at stagger 1 with a line gap that holds only
-  // because the discarded short lines restart the watchdog. The stagger buffer must not be
-  // clocked in blanking.
+  // has ended, single exposure, and forced linear at stagger 1 with a line gap that the long lines
+  // alone keep. The stagger buffer must not be clocked in blanking.
   task automatic test_power();
     frame_c frame;
     beat_gap_pct   = 0;
@@ -1523,7 +1596,7 @@ module tb;
         1: frame = new_frame(64, 12, 6, 1, 1);
         2: frame = new_frame(64, 12, 4, 0);
         default: begin
-          frame = new_frame(64, 10, 1, 1, 1, 1, 150);
+          frame = new_frame(64, 10, 1, 1, 1, 1, 250);
           foreach (frame.lines[index]) begin
             frame.lines[index].slot = index;
             frame.lines[index].half = 0;
@@ -1578,6 +1651,290 @@ module tb;
     if (worst_row_rate < 0.9) fail("row issue rate below 0.9 with the sink ready 95%");
   endtask
 
+  // three exposures
+  // The sensor sends very short, short and long in every line time, each in its own third.
+  // commit_triple 0 commits the frame as a dual frame, which discards the very-short lines.
+  function automatic frame_c new_triple_frame(int width, int height, int stagger, int stagger_vs,
+                                              bit commit_triple = 1, bit linear_force = 0,
+                                              int gap_max = 0);
+    frame_c frame;
+    int     delay;
+    frame            = new_frame(width, height, stagger, 1, linear_force, 1, gap_max);
+    frame.triple     = commit_triple;
+    frame.stagger_vs = stagger_vs;
+    frame.parts      = 3;
+    delay            = stagger + stagger_vs;
+    frame.lines.delete();
+    for (int time_slot = 0; time_slot < height + delay; time_slot++) begin
+      if (time_slot >= delay && time_slot - delay < height)
+        frame.lines.push_back('{time_slot - delay, EXP_VSHORT, FAULT_NONE, 0, time_slot, 0});
+      if (time_slot >= stagger && time_slot - stagger < height)
+        frame.lines.push_back('{time_slot - stagger, EXP_SHORT, FAULT_NONE, 0, time_slot, 1});
+      if (time_slot < height)
+        frame.lines.push_back('{time_slot, EXP_LONG, FAULT_NONE, 0, time_slot, 2});
+    end
+    return frame;
+  endfunction
+
+  function automatic void drop_exposure(frame_c frame, int exposure);
+    for (int index = frame.lines.size() - 1; index > 0; index--) begin
+      if (frame.lines[index].exposure == exposure) frame.lines.delete(index);
+    end
+  endfunction
+
+  // very-short path of the buffer outside triple rows: no access and no register change
+  bit            vshort_quiet;
+  int            vshort_writes;
+  int            vshort_reads;
+  logic   [63:0] vshort_state_q;
+  logic   [63:0] vshort_state;
+
+  assign vshort_state = 64'({
+    dut.u_stagger.u_head.vshort_addr_q,
+    dut.u_stagger.u_head.vshort_slot_q,
+    dut.u_stagger.u_head.buf_count_q[2],
+    dut.u_stagger.u_head.space_q[2],
+    dut.u_stagger.u_head.buf_wr_q[2],
+    dut.u_stagger.u_head.buf_rd_q[2],
+    issue.code_vshort,
+    issue.err_vshort
+  });
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_stagger.wr_valid && dut.u_stagger.wr_exposure_q == MSA_EXP_VSHORT) vshort_writes++;
+      if (dut.u_stagger.u_port.grant_read && dut.u_stagger.rd_exposure == MSA_EXP_VSHORT)
+        vshort_reads++;
+      if (vshort_quiet && vshort_state != vshort_state_q)
+        fail("very-short registers of the head changed outside a triple frame");
+    end
+    vshort_state_q <= vshort_state;
+  end
+
+  function automatic int random_stagger_vs(int stagger);
+    int room;
+    room = 32 - stagger;
+    if (room > 8) room = 8;
+    return 1 + $urandom % room;
+  endfunction
+
+  task automatic test_triple_random(int count);
+    for (int index = 0; index < count; index++) begin
+      frame_c frame;
+      int     width;
+      int     height;
+      int     stagger;
+      int     stagger_vs;
+      int     kind;
+      width          = 8 * (1 + $urandom % 24);
+      stagger        = 1 + $urandom % 31;
+      stagger_vs     = random_stagger_vs(stagger);
+      height         = stagger + stagger_vs + 1 + $urandom % 16;
+      kind           = $urandom % 10;
+      beat_gap_pct   = ($urandom % 3 == 0) ? 0 : $urandom % 20;
+      sink_ready_pct = 50 + $urandom % 51;
+      back_ready_pct = 80 + $urandom % 21;
+      back_filter_on = $urandom % 2;
+      // kinds: 0 committed dual, 1 forced linear, 2 dual stream, others triple
+      unique case (kind)
+        0: frame = new_triple_frame(width, height, stagger, stagger_vs, 0);
+        1: frame = new_triple_frame(width, height, stagger, stagger_vs, 1, 1);
+        2: frame = new_frame(width, height, stagger);
+        default: frame = new_triple_frame(width, height, stagger, stagger_vs);
+      endcase
+      if (trace)
+        $display(
+            "frame %0d: width %0d height %0d stagger %0d/%0d kind %0d sink %0d back %0d",
+            frame.id,
+            width,
+            height,
+            stagger,
+            stagger_vs,
+            kind,
+            sink_ready_pct,
+            back_ready_pct
+        );
+      run_frame(frame, 40);
+      if ($urandom % 3 == 0) idle($urandom % 3000);
+    end
+  endtask
+
+  // fallbacks and discarded very-short lines, with the very-short path watched for activity
+  task automatic test_triple_modes();
+    frame_c frame;
+    beat_gap_pct   = 5;
+    sink_ready_pct = 95;
+    back_ready_pct = 100;
+
+    // committed dual with a triple stream, no fallback, then a sensor that sends no very-short
+    // line to a triple frame, which runs dual and raises DUAL
+    vshort_quiet   = 1'b1;
+    vshort_writes  = 0;
+    vshort_reads   = 0;
+    run_frame(new_triple_frame(64, 14, 4, 3, 0));
+    frame = new_triple_frame(64, 14, 4, 3);
+    drop_exposure(frame, EXP_VSHORT);
+    run_frame(frame);
+
+    // long lines only: linear wins, LINEAR alone
+    frame = new_triple_frame(64, 12, 5, 2);
+    drop_exposure(frame, EXP_VSHORT);
+    drop_exposure(frame, EXP_SHORT);
+    run_frame(frame);
+
+    // forced linear with all three exposures sent
+    run_frame(new_triple_frame(64, 12, 5, 2, 1, 1));
+    close_pending(1'b0, 0);
+    wait_drained();
+    vshort_quiet = 1'b0;
+    if (vshort_writes != 0 || vshort_reads != 0)
+      fail($sformatf("%0d very-short writes and %0d reads outside triple frames", vshort_writes,
+                     vshort_reads));
+
+    // a very-short line after the dual fallback is an order error
+    frame = new_triple_frame(64, 14, 4, 3);
+    for (int index = frame.lines.size() - 1; index > 0; index--) begin
+      if (frame.lines[index].exposure == EXP_VSHORT && frame.lines[index].row != 2)
+        frame.lines.delete(index);
+    end
+    run_frame(frame);
+
+    // a short line in place of very-short row 1, and a line with exposure id 3
+    frame = new_triple_frame(64, 14, 4, 3);
+    drop_line(frame, 1, EXP_VSHORT);
+    run_frame(frame);
+    frame = new_triple_frame(64, 14, 4, 3);
+    frame.lines[find_line(frame, 5, EXP_SHORT)].exposure = EXP_ILLEGAL;
+    run_frame(frame);
+
+    // a lost very-short line in the very-short tail is caught by the watchdog
+    frame        = new_triple_frame(64, 14, 4, 3, 1, 0, 150);
+    frame.period = 100;
+    drop_line(frame, 12, EXP_VSHORT);
+    run_frame(frame, 0);
+
+    // a forced linear frame whose long lines are further apart than the line gap, with the
+    // discarded lines in between
+    frame        = new_triple_frame(64, 8, 2, 2, 1, 1, 150);
+    frame.period = 200;
+    run_frame(frame, 0);
+
+    // good triple frame to end
+    run_frame(new_triple_frame(64, 14, 4, 3));
+  endtask
+
+  // modes and delays change from frame to frame while the previous frame drains
+  task automatic test_triple_change();
+    beat_gap_pct   = 10;
+    sink_ready_pct = 95;
+    back_ready_pct = 100;
+    run_frame(new_triple_frame(96, 40, 24, 8), 4);
+    run_frame(new_frame(96, 40, 32), 4);
+    run_frame(new_triple_frame(96, 12, 1, 8), 4);
+    run_frame(new_triple_frame(96, 12, 3, 2, 1, 1), 4);
+    run_frame(new_triple_frame(96, 36, 31, 1), 4);
+    run_frame(new_frame(96, 8, 1), 4);
+    run_frame(new_triple_frame(96, 34, 1, 8, 0), 4);
+    run_frame(new_triple_frame(96, 10, 1, 1), 4);
+  endtask
+
+  task automatic test_triple_overflow();
+    frame_c full;
+    beat_gap_pct   = 0;
+    sink_ready_pct = 100;
+    back_ready_pct = 100;
+
+    // credits stalled at a delay of 32: the 44 slots run out
+    sink_pause  = 1'b1;
+    full        = new_triple_frame(64, 48, 24, 8);
+    full.period = 60;
+    full.exp_triple = 1'b1;
+    configure(full);
+    send_lines(full, 0);
+    exp_min[EV_OVERFLOW]++;
+    exp_max[EV_OVERFLOW]++;
+    exp_min[EV_BAD]++;
+    exp_max[EV_BAD]++;
+    exp_min[EV_START]++;
+    exp_max[EV_START]++;
+    full.exp_bad = 1;
+    idle(500);
+    sink_pause = 1'b0;
+    wait_drained();
+    run_frame(new_triple_frame(64, 48, 24, 8));
+    run_frame(new_frame(64, 48, 32));
+  endtask
+
+  // one single and one double error, each injected while a very-short line is written
+  task automatic inject_in_vshort(bit double);
+    while (!(dut.u_stagger.wr_active_q && dut.u_stagger.wr_exposure_q == MSA_EXP_VSHORT &&
+             dut.u_stagger.u_order.vshort_q >= 4))
+      @(posedge clk);
+    if (double) inject.stg_double <= 1'b1;
+    else inject.stg_single <= 1'b1;
+    @(posedge clk);
+    while (inject.stg_double || inject.stg_single) @(posedge clk);
+    if (dut.u_stagger.wr_exposure_q != MSA_EXP_VSHORT)
+      fail("injection acknowledged outside a very-short line");
+  endtask
+
+  task automatic test_triple_ecc();
+    frame_c frame;
+    beat_gap_pct   = 0;
+    sink_ready_pct = 95;
+    back_ready_pct = 100;
+    frame          = new_triple_frame(128, 14, 3, 2);
+    fork
+      run_frame(frame);
+      inject_in_vshort(1'b0);
+    join
+    frame = new_triple_frame(128, 14, 3, 2);
+    fork
+      run_frame(frame);
+      inject_in_vshort(1'b1);
+    join
+    exp_min[EV_SEC]++;
+    exp_max[EV_SEC]++;
+    exp_min[EV_DED]++;
+    exp_max[EV_DED]++;
+  endtask
+
+  // 3840-wide triple frames at the largest delay, every line at one beat per clock
+  task automatic test_triple_throughput();
+    frame_c frame;
+    longint line_time;
+    longint input_start;
+    longint input_end;
+    beat_gap_pct   = 0;
+    sink_ready_pct = 95;
+    back_ready_pct = 100;
+    line_time      = 4259;
+    measure        = 1'b1;
+    for (int index = 0; index < 2; index++) begin
+      frame        = new_triple_frame(3840, 40, 24, 8);
+      frame.period = int'(line_time);
+      input_start  = cycle;
+      run_frame(frame, 0);
+      input_end = cycle;
+      close_pending(1'b0, 0);
+      wait_drained();
+      $display("throughput frame %0d: input %0d clocks, head done %0d clocks after the last line",
+               index, input_end - input_start, last_issue_cycle - input_end);
+      if (last_issue_cycle - input_end > 4 * line_time)
+        fail("head finished more than four line times after the input");
+    end
+    measure = 1'b0;
+    $display("issue rate: worst row %0.3f columns per clock over %0d rows", worst_row_rate,
+             rows_measured);
+    $display("longest stall inside a row: %0d clocks, data stalls with a credit free: %0d",
+             longest_stall, data_stalls);
+    $display("sram port use: %0.3f overall, %0.3f in the busiest window of %0d clocks",
+             real'(port_accesses) / real'(port_cycles), worst_port_use, USE_WINDOW);
+    if (worst_port_use > 0.875) fail("sram port use above 0.875");
+    if (data_stalls != 0) fail("head stalled inside a row with a credit free");
+    if (worst_row_rate < 0.9) fail("row issue rate below 0.9 with the sink ready 95%");
+  endtask
+
   // run
   initial begin
     int seed;
@@ -1597,6 +1954,7 @@ module tb;
     no_lines       = 1'b0;
     stray_lines    = 0;
     power_watch    = 1'b0;
+    vshort_quiet   = 1'b0;
     blank_clocks   = 0;
     blank_enables  = 0;
     foreach (got_events[index]) begin
@@ -1639,6 +1997,12 @@ module tb;
       "stray_stop": test_stray_stop();
       "stray_reset": test_stray_reset();
       "power": test_power();
+      "triple_random": test_triple_random(30);
+      "triple_modes": test_triple_modes();
+      "triple_change": test_triple_change();
+      "triple_overflow": test_triple_overflow();
+      "triple_ecc": test_triple_ecc();
+      "triple_throughput": test_triple_throughput();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_frames();
@@ -1666,6 +2030,13 @@ module tb;
       fail($sformatf("%0d words flagged uncorrectable, expected 1", err_words));
     if (test_name == "ecc" && err_issues != 8)
       fail($sformatf("%0d issues flagged uncorrectable, expected 8", err_issues));
+    if (test_name == "triple_ecc" && (err_words != 1 || err_issues != 8 || err_vshort_issues != 8))
+      fail($sformatf(
+           "%0d words and %0d issues flagged uncorrectable, %0d of them very short, expected 1, 8, 8",
+           err_words,
+           err_issues,
+           err_vshort_issues
+           ));
     if (dut.u_stagger.u_port.u_ram.sleep_access_count != 0) fail("sram accessed while asleep");
     if (!dut.u_stagger.u_slots.all_free) fail("slots still held after the drain");
     if (issue_count == 0) fail("nothing was issued");
