@@ -16,11 +16,14 @@ module head_props
     input logic                       frame_wide,
     input msa_row_idx_t               frame_height,
     input logic                       head_linear,
+    input logic                       head_triple,
     input logic                       head_bad,
     input logic                       push_long,
     input logic                       push_short,
+    input logic                       push_vshort,
     input logic          [SLOT_W-1:0] long_front,
     input logic          [SLOT_W-1:0] short_front,
+    input logic          [SLOT_W-1:0] vshort_front,
     input logic                       write_busy,
     input logic [MSA_WORD_DATA_W-1:0] rsp_data,
     input logic                       rsp_err,
@@ -47,12 +50,16 @@ module head_props
   logic                       head_tag;
   logic                       long_avail;
   logic                       short_avail;
+  logic                       vshort_avail;
   logic                       pop;
   logic                       pop_short;
+  logic                       pop_vshort;
   logic                       free_long;
   logic                       free_short;
+  logic                       free_vshort;
   slot_t                      free_long_slot;
   slot_t                      free_short_slot;
+  slot_t                      free_vshort_slot;
   logic                       rd_valid;
   logic          [ADDR_W-1:0] rd_addr;
   msa_exposure_e              rd_exposure;
@@ -82,19 +89,25 @@ module head_props
       .frame_height   (frame_height),
       .frame_take     (frame_take),
       .head_linear    (head_linear),
+      .head_triple    (head_triple),
       .head_bad       (head_bad),
       .active         (active),
       .head_tag       (head_tag),
       .long_avail     (long_avail),
       .short_avail    (short_avail),
+      .vshort_avail   (vshort_avail),
       .long_front     (long_front),
       .short_front    (short_front),
+      .vshort_front   (vshort_front),
       .pop            (pop),
       .pop_short      (pop_short),
+      .pop_vshort     (pop_vshort),
       .free_long      (free_long),
       .free_short     (free_short),
+      .free_vshort    (free_vshort),
       .free_long_slot (free_long_slot),
       .free_short_slot(free_short_slot),
+      .free_vshort_slot(free_vshort_slot),
       .rd_valid       (rd_valid),
       .rd_addr        (rd_addr),
       .rd_exposure    (rd_exposure),
@@ -122,17 +135,21 @@ module head_props
   // line queues
   cnt_t long_count_q;
   cnt_t short_count_q;
+  cnt_t vshort_count_q;
 
-  assign long_avail  = long_count_q != '0;
-  assign short_avail = short_count_q != '0;
+  assign long_avail   = long_count_q != '0;
+  assign short_avail  = short_count_q != '0;
+  assign vshort_avail = vshort_count_q != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      long_count_q  <= '0;
-      short_count_q <= '0;
+      long_count_q   <= '0;
+      short_count_q  <= '0;
+      vshort_count_q <= '0;
     end else begin
-      long_count_q  <= long_count_q + cnt_t'(push_long) - cnt_t'(pop);
-      short_count_q <= short_count_q + cnt_t'(push_short) - cnt_t'(pop_short);
+      long_count_q   <= long_count_q + cnt_t'(push_long) - cnt_t'(pop);
+      short_count_q  <= short_count_q + cnt_t'(push_short) - cnt_t'(pop_short);
+      vshort_count_q <= vshort_count_q + cnt_t'(push_vshort) - cnt_t'(pop_vshort);
     end
   end
 
@@ -169,12 +186,14 @@ module head_props
 
   logic credits_owed;
   logic linear_q;
+  logic triple_q;
   logic bad_q;
 
   assign credits_owed = u_dut.credits_q != CREDIT_W'(CREDITS);
 
   always_ff @(posedge clk) begin
     linear_q <= head_linear;
+    triple_q <= head_triple;
     bad_q    <= head_bad;
   end
 
@@ -184,11 +203,20 @@ module head_props
         assume (frame_height >= msa_row_idx_t'(1));
         assume (32'(frame_height) <= HEIGHT_MAX);
       end
-      if (active && !frame_take) assume (head_linear == linear_q);
+      // a fallback changes the mode only before the frame's first row is taken, to linear or
+      // from triple to dual
+      assume (!(head_linear && head_triple));
+      if (active && !frame_take) begin
+        if (u_dut.rows_q != '0) assume (head_linear == linear_q && head_triple == triple_q);
+        else assume ((head_linear || !linear_q) && (!head_triple || triple_q));
+      end
       if (bad_q) assume (head_bad || !active);
-      if (pop) assume (long_front != short_front);
+      if (pop)
+        assume (long_front != short_front && long_front != vshort_front &&
+            short_front != vshort_front);
       if (long_count_q == cnt_t'(SLOTS)) assume (!push_long);
       if (short_count_q == cnt_t'(SLOTS)) assume (!push_short);
+      if (vshort_count_q == cnt_t'(SLOTS)) assume (!push_vshort);
       if (credit_return) assume (credits_owed);
       if (frame_done) assume (u_dut.state_q == 3'd3);
       // the write queue holds the port for one clock at a time
@@ -209,8 +237,10 @@ module head_props
   // pair release
   logic  held_q;
   logic  held_linear_q;
+  logic  held_triple_q;
   slot_t held_long_q;
   slot_t held_short_q;
+  slot_t held_vshort_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -219,8 +249,10 @@ module head_props
       if (pop) begin
         held_q        <= 1'b1;
         held_linear_q <= head_linear;
+        held_triple_q <= head_triple;
         held_long_q   <= long_front;
         held_short_q  <= short_front;
+        held_vshort_q <= vshort_front;
       end else if (free_long || frame_take || u_dut.flush) begin
         held_q <= 1'b0;
       end
@@ -229,13 +261,19 @@ module head_props
 
   always_comb begin
     if (rst_n) begin
-      a_pair_ready : assert (!pop || long_avail && (head_linear || short_avail));
-      a_pair_both : assert (!pop || pop_short == !head_linear);
+      a_pair_ready :
+      assert (!pop || long_avail && (head_linear || short_avail) && (!head_triple || vshort_avail));
+      a_pair_both : assert (!pop || pop_short == !head_linear && pop_vshort == head_triple);
       a_pair_single : assert (!pop || !held_q);
       a_free_held : assert (!free_long || held_q && free_long_slot == held_long_q);
       a_free_short_held :
       assert (free_short == (free_long && !held_linear_q) &&
           (!free_short || free_short_slot == held_short_q));
+      a_free_vshort_held :
+      assert (free_vshort == (free_long && held_triple_q) &&
+          (!free_vshort || free_vshort_slot == held_vshort_q));
+      a_vshort_reads_triple :
+      assert (!(rd_valid && rd_exposure == MSA_EXP_VSHORT) || held_q && held_triple_q || u_dut.flush);
       a_read_held_pair : assert (!rd_ready || held_q || u_dut.flush);
     end
   end
@@ -245,8 +283,8 @@ module head_props
   logic [7:0] take_wait_q;
   logic [7:0] free_wait_q;
 
-  assign pair_waiting = active && u_dut.running && u_dut.pairs_q < u_dut.height_q && long_avail &&
-      (head_linear || short_avail);
+  assign pair_waiting = active && u_dut.running && u_dut.rows_q < u_dut.height_q && long_avail &&
+      (head_linear || short_avail) && (!head_triple || vshort_avail);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -270,8 +308,9 @@ module head_props
   // reachability
   always_comb begin
     if (rst_n) begin
-      c_pair_freed : cover (free_short && u_dut.pairs_q == u_dut.height_q);
-      c_linear_freed : cover (free_long && !free_short && u_dut.pairs_q == u_dut.height_q);
+      c_pair_freed : cover (free_short && !free_vshort && u_dut.rows_q == u_dut.height_q);
+      c_triple_freed : cover (free_vshort && u_dut.rows_q == u_dut.height_q);
+      c_linear_freed : cover (free_long && !free_short && u_dut.rows_q == u_dut.height_q);
       c_take_wait : cover (32'(take_wait_q) == TAKE_BOUND - 2);
       c_free_wait : cover (32'(free_wait_q) == FREE_BOUND - 4);
     end

@@ -14,10 +14,12 @@ module slots_props
     input logic [SLOT_W-1:0] free_long_slot,
     input logic              free_short,
     input logic [SLOT_W-1:0] free_short_slot,
+    input logic              free_vshort,
+    input logic [SLOT_W-1:0] free_vshort_slot,
     input logic              free_frame,
     input logic              free_frame_tag,
     input logic              push,
-    input logic              push_short,
+    input msa_exposure_e     push_exposure,
     input logic              mark_frame,
     input logic              mark_limit,
     input logic              new_tag,
@@ -25,11 +27,12 @@ module slots_props
     input logic              flush_head,
     input logic              take_frame,
     input logic              pop,
-    input logic              pop_short
+    input logic              pop_short,
+    input logic              pop_vshort
 );
 
   localparam int unsigned CNT_W = $clog2(SLOTS + 1);
-  localparam int unsigned NUM_QUEUES = 2;
+  localparam int unsigned NUM_QUEUES = 3;
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [CNT_W-1:0] cnt_t;
@@ -44,8 +47,10 @@ module slots_props
   logic   [ADDR_W-1:0] cand_base;
   logic                long_avail;
   logic                short_avail;
+  logic                vshort_avail;
   slot_t               long_front;
   slot_t               short_front;
+  slot_t               vshort_front;
   logic                all_free;
   logic                busy;
 
@@ -72,10 +77,12 @@ module slots_props
       .free_long_slot (free_long_slot),
       .free_short     (free_short),
       .free_short_slot(free_short_slot),
+      .free_vshort    (free_vshort),
+      .free_vshort_slot(free_vshort_slot),
       .free_frame     (free_frame),
       .free_frame_tag (free_frame_tag),
       .push           (push),
-      .push_exposure  (push_short ? MSA_EXP_SHORT : MSA_EXP_LONG),
+      .push_exposure  (push_exposure),
       .push_slot      (wr_slot_q),
       .mark_frame     (mark_frame),
       .drop_input     (drop_input),
@@ -83,10 +90,13 @@ module slots_props
       .limit_at_mark  (limit_q),
       .pop            (pop),
       .pop_short      (pop_short),
+      .pop_vshort     (pop_vshort),
       .long_avail     (long_avail),
       .short_avail    (short_avail),
+      .vshort_avail   (vshort_avail),
       .long_front     (long_front),
       .short_front    (short_front),
+      .vshort_front   (vshort_front),
       .all_free       (all_free),
       .busy           (busy)
   );
@@ -124,18 +134,20 @@ module slots_props
     if (free_line) free_mask[wr_slot_q] = 1'b1;
     if (free_long) free_mask[free_long_slot] = 1'b1;
     if (free_short) free_mask[free_short_slot] = 1'b1;
+    if (free_vshort) free_mask[free_vshort_slot] = 1'b1;
     frame_mask = free_frame ? own_q & (free_frame_tag ? tag_q : ~tag_q) : '0;
     popped     = '0;
     if (pop) popped[long_front] = 1'b1;
     if (pop && pop_short) popped[short_front] = 1'b1;
+    if (pop && pop_vshort) popped[vshort_front] = 1'b1;
     writer = '0;
     if (wr_active_q) writer[wr_slot_q] = 1'b1;
     dropped = '0;
     for (int index = 0; index < SLOTS; index++) begin
-      if (cnt_t'(index) >= ref_mark_q[0] && cnt_t'(index) < ref_count_q[0])
-        dropped[ref_entry_q[0][index]] = 1'b1;
-      if (cnt_t'(index) >= ref_mark_q[1] && cnt_t'(index) < ref_count_q[1])
-        dropped[ref_entry_q[1][index]] = 1'b1;
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        if (cnt_t'(index) >= ref_mark_q[queue] && cnt_t'(index) < ref_count_q[queue])
+          dropped[ref_entry_q[queue][index]] = 1'b1;
+      end
     end
     own_next   = (own_q & ~free_mask & ~frame_mask) | alloc_mask;
     queued     = '0;
@@ -148,8 +160,9 @@ module slots_props
 
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_ref
     assign ref_visible[queue] = limit_q ? ref_mark_q[queue] : ref_count_q[queue];
-    assign ref_push[queue] = push & (push_short == (queue == 1)) & ~drop_input;
-    assign ref_pop[queue] = pop & ((queue == 0) | pop_short);
+    assign ref_push[queue] = push & (push_exposure == msa_exposure_e'(queue)) & ~drop_input;
+    assign ref_pop[queue] = pop & ((queue == 0) | (queue == 1 && pop_short) |
+        (queue == 2 && pop_vshort));
     assign ref_front[queue] = ref_entry_q[queue][0];
     assign ref_removed[queue] = flush_head ? ref_visible[queue] : cnt_t'(ref_pop[queue]);
     assign ref_kept[queue] = ref_count_q[queue] - ref_removed[queue];
@@ -217,15 +230,19 @@ module slots_props
       if (alloc) assume (cand_valid);
       if (alloc && wr_active_q) assume (free_line && mark_frame);
       if (free_line) assume (wr_active_q && !push);
-      if (push) assume (wr_active_q && !alloc && !free_frame);
+      if (push) assume (wr_active_q && !alloc && !free_frame && push_exposure != MSA_EXP_ILLEGAL);
       if (drop_input || flush_head) assume (free_frame);
       if (drop_input) assume (limit_q && !flush_head);
       if (flush_head) assume (!limit_q);
-      if (pop && !flush_head) assume (long_avail && (!pop_short || short_avail));
+      if (pop && !flush_head)
+        assume (long_avail && (!pop_short || short_avail) && (!pop_vshort || vshort_avail));
       if (free_long) assume (held_q[free_long_slot] && !flush_head);
       if (free_short)
         assume (held_q[free_short_slot] && !(free_long && free_long_slot == free_short_slot) &&
             !flush_head);
+      if (free_vshort)
+        assume (held_q[free_vshort_slot] && !(free_long && free_long_slot == free_vshort_slot) &&
+            !(free_short && free_short_slot == free_vshort_slot) && !flush_head);
       // a bad frame frees exactly the lines it leaves behind
       if (free_frame) assume (frame_mask == kill_expected);
     end
@@ -241,6 +258,8 @@ module slots_props
       a_short_avail : assert (short_avail == (ref_visible[1] != '0));
       a_long_order : assert (!long_avail || long_front == ref_front[0]);
       a_short_order : assert (!short_avail || short_front == ref_front[1]);
+      a_vshort_avail : assert (vshort_avail == (ref_visible[2] != '0));
+      a_vshort_order : assert (!vshort_avail || vshort_front == ref_front[2]);
       a_queued_owned : assert ((queued & ~own_q) == '0);
       a_held_owned : assert ((held_q & ~own_q) == '0);
       a_once : assert ((queued & held_q) == '0);
@@ -254,10 +273,11 @@ module slots_props
   always_comb begin
     if (rst_n) begin
       c_full : cover (own_q == '1 && long_avail && short_avail);
+      c_three : cover (long_avail && short_avail && vshort_avail && pop && pop_short && pop_vshort);
       c_cut_realloc : cover (alloc && own_q[cand_slot] && free_mask[cand_slot]);
       c_drop_behind : cover (drop_input && long_avail && ref_count_q[0] > ref_mark_q[0]);
       c_flush_pop : cover (flush_head && pop && ref_count_q[0] > cnt_t'(1));
-      c_wrap : cover (pop && pop_short && u_dut.rd_q[1] == '0 && ref_count_q[1] == cnt_t'(SLOTS - 1));
+      c_wrap : cover (pop && pop_short && u_dut.rd_q[1] == '1 && ref_count_q[1] == cnt_t'(SLOTS - 1));
     end
   end
 
