@@ -7,6 +7,8 @@ module head_props
     parameter  int unsigned HEIGHT_MAX  = 4,
     parameter  int unsigned TAKE_BOUND  = 8,
     parameter  int unsigned FREE_BOUND  = 8,
+    // a triple row reads a third word per column group
+    parameter  int unsigned TRIPLE_EXTRA = 3,
     localparam int unsigned SLOT_W      = $clog2(SLOTS),
     localparam int unsigned ADDR_W      = $clog2(SLOTS * WORDS)
 ) (
@@ -299,8 +301,8 @@ module head_props
 `ifdef PROGRESS
   always_comb begin
     if (rst_n) begin
-      a_take_bound : assert (32'(take_wait_q) < TAKE_BOUND);
-      a_free_bound : assert (32'(free_wait_q) < FREE_BOUND);
+      a_take_bound : assert (32'(take_wait_q) < TAKE_BOUND + (held_triple_q ? TRIPLE_EXTRA : 0));
+      a_free_bound : assert (32'(free_wait_q) < FREE_BOUND + (held_triple_q ? TRIPLE_EXTRA : 0));
     end
   end
 `endif

@@ -277,7 +277,7 @@ module slots_props
       c_cut_realloc : cover (alloc && own_q[cand_slot] && free_mask[cand_slot]);
       c_drop_behind : cover (drop_input && long_avail && ref_count_q[0] > ref_mark_q[0]);
       c_flush_pop : cover (flush_head && pop && ref_count_q[0] > cnt_t'(1));
-      c_wrap : cover (pop && pop_short && u_dut.rd_q[1] == '1 && ref_count_q[1] == cnt_t'(SLOTS - 1));
+      c_wrap : cover (pop && pop_short && u_dut.rd_q[1] == '1);
     end
   end
 

@@ -1838,6 +1838,14 @@ module tb;
     run_frame(new_triple_frame(96, 10, 1, 1), 4);
   endtask
 
+  // slots held when a line finds none free
+  int overflow_slots[$];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_stagger.overflow_line)
+      overflow_slots.push_back($countones(dut.u_stagger.u_slots.in_use_q));
+  end
+
   task automatic test_triple_overflow();
     frame_c full;
     beat_gap_pct   = 0;
@@ -1861,6 +1869,9 @@ module tb;
     idle(500);
     sink_pause = 1'b0;
     wait_drained();
+    if (overflow_slots.size() != 1 || overflow_slots[0] != MSA_STAGGER_SLOTS_TRIPLE)
+      fail($sformatf("overflow with %p slots held, expected once with %0d", overflow_slots,
+                     MSA_STAGGER_SLOTS_TRIPLE));
     run_frame(new_triple_frame(64, 48, 24, 8));
     run_frame(new_frame(64, 48, 32));
   endtask
