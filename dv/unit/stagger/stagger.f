@@ -6,7 +6,7 @@ rtl/msa_ram_pkg.sv
 rtl/msa_ram_sp.sv
 rtl/msa_clk_gate.sv
 rtl/msa_rx.sv
-dv/unit/stagger/order_triple.sv
+rtl/msa_stagger_order.sv
 rtl/msa_stagger_slots.sv
 rtl/msa_stagger_port.sv
 rtl/msa_stagger_head.sv

@@ -48,8 +48,6 @@ module stagger_dut
   logic          [               19:0] frame_gap_max;
   logic                                line_start;
   msa_exposure_e                       line_exposure;
-  msa_exposure_e                       rx_exposure;
-  logic                                rx_wake;
   logic                                line_end;
   logic                                line_abort;
   logic                                line_fault;
@@ -90,7 +88,7 @@ module stagger_dut
       .cfg_pending  (cfg_pending),
       .stopped      (stopped),
       .s_axis_tdata (s_axis_tdata),
-      .s_axis_tuser (s_axis_tuser[1:0]),
+      .s_axis_tuser (s_axis_tuser),
       .s_axis_tlast (s_axis_tlast),
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
@@ -99,42 +97,23 @@ module stagger_dut
       .frame_start  (frame_start),
       .frame_enable (frame_enable),
       .frame_linear (frame_linear),
+      .frame_triple (frame_triple),
+      .frame_stagger_vs(frame_stagger_vs),
       .frame_width  (frame_width),
       .frame_height (frame_height),
       .frame_stagger(frame_stagger),
       .frame_gap_max(frame_gap_max),
       .line_start   (line_start),
-      .line_exposure(rx_exposure),
+      .line_exposure(line_exposure),
       .line_end     (line_end),
       .line_abort   (line_abort),
       .line_fault   (line_fault),
       .word_valid   (word_valid),
       .word_data    (word_data),
-      .stagger_wake (rx_wake),
+      .stagger_wake (stagger_wake),
       .events       (rx_events),
       .busy         (rx_busy)
   );
-
-  // The intake takes one exposure bit. The high bit, the frame's triple mode and the wake of
-  // the stagger buffer are completed here from its internal strobes.
-  logic beat_high_q;
-  logic line_high_q;
-  logic line_dropped;
-
-  always_ff @(posedge rx_clk) begin
-    if (u_rx.accept) beat_high_q <= s_axis_tuser[2];
-    if (u_rx.beat_in_line && u_rx.first_beat) line_high_q <= u_rx.take_sof ? 1'b0 : beat_high_q;
-    if (u_rx.take_sof) begin
-      frame_triple     <= cfg_frame.triple & ~cfg_frame.linear_force;
-      frame_stagger_vs <= cfg_frame.stagger_vs;
-    end
-  end
-
-  assign line_exposure = msa_exposure_e'({line_high_q, rx_exposure[0]});
-  assign line_dropped = (frame_linear & (line_exposure == MSA_EXP_SHORT)) |
-      ((frame_linear | ~frame_triple) & (line_exposure == MSA_EXP_VSHORT));
-  assign stagger_wake = u_rx.frame_start_q | u_rx.line_abort_q |
-      ((u_rx.line_start_q | u_rx.line_end_q | u_rx.word_valid_q) & ~line_dropped);
 
   msa_stagger #(
       .CREDITS(CREDITS)
@@ -1879,7 +1858,7 @@ module tb;
   // one single and one double error, each injected while a very-short line is written
   task automatic inject_in_vshort(bit double);
     while (!(dut.u_stagger.wr_active_q && dut.u_stagger.wr_exposure_q == MSA_EXP_VSHORT &&
-             dut.u_stagger.u_order.vshort_q >= 4))
+             dut.u_stagger.u_order.vshort_count_q >= 4))
       @(posedge clk);
     if (double) inject.stg_double <= 1'b1;
     else inject.stg_single <= 1'b1;
