@@ -149,8 +149,18 @@ module msa_stagger_head
   assign pop = take_row;
   assign pop_short = take_row & ~head_linear;
   assign pop_vshort = take_row & head_triple;
-  assign last_exposure = row_linear_q ? MSA_EXP_LONG : row_triple_q ? MSA_EXP_VSHORT : MSA_EXP_SHORT;
-  assign space_ok = space_q[req_exposure_q] != '0;
+  assign last_exposure = row_linear_q ? MSA_EXP_LONG :
+                         row_triple_q ? MSA_EXP_VSHORT : MSA_EXP_SHORT;
+
+  // the exposure is never the illegal id, and selects no entry past the last buffer
+  always_comb begin
+    unique case (req_exposure_q)
+      MSA_EXP_SHORT: space_ok = space_q[SHORT] != '0;
+      MSA_EXP_VSHORT: space_ok = space_q[VSHORT] != '0;
+      default: space_ok = space_q[LONG] != '0;
+    endcase
+  end
+
   assign load = req_state_q == REQ_READ & running & (~rdq_valid_q | rd_ready) & space_ok;
   assign word_done = req_exposure_q == last_exposure;
   assign last_load = load & (word_q == word_end_q) & word_done;
@@ -191,11 +201,8 @@ module msa_stagger_head
         end
         REQ_READ: begin
           if (load) begin
-            unique case (req_exposure_q)
-              MSA_EXP_SHORT: short_addr_q <= short_addr_q + 1'b1;
-              MSA_EXP_VSHORT: ;
-              default: long_addr_q <= long_addr_q + 1'b1;
-            endcase
+            if (req_exposure_q == MSA_EXP_LONG) long_addr_q <= long_addr_q + 1'b1;
+            if (req_exposure_q == MSA_EXP_SHORT) short_addr_q <= short_addr_q + 1'b1;
             if (word_done) begin
               word_q         <= word_q + 1'b1;
               req_exposure_q <= MSA_EXP_LONG;
@@ -220,7 +227,8 @@ module msa_stagger_head
       vshort_addr_q <= '0;
     end else if (!frame_take && !flush) begin
       if (take_row && head_triple) vshort_slot_q <= vshort_front;
-      if (req_state_q == REQ_BASE && row_triple_q) vshort_addr_q <= addr_t'(vshort_slot_q) * addr_t'(WORDS);
+      if (req_state_q == REQ_BASE && row_triple_q)
+        vshort_addr_q <= addr_t'(vshort_slot_q) * addr_t'(WORDS);
       if (load && req_exposure_q == MSA_EXP_VSHORT) vshort_addr_q <= vshort_addr_q + 1'b1;
     end
   end
@@ -530,6 +538,9 @@ module msa_stagger_head
 
   a_mode_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) !(head_linear && head_triple));
+
+  a_request_exposure_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) req_exposure_q != MSA_EXP_ILLEGAL);
 
   a_vshort_read_in_triple :
   assert property (@(posedge clk) disable iff (!rst_n)
