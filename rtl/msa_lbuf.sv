@@ -27,9 +27,12 @@ module msa_lbuf
     /* verilator lint_on UNUSEDSIGNAL */
     output logic        inject_ack_single,
     output logic        inject_ack_double,
+    output logic        inject_ack_vs_single,
+    output logic        inject_ack_vs_double,
     output msa_events_t events,
     output logic        busy_long,
-    output logic        busy_short
+    output logic        busy_short,
+    output logic        busy_vshort
 );
 
   localparam int unsigned LATENCY = 8;
@@ -46,6 +49,8 @@ module msa_lbuf
   localparam msa_col_idx_t WINDOW_COL_MIN = 12'd2;
   localparam int unsigned LONG = 0;
   localparam int unsigned SHORT = 1;
+  localparam int unsigned VSHORT = 2;
+  localparam int unsigned PLANES = 3;
 
   typedef struct packed {
     logic                  window;
@@ -114,6 +119,7 @@ module msa_lbuf
     position.meta.eof     = issue.frame_end;
     position.meta.fill    = issue.fill;
     position.meta.linear  = issue.linear;
+    position.meta.triple  = issue.triple;
     position.meta.filter  = issue.filter;
     position.meta.channel = msa_channel(cfg_pipe.cfa_phase, position.meta.row, position.meta.col);
   end
@@ -144,43 +150,56 @@ module msa_lbuf
     end
   end
 
-  // exposure enables, the short half idle in linear mode
-  logic [1:0][LATENCY:1] active;
-  logic [1:0] issue_active;
+  // exposure enables, the short half idle in linear mode and the very short in dual and linear
+  logic [PLANES-1:0][LATENCY:1] active;
+  logic [PLANES-1:0] issue_active;
 
   always_comb begin
     for (int unsigned stage = 1; stage <= LATENCY; stage++) begin
-      active[LONG][stage]  = valid_q[stage];
-      active[SHORT][stage] = valid_q[stage] && !position_q[stage].meta.linear;
+      active[LONG][stage]   = valid_q[stage];
+      active[SHORT][stage]  = valid_q[stage] && !position_q[stage].meta.linear;
+      active[VSHORT][stage] = valid_q[stage] && position_q[stage].meta.triple;
     end
   end
 
   assign issue_active[LONG] = issue_valid;
   assign issue_active[SHORT] = issue_valid && !issue.linear;
+  assign issue_active[VSHORT] = issue_valid && issue.triple;
 
   assign busy_long = |active[LONG];
   assign busy_short = |active[SHORT];
+  assign busy_vshort = |active[VSHORT];
 
   // error injection, the long write first
-  logic [1:0] write_access;
-  logic [1:0] inject_single_to;
-  logic [1:0] inject_double_to;
+  logic [PLANES-1:0] write_access;
+  logic [PLANES-1:0] inject_single_to;
+  logic [PLANES-1:0] inject_double_to;
 
   assign write_access[LONG] = active[LONG][ACCESS] && position_q[ACCESS].write;
   assign write_access[SHORT] = active[SHORT][ACCESS] && position_q[ACCESS].write;
+  assign write_access[VSHORT] = active[VSHORT][ACCESS] && position_q[ACCESS].write;
   assign inject_double_to[LONG] = inject.lbuf_double && write_access[LONG];
   assign inject_double_to[SHORT] = inject.lbuf_double && write_access[SHORT] && !write_access[LONG];
   assign inject_single_to[LONG] = inject.lbuf_single && write_access[LONG] && !inject.lbuf_double;
   assign inject_single_to[SHORT] = inject.lbuf_single && write_access[SHORT] &&
       !inject_single_to[LONG] && !inject_double_to[SHORT];
 
+  // very-short injection, the double first
+  assign inject_double_to[VSHORT] = inject.lbuf_vs_double && write_access[VSHORT];
+  assign inject_single_to[VSHORT] = inject.lbuf_vs_single && write_access[VSHORT] &&
+      !inject.lbuf_vs_double;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inject_ack_single <= 1'b0;
-      inject_ack_double <= 1'b0;
+      inject_ack_single    <= 1'b0;
+      inject_ack_double    <= 1'b0;
+      inject_ack_vs_single <= 1'b0;
+      inject_ack_vs_double <= 1'b0;
     end else begin
-      inject_ack_single <= |inject_single_to;
-      inject_ack_double <= |inject_double_to;
+      inject_ack_single    <= inject_single_to[LONG] || inject_single_to[SHORT];
+      inject_ack_double    <= inject_double_to[LONG] || inject_double_to[SHORT];
+      inject_ack_vs_single <= inject_single_to[VSHORT];
+      inject_ack_vs_double <= inject_double_to[VSHORT];
     end
   end
 
@@ -194,31 +213,59 @@ module msa_lbuf
       .gclk   (clk_short)
   );
 
+  // very-short clock
+  logic clk_vshort;
+
+  msa_clk_gate u_vshort_gate (
+      .clk    (clk),
+      .en     (issue_active[VSHORT] || busy_vshort),
+      .test_en(1'b0),
+      .gclk   (clk_vshort)
+  );
+
+  // The very-short SRAMs wake at the first triple column and sleep again at the first column of
+  // another mode or in blanking. Every access is made one clock after its issue, so the flag is
+  // always set when a triple column reaches them.
+  logic vshort_frame_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) vshort_frame_q <= 1'b0;
+    else if (issue_valid) vshort_frame_q <= issue.triple;
+    else if (sleep) vshort_frame_q <= 1'b0;
+  end
+
   // exposure planes
-  logic [1:0] plane_clk;
-  msa_code_t [1:0] issue_code;
-  logic [1:0] issue_err;
-  logic [1:0] sec_mid;
-  logic [1:0] sec_top;
-  logic [1:0] ded_mid;
-  logic [1:0] ded_top;
-  msa_tap3_t [1:0] taps;
-  logic [1:0] taps_err;
+  logic [PLANES-1:0] plane_clk;
+  logic [PLANES-1:0] plane_sleep;
+  msa_code_t [PLANES-1:0] issue_code;
+  logic [PLANES-1:0] issue_err;
+  logic [PLANES-1:0] sec_mid;
+  logic [PLANES-1:0] sec_top;
+  logic [PLANES-1:0] ded_mid;
+  logic [PLANES-1:0] ded_top;
+  msa_tap3_t [PLANES-1:0] taps;
+  logic [PLANES-1:0] taps_err;
 
-  assign plane_clk[LONG]   = clk;
-  assign plane_clk[SHORT]  = clk_short;
-  assign issue_code[LONG]  = issue.code_long;
-  assign issue_code[SHORT] = issue.code_short;
-  assign issue_err[LONG]   = issue.err_long;
-  assign issue_err[SHORT]  = issue.err_short;
+  assign plane_clk[LONG]     = clk;
+  assign plane_clk[SHORT]    = clk_short;
+  assign plane_clk[VSHORT]   = clk_vshort;
+  assign plane_sleep[LONG]   = sleep;
+  assign plane_sleep[SHORT]  = sleep;
+  assign plane_sleep[VSHORT] = sleep || !vshort_frame_q;
+  assign issue_code[LONG]    = issue.code_long;
+  assign issue_code[SHORT]   = issue.code_short;
+  assign issue_code[VSHORT]  = issue.code_vshort;
+  assign issue_err[LONG]     = issue.err_long;
+  assign issue_err[SHORT]    = issue.err_short;
+  assign issue_err[VSHORT]   = issue.err_vshort;
 
-  for (genvar exposure = 0; exposure < 2; exposure++) begin : g_plane
+  for (genvar exposure = 0; exposure < PLANES; exposure++) begin : g_plane
     msa_lbuf_plane #(
         .WORDS(WORDS)
     ) u_plane (
         .clk           (plane_clk[exposure]),
         .rst_n         (rst_n),
-        .sleep         (sleep),
+        .sleep         (plane_sleep[exposure]),
         .issue_load    (issue_active[exposure] && code_present),
         .issue_word_col(position.word_col),
         .issue_code    (issue_code[exposure]),
@@ -255,11 +302,11 @@ module msa_lbuf
 
   // The flags arrive with the held words and are qualified with the stage valid here, so that
   // a short clock stopped after a read cannot leave a count standing.
-  logic [1:0][1:0] read_corrected;
-  logic [1:0][1:0] read_uncorrectable;
+  logic [PLANES-1:0][1:0] read_corrected;
+  logic [PLANES-1:0][1:0] read_uncorrectable;
 
   always_comb begin
-    for (int unsigned exposure = 0; exposure < 2; exposure++) begin
+    for (int unsigned exposure = 0; exposure < PLANES; exposure++) begin
       read_corrected[exposure]     = {sec_top[exposure], sec_mid[exposure]} &
           {2{active[exposure][SELECT]}};
       read_uncorrectable[exposure] = {ded_top[exposure], ded_mid[exposure]} &
@@ -279,21 +326,25 @@ module msa_lbuf
   // The window registers sit on the ungated clock, so that the short taps can be cleared in
   // linear mode while the short half is stopped. The clear is loaded at the first linear column
   // and held after it.
-  msa_tap3_t [1:0] taps_q;
-  logic            taps_err_q;
-  logic            short_cleared_q;
-  logic            taps_linear;
-  logic            short_taps_load;
+  msa_tap3_t [PLANES-1:0] taps_q;
+  logic                   taps_err_q;
+  logic                   short_cleared_q;
+  logic                   taps_linear;
+  logic                   taps_triple;
+  logic                   short_taps_load;
 
   assign taps_linear = position_q[TAPS].meta.linear;
+  assign taps_triple = position_q[TAPS].meta.triple;
   assign short_taps_load = active[SHORT][TAPS] || (active[LONG][TAPS] && !short_cleared_q);
 
   always_ff @(posedge clk) begin
     if (active[LONG][TAPS]) begin
       taps_q[LONG] <= taps[LONG];
-      taps_err_q   <= taps_err[LONG] || (taps_err[SHORT] && !taps_linear);
+      taps_err_q   <= taps_err[LONG] || (taps_err[SHORT] && !taps_linear) ||
+          (taps_err[VSHORT] && taps_triple);
     end
     if (short_taps_load) taps_q[SHORT] <= taps_linear ? '0 : taps[SHORT];
+    if (active[VSHORT][TAPS]) taps_q[VSHORT] <= taps[VSHORT];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -304,11 +355,14 @@ module msa_lbuf
   // output
   assign win_valid = valid_q[LATENCY] && position_q[LATENCY].out;
 
+  // The very-short taps load in triple columns alone and are masked to zero at the output in
+  // the others, so that dual and linear frames leave their registers untouched.
   always_comb begin
-    win.meta       = position_q[LATENCY].meta;
-    win.meta.err   = taps_err_q;
-    win.taps_long  = taps_q[LONG];
-    win.taps_short = taps_q[SHORT];
+    win.meta        = position_q[LATENCY].meta;
+    win.meta.err    = taps_err_q;
+    win.taps_long   = taps_q[LONG];
+    win.taps_short  = taps_q[SHORT];
+    win.taps_vshort = position_q[LATENCY].meta.triple ? taps_q[VSHORT] : '0;
   end
 
 `ifndef SYNTHESIS
@@ -334,8 +388,12 @@ module msa_lbuf
 
   a_issue_known :
   assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> !$isunknown(
-      {issue.row, issue.col, issue.fill, issue.linear}
+      {issue.row, issue.col, issue.fill, issue.linear, issue.triple}
   ));
+
+  a_issue_triple_not_linear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_valid |-> !(issue.triple && issue.linear));
 
   a_issue_raster_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -355,6 +413,11 @@ module msa_lbuf
   a_inject_acks_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
     inject_ack_single || inject_ack_double |=> !inject_ack_single && !inject_ack_double);
+
+  a_inject_vs_acks_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    inject_ack_vs_single || inject_ack_vs_double |=>
+    !inject_ack_vs_single && !inject_ack_vs_double);
 
   a_short_taps_clear_in_linear :
   assert property (@(posedge clk) disable iff (!rst_n)
