@@ -7,6 +7,9 @@ module tb_lbuf;
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned LONG = 0;
   localparam int unsigned SHORT = 1;
+  localparam int unsigned VSHORT = 2;
+  localparam int unsigned EXPOSURES = 3;
+  localparam int unsigned ISSUE_TO_WINDOW = 8;
   localparam int unsigned LINES = MSA_LBUF_LINES;
   localparam int unsigned WORD_CODES = MSA_CODES_PER_WORD;
 
@@ -29,12 +32,14 @@ module tb_lbuf;
   int unsigned frames = 40;
   int unsigned gap_percent = 30;
   int unsigned linear_percent = 0;
+  int unsigned triple_percent = 0;
   int unsigned poison_percent = 0;
   int unsigned fill_percent = 10;
   int unsigned reset_percent = 0;
   int unsigned abort_percent = 0;
   bit          wide = 1'b0;
   string       inject_mode = "none";
+  string       inject_vs_mode = "none";
 
   // device
   msa_cfg_t    cfg_pipe;
@@ -46,25 +51,31 @@ module tb_lbuf;
   msa_inject_t inject;
   logic        inject_ack_single;
   logic        inject_ack_double;
+  logic        inject_ack_vs_single;
+  logic        inject_ack_vs_double;
   msa_events_t events;
   logic        busy_long;
   logic        busy_short;
+  logic        busy_vshort;
 
   msa_lbuf u_dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg_pipe         (cfg_pipe),
-      .issue_valid      (issue_valid),
-      .issue            (issue),
-      .sleep            (sleep),
-      .win_valid        (win_valid),
-      .win              (win),
-      .inject           (inject),
-      .inject_ack_single(inject_ack_single),
-      .inject_ack_double(inject_ack_double),
-      .events           (events),
-      .busy_long        (busy_long),
-      .busy_short       (busy_short)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_pipe            (cfg_pipe),
+      .issue_valid         (issue_valid),
+      .issue               (issue),
+      .sleep               (sleep),
+      .win_valid           (win_valid),
+      .win                 (win),
+      .inject              (inject),
+      .inject_ack_single   (inject_ack_single),
+      .inject_ack_double   (inject_ack_double),
+      .inject_ack_vs_single(inject_ack_vs_single),
+      .inject_ack_vs_double(inject_ack_vs_double),
+      .events              (events),
+      .busy_long           (busy_long),
+      .busy_short          (busy_short),
+      .busy_vshort         (busy_vshort)
   );
 
   // SRAM access counters of the wrapper models, long lines first
@@ -76,11 +87,16 @@ module tb_lbuf;
       total += u_dut.g_plane[0].u_plane.u_lines.g_line[1].u_ram.access_count;
       total += u_dut.g_plane[0].u_plane.u_lines.g_line[2].u_ram.access_count;
       total += u_dut.g_plane[0].u_plane.u_lines.g_line[3].u_ram.access_count;
-    end else begin
+    end else if (exposure == SHORT) begin
       total += u_dut.g_plane[1].u_plane.u_lines.g_line[0].u_ram.access_count;
       total += u_dut.g_plane[1].u_plane.u_lines.g_line[1].u_ram.access_count;
       total += u_dut.g_plane[1].u_plane.u_lines.g_line[2].u_ram.access_count;
       total += u_dut.g_plane[1].u_plane.u_lines.g_line[3].u_ram.access_count;
+    end else begin
+      total += u_dut.g_plane[2].u_plane.u_lines.g_line[0].u_ram.access_count;
+      total += u_dut.g_plane[2].u_plane.u_lines.g_line[1].u_ram.access_count;
+      total += u_dut.g_plane[2].u_plane.u_lines.g_line[2].u_ram.access_count;
+      total += u_dut.g_plane[2].u_plane.u_lines.g_line[3].u_ram.access_count;
     end
     return total;
   endfunction
@@ -96,33 +112,71 @@ module tb_lbuf;
     total += u_dut.g_plane[1].u_plane.u_lines.g_line[1].u_ram.sleep_access_count;
     total += u_dut.g_plane[1].u_plane.u_lines.g_line[2].u_ram.sleep_access_count;
     total += u_dut.g_plane[1].u_plane.u_lines.g_line[3].u_ram.sleep_access_count;
+    total += u_dut.g_plane[2].u_plane.u_lines.g_line[0].u_ram.sleep_access_count;
+    total += u_dut.g_plane[2].u_plane.u_lines.g_line[1].u_ram.sleep_access_count;
+    total += u_dut.g_plane[2].u_plane.u_lines.g_line[2].u_ram.sleep_access_count;
+    total += u_dut.g_plane[2].u_plane.u_lines.g_line[3].u_ram.sleep_access_count;
     return total;
   endfunction
 
-  // clock edges seen by the short half
+  // clock edges seen by the short half and the very-short plane
   int unsigned short_clock_edges = 0;
+  int unsigned vshort_clock_edges = 0;
+  bit last_issue_other = 1'b0;
+  int unsigned vshort_awake_errors = 0;
 
   always @(posedge u_dut.clk_short) short_clock_edges++;
 
   // the frame as the model sees it
-  int unsigned width;
-  int unsigned height;
-  logic [1:0] phase;
-  bit linear;
-  msa_code_t code[2][MAX_H][MAX_W];
-  bit poisoned[2][MAX_H][MAX_W/WORD_CODES];
-  bit fill[MAX_H+2][MAX_W+2];
+  int unsigned        width;
+  int unsigned        height;
+  logic        [ 1:0] phase;
+  bit                 linear;
+  bit                 triple;
+  msa_code_t          code                [EXPOSURES][  MAX_H] [           MAX_W];
+  bit                 poisoned            [EXPOSURES][  MAX_H] [MAX_W/WORD_CODES];
+  bit                 fill                [  MAX_H+2][MAX_W+2];
 
   // core reset in the middle of this frame, or the head giving up on it, at this issue
-  bit reset_frame;
-  bit abort_frame;
-  int unsigned stop_issue;
+  bit                 reset_frame;
+  bit                 abort_frame;
+  int unsigned        stop_issue;
 
   // ECC injection of this frame: kind 0 none, 1 single, 2 double, 3 both armed together, the
   // double taking the long word and the single the short word written in the same clock
-  int unsigned inject_kind;
-  int unsigned inject_row;
-  int unsigned inject_word;
+  int unsigned        inject_kind;
+  int unsigned        inject_row;
+  int unsigned        inject_word;
+
+  // very-short injection of a triple frame, the same kinds, both armed together giving the double
+  // to the target word and the single to the very-short word written after it. A dormant
+  // injection is armed in a dual or linear frame and must stay pending.
+  int unsigned        inject_vs_kind;
+  int unsigned        inject_vs_row;
+  int unsigned        inject_vs_word;
+  int unsigned        inject_vs_next_row;
+  int unsigned        inject_vs_next_word;
+  bit                 inject_vs_dormant;
+
+  // The very-short stimulus draws from an xorshift generator of its own, seeded from the main
+  // stream only when the test asks for it, so that the tests of release 1.0 keep their exact
+  // stimulus. The simulator's seeded $random was seen to move the main stream as well.
+  bit          [31:0] side_state = 32'h1;
+
+  function automatic int unsigned side_range(int unsigned low, int unsigned high);
+    side_state ^= side_state << 13;
+    side_state ^= side_state >> 17;
+    side_state ^= side_state << 5;
+    return low + side_state % (high - low + 1);
+  endfunction
+
+  // whether a word took a double error, by exposure
+  function automatic bit injected_double(int exposure, int unsigned row, int unsigned word);
+    if (exposure == LONG) return inject_kind >= 2 && row == inject_row && word == inject_word;
+    if (exposure == VSHORT)
+      return inject_vs_kind >= 2 && row == inject_vs_row && word == inject_vs_word;
+    return 1'b0;
+  endfunction
 
   // decode model from the interface specification, Decode
   // filter flag of a head position, an arbitrary fixed pattern carried to the window
@@ -169,7 +223,7 @@ module tb_lbuf;
     int unsigned channel;
     channel  = 2 * (out_row[0] ^ phase[1]) + (out_col[0] ^ phase[0]);
     expected = '0;
-    for (int exposure = 0; exposure < 2; exposure++) begin
+    for (int exposure = 0; exposure < EXPOSURES; exposure++) begin
       for (int i = 0; i < 3; i++) begin
         for (int j = 0; j < 3; j++) begin
           int unsigned source_row;
@@ -181,9 +235,11 @@ module tb_lbuf;
           source_col = mirror(int'(out_col) + 2 * (j - 1), width);
           tap_code = code[exposure][source_row][source_col];
           tap_err = poisoned[exposure][source_row][source_col/WORD_CODES];
-          if (inject_kind >= 2 && exposure == LONG && from_line(
+          if (from_line(
                   source_row, out_row
-              ) && source_row == inject_row && source_col / WORD_CODES == inject_word) begin
+              ) && injected_double(
+                  exposure, source_row, source_col / WORD_CODES
+              )) begin
             tap_err = 1'b1;
             if (source_col % WORD_CODES == 0) tap_code ^= 12'h003;
           end
@@ -191,8 +247,11 @@ module tb_lbuf;
           if (exposure == LONG) begin
             expected.taps_long[i][j] = tap_lin;
             expected.meta.err |= tap_err;
-          end else if (!linear) begin
+          end else if (exposure == SHORT && !linear) begin
             expected.taps_short[i][j] = tap_lin;
+            expected.meta.err |= tap_err;
+          end else if (exposure == VSHORT && triple) begin
+            expected.taps_vshort[i][j] = tap_lin;
             expected.meta.err |= tap_err;
           end
         end
@@ -203,6 +262,7 @@ module tb_lbuf;
     expected.meta.eof = out_row == height - 1 && out_col == width - 1;
     expected.meta.fill = fill[out_row+2][out_col+2];
     expected.meta.linear = linear;
+    expected.meta.triple = triple;
     expected.meta.filter = filter_pattern(out_row + 2, out_col + 2);
     expected.meta.channel = 2'(channel);
     expected.meta.row = msa_row_idx_t'(out_row);
@@ -241,6 +301,11 @@ module tb_lbuf;
   int unsigned ded_seen = 0;
   int unsigned single_acks = 0;
   int unsigned double_acks = 0;
+  int unsigned vs_single_acks = 0;
+  int unsigned vs_double_acks = 0;
+  int unsigned vs_single_ack_cycle = 0;
+  int unsigned vs_double_ack_cycle = 0;
+  int unsigned triple_frames = 0;
   int unsigned resets = 0;
   int unsigned aborts = 0;
 
@@ -250,10 +315,14 @@ module tb_lbuf;
       ded_seen += events.lbuf_ded;
       single_acks += inject_ack_single;
       double_acks += inject_ack_double;
+      vs_single_acks += inject_ack_vs_single;
+      vs_double_acks += inject_ack_vs_double;
+      if (inject_ack_vs_single) vs_single_ack_cycle = cycle;
+      if (inject_ack_vs_double) vs_double_ack_cycle = cycle;
       if ((|{events.frame_start, events.frame_done, events.frame_bad, events.trunc_line,
              events.long_line, events.sof_err, events.order_err, events.gap_err,
              events.overflow, events.stg_sec, events.stg_ded, events.axi_rd_err,
-             events.axi_wr_err, events.linear_auto}) !== 1'b0) begin
+             events.axi_wr_err, events.linear_auto, events.dual_auto}) !== 1'b0) begin
         errors++;
         $error("event outside the line buffer fields");
       end
@@ -266,7 +335,7 @@ module tb_lbuf;
         expect_t entry;
         entry = expected_queue.pop_front();
         if (latency < 0) latency = int'(cycle - entry.issued);
-        if (int'(cycle - entry.issued) != latency) begin
+        if (int'(cycle - entry.issued) != latency || latency != ISSUE_TO_WINDOW) begin
           errors++;
           $error("window (%0d, %0d): latency %0d, earlier %0d", win.meta.row, win.meta.col,
                  cycle - entry.issued, latency);
@@ -282,6 +351,8 @@ module tb_lbuf;
             $display("  long exp %p", entry.window.taps_long);
             $display("  short got %p", win.taps_short);
             $display("  short exp %p", entry.window.taps_short);
+            $display("  vshort got %p", win.taps_vshort);
+            $display("  vshort exp %p", entry.window.taps_vshort);
           end
         end
         windows_checked++;
@@ -293,6 +364,8 @@ module tb_lbuf;
   always @(posedge clk) begin
     if (inject_ack_single) inject.lbuf_single <= 1'b0;
     if (inject_ack_double) inject.lbuf_double <= 1'b0;
+    if (inject_ack_vs_single) inject.lbuf_vs_single <= 1'b0;
+    if (inject_ack_vs_double) inject.lbuf_vs_double <= 1'b0;
   end
 
   // stimulus
@@ -318,6 +391,7 @@ module tb_lbuf;
     height = frame < MAX_H - 2 ? frame + 3 : $urandom_range(3, MAX_H);
     phase = 2'($urandom);
     linear = $urandom_range(99) < linear_percent;
+    triple = !linear && side_range(0, 99) < triple_percent;
     cfg_pipe = '0;
     cfg_pipe.width = msa_col_idx_t'(width);
     cfg_pipe.height = msa_row_idx_t'(height);
@@ -332,6 +406,13 @@ module tb_lbuf;
           poisoned[exposure][row][word] = $urandom_range(99) < poison_percent &&
               !(linear && exposure == SHORT);
         end
+      end
+    end
+    for (int row = 0; row < MAX_H; row++) begin
+      for (int col = 0; col < MAX_W; col++)
+      code[VSHORT][row][col] = MSA_CODE_W'(side_range(0, 4095));
+      for (int word = 0; word < MAX_W / WORD_CODES; word++) begin
+        poisoned[VSHORT][row][word] = triple && side_range(0, 99) < poison_percent;
       end
     end
     for (int row = 0; row < MAX_H + 2; row++) begin
@@ -349,6 +430,29 @@ module tb_lbuf;
     if (inject_kind != 0) poisoned[LONG][inject_row][inject_word] = 1'b0;
     if (inject_kind == 3) poisoned[SHORT][inject_row][inject_word] = 1'b0;
 
+    inject_vs_kind = 0;
+    if (inject_vs_mode == "single") inject_vs_kind = 1;
+    else if (inject_vs_mode == "double") inject_vs_kind = 2;
+    else if (inject_vs_mode == "both") inject_vs_kind = 3;
+    else if (inject_vs_mode == "mixed") inject_vs_kind = side_range(0, 3);
+    inject_vs_dormant = !triple && inject_vs_kind != 0;
+    if (!triple) inject_vs_kind = 0;
+    inject_vs_row  = frame % 3 == 1 ? height - 1 : side_range(0, height - 1);
+    inject_vs_word = side_range(0, width / WORD_CODES - 1);
+    if (inject_vs_kind == 3 && inject_vs_row == height - 1 &&
+        inject_vs_word == width / WORD_CODES - 1) begin
+      inject_vs_row = height - 2;
+    end
+    if (inject_vs_word + 1 < width / WORD_CODES) begin
+      inject_vs_next_row  = inject_vs_row;
+      inject_vs_next_word = inject_vs_word + 1;
+    end else begin
+      inject_vs_next_row  = inject_vs_row + 1;
+      inject_vs_next_word = 0;
+    end
+    if (inject_vs_kind != 0) poisoned[VSHORT][inject_vs_row][inject_vs_word] = 1'b0;
+    if (inject_vs_kind == 3) poisoned[VSHORT][inject_vs_next_row][inject_vs_next_word] = 1'b0;
+
     reset_frame = $urandom_range(99) < reset_percent;
     abort_frame = !reset_frame && $urandom_range(99) < abort_percent;
     stop_issue  = $urandom_range(0, (height + 2) * (width + 2) - 1);
@@ -365,7 +469,7 @@ module tb_lbuf;
     repeat ($urandom_range(1, 4)) @(posedge clk);
     expected_queue.delete();
     rst_n <= 1'b1;
-    if (win_valid || busy_long || busy_short) begin
+    if (win_valid || busy_long || busy_short || busy_vshort) begin
       errors++;
       $error("output or busy during reset");
     end
@@ -407,12 +511,21 @@ module tb_lbuf;
         issue.col <= msa_col_idx_t'(col);
         issue.fill <= fill[row][col];
         issue.linear <= linear;
+        issue.triple <= triple;
         issue.filter <= filter_pattern(row, col);
         // columns and rows without a code carry random values, which must not be used
         issue.code_long <= present ? code[LONG][row][col] : MSA_CODE_W'($urandom);
         issue.code_short <= present ? code[SHORT][row][col] : MSA_CODE_W'($urandom);
         issue.err_long <= present ? poisoned[LONG][row][col/WORD_CODES] : 1'($urandom);
         issue.err_short <= present ? poisoned[SHORT][row][col/WORD_CODES] : 1'($urandom);
+        // outside triple frames the very-short fields carry random values
+        issue.code_vshort <= present && triple ? code[VSHORT][row][col] : MSA_CODE_W'(side_range(
+            0, 4095
+        ));
+        issue.err_vshort <= present && triple ? poisoned[VSHORT][row][col/WORD_CODES] :
+            1'(side_range(
+            0, 1
+        ));
         if (row >= 2 && col >= 2) begin
           expected_queue.push_back('{model_window(row - 2, col - 2), cycle + 1});
         end
@@ -422,6 +535,15 @@ module tb_lbuf;
             col == int'(inject_word) * WORD_CODES + 1) begin
           if (inject_kind == 1 || inject_kind == 3) inject.lbuf_single <= 1'b1;
           if (inject_kind == 2 || inject_kind == 3) inject.lbuf_double <= 1'b1;
+        end
+        if (inject_vs_kind != 0 && row == int'(inject_vs_row) &&
+            col == int'(inject_vs_word) * WORD_CODES + 1) begin
+          if (inject_vs_kind == 1 || inject_vs_kind == 3) inject.lbuf_vs_single <= 1'b1;
+          if (inject_vs_kind == 2 || inject_vs_kind == 3) inject.lbuf_vs_double <= 1'b1;
+        end
+        if (inject_vs_dormant && row == 0 && col == 1) begin
+          inject.lbuf_vs_single <= 1'b1;
+          inject.lbuf_vs_double <= 1'b1;
         end
       end
     end
@@ -433,7 +555,8 @@ module tb_lbuf;
   task automatic wait_drained();
     int unsigned waited;
     waited = 0;
-    while (expected_queue.size() != 0 || issue_valid || busy_long || busy_short) begin
+    while (expected_queue.size() != 0 || issue_valid || busy_long || busy_short ||
+           busy_vshort) begin
       @(posedge clk);
       waited++;
       if (waited > 1000) begin
@@ -449,13 +572,13 @@ module tb_lbuf;
   // blanking with the SRAMs asleep: no access may reach them
   task automatic blanking();
     int unsigned accesses_before;
-    accesses_before = ram_accesses(LONG) + ram_accesses(SHORT);
+    accesses_before = ram_accesses(LONG) + ram_accesses(SHORT) + ram_accesses(VSHORT);
     @(posedge clk);
     sleep <= 1'b1;
     repeat ($urandom_range(1, 20)) @(posedge clk);
     sleep <= 1'b0;
     @(posedge clk);
-    if (ram_accesses(LONG) + ram_accesses(SHORT) != accesses_before) begin
+    if (ram_accesses(LONG) + ram_accesses(SHORT) + ram_accesses(VSHORT) != accesses_before) begin
       errors++;
       $error("SRAM accessed in blanking");
     end
@@ -468,7 +591,12 @@ module tb_lbuf;
     int unsigned acks_before;
     int unsigned short_accesses_before;
     int unsigned short_edges_before;
+    int unsigned vshort_accesses_before;
+    int unsigned vshort_edges_before;
+    int unsigned vs_acks_before;
     int unsigned expected_reads;
+    int unsigned expected_sec;
+    int unsigned expected_ded;
 
     new_frame(frame);
     sec_before = sec_seen;
@@ -476,6 +604,10 @@ module tb_lbuf;
     acks_before = single_acks + double_acks;
     short_accesses_before = ram_accesses(SHORT);
     short_edges_before = short_clock_edges;
+    vshort_accesses_before = ram_accesses(VSHORT);
+    vshort_edges_before = vshort_clock_edges;
+    vs_acks_before = vs_single_acks + vs_double_acks;
+    if (triple) triple_frames++;
 
     drive_frame();
     if (reset_frame) begin
@@ -488,15 +620,19 @@ module tb_lbuf;
       return;
     end
 
-    // error counts and acknowledges
+    // error counts and acknowledges, summed over the planes
     expected_reads = inject_kind == 0 ? 0 : model_reads(inject_row);
-    if (sec_seen - sec_before != (inject_kind == 1 || inject_kind == 3 ? expected_reads : 0) ||
-        ded_seen - ded_before != (inject_kind >= 2 ? expected_reads : 0)) begin
+    expected_sec   = inject_kind == 1 || inject_kind == 3 ? expected_reads : 0;
+    expected_ded   = inject_kind >= 2 ? expected_reads : 0;
+    if (inject_vs_kind == 1) expected_sec += model_reads(inject_vs_row);
+    if (inject_vs_kind == 3) expected_sec += model_reads(inject_vs_next_row);
+    if (inject_vs_kind >= 2) expected_ded += model_reads(inject_vs_row);
+    if (sec_seen - sec_before != expected_sec || ded_seen - ded_before != expected_ded) begin
       errors++;
       $error(
-          "frame %0d (W %0d H %0d): %0d corrected and %0d uncorrectable counted, expected %0d reads of row %0d kind %0d",
-          frame, width, height, sec_seen - sec_before, ded_seen - ded_before, expected_reads,
-          inject_row, inject_kind);
+          "frame %0d (W %0d H %0d): %0d corrected and %0d uncorrectable counted, expected %0d and %0d (row %0d kind %0d, very short row %0d kind %0d)",
+          frame, width, height, sec_seen - sec_before, ded_seen - ded_before, expected_sec,
+          expected_ded, inject_row, inject_kind, inject_vs_row, inject_vs_kind);
     end
     if (single_acks + double_acks - acks_before != (inject_kind == 3 ? 2 : inject_kind != 0)) begin
       errors++;
@@ -507,6 +643,32 @@ module tb_lbuf;
       errors++;
       $error("frame %0d: injection still pending at frame end", frame);
       inject = '0;
+    end
+
+    // very-short acknowledges: the double before the single when both were armed, and none
+    // for an injection armed outside a triple frame, which stays pending
+    if (vs_single_acks + vs_double_acks - vs_acks_before != (inject_vs_kind == 3 ? 2 :
+                                                             inject_vs_kind != 0)) begin
+      errors++;
+      $error("frame %0d: %0d very-short injection acknowledges, kind %0d", frame,
+             vs_single_acks + vs_double_acks - vs_acks_before, inject_vs_kind);
+    end
+    if (inject_vs_kind == 3 && !(vs_double_ack_cycle < vs_single_ack_cycle)) begin
+      errors++;
+      $error("frame %0d: very-short single served before the double", frame);
+    end
+    if (inject_vs_dormant) begin
+      if (!(inject.lbuf_vs_single && inject.lbuf_vs_double)) begin
+        errors++;
+        $error("frame %0d: very-short injection taken outside a triple frame", frame);
+      end
+      inject.lbuf_vs_single = 1'b0;
+      inject.lbuf_vs_double = 1'b0;
+    end else if (inject.lbuf_vs_single || inject.lbuf_vs_double) begin
+      errors++;
+      $error("frame %0d: very-short injection still pending at frame end", frame);
+      inject.lbuf_vs_single = 1'b0;
+      inject.lbuf_vs_double = 1'b0;
     end
 
     // linear mode leaves the short half unclocked and its SRAMs untouched
@@ -522,6 +684,22 @@ module tb_lbuf;
       $error("frame %0d: short SRAMs unused", frame);
     end
 
+    // dual and linear frames leave the very-short plane unclocked and its SRAMs untouched
+    if (!triple && (ram_accesses(
+            VSHORT
+        ) != vshort_accesses_before || vshort_clock_edges != vshort_edges_before)) begin
+      errors++;
+      $error("frame %0d: %s, very-short plane %0d accesses %0d clock edges", frame,
+             linear ? "linear" : "dual", ram_accesses(VSHORT) - vshort_accesses_before,
+             vshort_clock_edges - vshort_edges_before);
+    end
+    if (triple && (ram_accesses(
+            VSHORT
+        ) == vshort_accesses_before || vshort_clock_edges == vshort_edges_before)) begin
+      errors++;
+      $error("frame %0d: triple, very-short plane unused", frame);
+    end
+
     blanking();
   endtask
 
@@ -529,14 +707,18 @@ module tb_lbuf;
     void'($value$plusargs("frames=%d", frames));
     void'($value$plusargs("gap_percent=%d", gap_percent));
     void'($value$plusargs("linear_percent=%d", linear_percent));
+    void'($value$plusargs("triple_percent=%d", triple_percent));
+    void'($value$plusargs("inject_vs=%s", inject_vs_mode));
     void'($value$plusargs("poison_percent=%d", poison_percent));
     void'($value$plusargs("fill_percent=%d", fill_percent));
     void'($value$plusargs("inject=%s", inject_mode));
     void'($value$plusargs("reset_percent=%d", reset_percent));
     void'($value$plusargs("abort_percent=%d", abort_percent));
     wide = $test$plusargs("wide");
-    $display("frames %0d gaps %0d%% linear %0d%% poison %0d%% inject %s", frames, gap_percent,
-             linear_percent, poison_percent, inject_mode);
+    if (triple_percent != 0 || inject_vs_mode != "none") side_state = $urandom | 32'h1;
+    $display("frames %0d gaps %0d%% linear %0d%% triple %0d%% poison %0d%% inject %s, %s", frames,
+             gap_percent, linear_percent, triple_percent, poison_percent, inject_mode,
+             inject_vs_mode);
 
     cfg_pipe = '0;
     cfg_pipe.width = 12'd8;
@@ -557,12 +739,36 @@ module tb_lbuf;
       errors++;
       $error("no window checked");
     end
+    if (triple_percent != 0 && triple_frames == 0) begin
+      errors++;
+      $error("no triple frame run");
+    end
+    if (vshort_awake_errors != 0) begin
+      errors++;
+      $error("very-short SRAMs awake in %0d clocks after a dual or linear column",
+             vshort_awake_errors);
+    end
     $display(
-        "%0d frames (%0d cut by reset, %0d given up), %0d windows checked, latency %0d, %0d corrected, %0d uncorrectable, %0d errors",
-        frames, resets, aborts, windows_checked, latency, sec_seen, ded_seen, errors);
+        "%0d frames (%0d triple, %0d cut by reset, %0d given up), %0d windows checked, latency %0d, %0d corrected, %0d uncorrectable, %0d errors",
+        frames, triple_frames, resets, aborts, windows_checked, latency, sec_seen, ded_seen,
+        errors);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED");
     $finish;
+  end
+
+  // The processes of the very-short plane come last, so that the random streams of the processes
+  // above, and with them the stimulus of the tests of release 1.0, stay as they were.
+  always @(posedge u_dut.u_vshort_gate.gclk) vshort_clock_edges++;
+
+  // after a dual or linear column, with no triple column left in the pipeline, the very-short
+  // SRAMs must sleep
+  always @(posedge clk) begin
+    last_issue_other <= rst_n && issue_valid && !issue.triple;
+    if (rst_n && last_issue_other && !busy_vshort &&
+        u_dut.g_plane[2].u_plane.u_lines.g_line[0].u_ram.sleep !== 1'b1) begin
+      vshort_awake_errors++;
+    end
   end
 
 endmodule
