@@ -29,6 +29,9 @@ rtl/msa_sat.sv
 rtl/msa_log2q4.sv
 rtl/msa_motion.sv
 rtl/msa_blend.sv
+rtl/msa_motion2.sv
+rtl/msa_blend2.sv
+rtl/msa_merge.sv
 rtl/msa_stats_hist.sv
 rtl/msa_stats.sv
 rtl/msa_core.sv
