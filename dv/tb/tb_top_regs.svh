@@ -36,7 +36,7 @@ localparam int REGS_CNT_FRAMES = 0;
 localparam int REGS_CNT_BAD = 1;
 localparam int REGS_CNT_CLAMPS = 14;
 localparam int REGS_WINDOW = 'h1000;
-localparam int REGS_WINDOW_WORDS = 2 * 256 + 2 * 64 + 1;
+localparam int REGS_WINDOW_WORDS = 2 * 256 + 2 * 64 + 1 + 256;
 
 localparam logic [31:0] REGS_EV_FRAME_START = 32'h0001;
 localparam logic [31:0] REGS_EV_FRAME_DONE = 32'h0002;
@@ -47,8 +47,8 @@ localparam logic [31:0] REGS_EV_CFG_ERR = 32'h1000;
 localparam logic [31:0] REGS_EV_Q_DENY = 32'h2000;
 localparam logic [31:0] REGS_EV_ALL = 32'h7FFF;
 
-// STATUS bits that may read 1 in these tests: INPUT_ACTIVE, HEAD_ACTIVE, BLANKING and LINEAR
-localparam logic [31:0] REGS_STATUS_LIVE = 32'h0000_0027;
+// STATUS bits that may read 1 in these tests: INPUT_ACTIVE, HEAD_ACTIVE, BLANKING, LINEAR and TRIPLE
+localparam logic [31:0] REGS_STATUS_LIVE = 32'h0000_0067;
 localparam logic [31:0] REGS_STATUS_BLANKING = 32'h0000_0004;
 
 regs_entry_t regs_map[$];
@@ -72,13 +72,13 @@ function automatic void regs_build();
   regs_index.delete();
   regs_value.delete();
   regs_add("ID", 'h000, KIND_RO, 32'hFFFF_FFFF, FRONT ? 32'h4D53_4101 : 32'h4D53_4102);
-  regs_add("CTRL", REGS_CTRL, KIND_PENDING, 32'h0000_001F, 32'h0);
+  regs_add("CTRL", REGS_CTRL, KIND_PENDING, 32'h0000_007F, 32'h0);
   regs_add("SHADOW", REGS_SHADOW, KIND_RW, 32'h0000_0001, 32'h0);
-  regs_add("STATUS", REGS_STATUS, KIND_LIVE, 32'h0000_003F, 32'h0);
+  regs_add("STATUS", REGS_STATUS, KIND_LIVE, 32'h0000_007F, 32'h0);
   regs_add("EVENT", REGS_EVENT, KIND_W1C, REGS_EV_ALL, 32'h0);
   regs_add("IRQ_ENABLE", REGS_IRQ_ENABLE, KIND_RW, REGS_EV_ALL, 32'h0);
   regs_add("IRQ_STATUS", REGS_IRQ_STATUS, KIND_IRQ_STATUS, REGS_EV_ALL, 32'h0);
-  regs_add("ECC_INJECT", REGS_ECC_INJECT, KIND_W1S, 32'h0000_000F, 32'h0);
+  regs_add("ECC_INJECT", REGS_ECC_INJECT, KIND_W1S, 32'h0000_003F, 32'h0);
   regs_add("WIDTH", REGS_WIDTH, KIND_PENDING, 32'h0000_0FFF, 32'd3840);
   regs_add("HEIGHT", REGS_HEIGHT, KIND_PENDING, 32'h0000_0FFF, 32'd2160);
   regs_add("STAGGER", REGS_STAGGER, KIND_PENDING, 32'h0000_003F, 32'd32);
@@ -105,6 +105,14 @@ function automatic void regs_build();
   regs_add("DMA_LIMIT", 'h098, KIND_PENDING, 32'h0000_0F0F, 32'h0000_0808);
   regs_add("STATS_ZONE", 'h0A0, KIND_PENDING, 32'h0FFF_0FFF, 32'h010E_01E0);
   regs_add("PWL_NSEG", 'h0B0, KIND_PENDING, 32'h001F_1F1F, 32'h0001_0101);
+  regs_add("STAGGER_VS", 'h0C0, KIND_PENDING, 32'h0000_000F, 32'd8);
+  regs_add("RATIO_VS", 'h0C4, KIND_PENDING, 32'h0000_FFFF, 32'h8000);
+  regs_add("LEAN_LEVEL2", 'h0C8, KIND_PENDING, 32'h00FF_FFFF, 32'h0080_0000);
+  regs_add("LFM", 'h0CC, KIND_PENDING, 32'h0000_003F, 32'd16);
+  for (int ch = 0; ch < 4; ch++) begin
+    regs_add($sformatf("MOT2_A%0d", ch), 'h0D0 + 4 * ch, KIND_PENDING, 32'h00FF_FFFF, 32'h0);
+    regs_add($sformatf("MOT2_B%0d", ch), 'h0E0 + 4 * ch, KIND_PENDING, 32'hFFFF_FFFF, 32'h0);
+  end
   for (int i = 0; i < 16; i++) begin
     regs_add($sformatf("DEC_SEG_%0d_A", i), 'h100 + 8 * i, KIND_PENDING, 32'h000F_0FFF, 32'h0004_0000);
     regs_add($sformatf("DEC_SEG_%0d_B", i), 'h104 + 8 * i, KIND_PENDING, 32'h0000_FFFF, 32'h0);
@@ -173,8 +181,8 @@ task automatic regs_check(int addr, string step);
            $sformatf("%s: read of %s took %0d wait states, expected 1", step, regs_name(addr), u_apb.last_wait_states));
   if (regs_map[regs_index[addr]].kind == KIND_LIVE) begin
     tb_check(!$isunknown(data) && (data & ~REGS_STATUS_LIVE) == 0,
-             $sformatf("%s: STATUS reads %08h, only INPUT_ACTIVE, HEAD_ACTIVE, BLANKING and LINEAR may be set", step,
-                       data));
+             $sformatf("%s: STATUS reads %08h, only INPUT_ACTIVE, HEAD_ACTIVE, BLANKING, LINEAR and TRIPLE may be set",
+                       step, data));
     return;
   end
   expected = regs_expected(addr);
@@ -227,25 +235,7 @@ endtask
 // commit model: the clamps applied when the pending set becomes the frame set
 
 function automatic msa_cfg_t regs_commit(msa_cfg_t pending, output int clamps);
-  msa_cfg_t cfg = pending;
-  int width = int'(pending.width);
-  int height = int'(pending.height);
-  int stagger = int'(pending.stagger);
-  clamps = 0;
-  if (pending.ratio < 16'h0080) cfg.ratio = 16'h0080;
-  if (pending.ratio > 16'h8000) cfg.ratio = 16'h8000;
-  if (cfg.ratio != pending.ratio) clamps++;
-  width = (width < 8) ? 8 : (width > 3840) ? 3840 : (width & ~7);
-  if (width != int'(pending.width)) clamps++;
-  height = (height < 3) ? 3 : (height > 4094) ? 4094 : height;
-  if (height != int'(pending.height)) clamps++;
-  stagger = (stagger < 1) ? 1 : (stagger > 32) ? 32 : stagger;
-  if (stagger > height - 1) stagger = height - 1;
-  if (stagger != int'(pending.stagger)) clamps++;
-  cfg.width = 12'(width);
-  cfg.height = 12'(height);
-  cfg.stagger = 6'(stagger);
-  return cfg;
+  return msa_model_commit_count(pending, clamps);
 endfunction
 
 // frames
@@ -403,7 +393,9 @@ typedef struct {
   int unsigned short_hist[256];
   int unsigned zone_clip[64];
   int unsigned zone_short[64];
+  int unsigned vshort_hist[256];
   bit          valid;
+  bit          vs_valid;
 } regs_stats_t;
 
 function automatic regs_stats_t regs_flat_stats(msa_cfg_t cfg, int long_code, int short_code);
@@ -411,12 +403,14 @@ function automatic regs_stats_t regs_flat_stats(msa_cfg_t cfg, int long_code, in
   foreach (stats.long_hist[b]) begin
     stats.long_hist[b] = 0;
     stats.short_hist[b] = 0;
+    stats.vshort_hist[b] = 0;
   end
   foreach (stats.zone_clip[z]) begin
     stats.zone_clip[z] = 0;
     stats.zone_short[z] = 0;
   end
   stats.valid = 1;
+  stats.vs_valid = 0;
   for (int row = 0; row < int'(cfg.height); row++)
     for (int col = 0; col < int'(cfg.width); col++) begin
       int ch = 2 * (row % 2 ^ int'(cfg.cfa_phase[1])) + (col % 2 ^ int'(cfg.cfa_phase[0]));
@@ -465,9 +459,12 @@ task automatic regs_check_window(regs_stats_t expected, string step);
     end else if (index < 640) begin
       addr = 'h1900 + 4 * (index - 576);
       want = expected.zone_short[index-576];
-    end else begin
+    end else if (index < 641) begin
       addr = 'h1A00;
-      want = 32'(expected.valid);
+      want = {30'd0, expected.vs_valid, expected.valid};
+    end else begin
+      addr = 'h1C00 + 4 * (index - 641);
+      want = expected.vs_valid ? expected.vshort_hist[index-641] : 32'h0;
     end
     u_apb.transfer(0, 13'(addr), 32'h0, 4'h0, data, slverr);
     tb_check(!slverr && data === want, $sformatf("%s: window %04h reads %08h (PSLVERR %0d), expected %08h", step,
@@ -542,7 +539,8 @@ task automatic test_regs_access();
   u_sensor.send_frame_then_blank(f);
   drain(f.width * f.height, 2 * f.width + 600);
   out_consumed = out_beats.size();
-  regs_value[REGS_ECC_INJECT] = 32'h0;
+  // the very-short bits wait for a very-short line, which a dual frame never writes
+  regs_value[REGS_ECC_INJECT] = 32'h30;
   regs_check(REGS_ECC_INJECT, "ECC_INJECT after a frame");
   regs_expect_event(REGS_EV_ECC_SEC | REGS_EV_ECC_DED | REGS_EV_FRAME_START, 0, "after the injected frame");
 endtask
