@@ -639,7 +639,7 @@ task automatic test_regs_stats();
           // misaligned, past the last word, and writes, while the window is readable
           regs_expect_error(0, 'h1001, "misaligned window read");
           regs_expect_error(0, 'h1A04, "window read past VALID");
-          regs_expect_error(0, 'h1FFC, "window read past VALID");
+          regs_expect_error(0, 'h1BFC, "window read past VALID");
           regs_expect_error(1, 'h1000 + 4 * regs_log2q4(16000), "window write");
           regs_check_window(expected[n-1], $sformatf("window during %s", frames[n].name));
           regs_read(REGS_EVENT, data);
@@ -658,6 +658,80 @@ task automatic test_regs_stats();
     regs_expect_error(0, 'h1000 + 4 * regs_log2q4(16000), "window read in blanking");
     regs_expect_error(0, 'h1A00, "window read in blanking");
     regs_expect_error(1, 'h1800, "window write in blanking");
+  end
+endtask
+
+// a flat triple frame counts its very-short histogram and sets VS_VALID; the dual frame after it
+// with very-short lines counts none and reads zero bins
+function automatic regs_stats_t regs_flat_stats_triple(msa_cfg_t cfg, int long_code, int short_code, int vshort_code);
+  regs_stats_t stats = regs_flat_stats(cfg, long_code, short_code);
+  stats.vs_valid = 1;
+  for (int row = 0; row < int'(cfg.height); row++)
+    for (int col = 0; col < int'(cfg.width); col++) begin
+      int ch = 2 * (row % 2 ^ int'(cfg.cfa_phase[1])) + (col % 2 ^ int'(cfg.cfa_phase[0]));
+      stats.vshort_hist[regs_log2q4(regs_decode(cfg, vshort_code, ch))]++;
+    end
+  return stats;
+endfunction
+
+task automatic test_regs_stats_triple();
+  msa_cfg_t first = base_cfg(64, 12, 2);
+  msa_cfg_t second;
+  msa_cfg_t third = base_cfg(64, 48, 4);
+  msa_frame frames[3];
+  regs_stats_t expected[2];
+  regs_build();
+  sink_ready_permille = 950;
+
+  first.stats_en = 1;
+  first.triple = 1;
+  first.stagger_vs = 4'd2;
+  first.dec_nseg = 5'd1;
+  first.dec[0].start_code = 12'd0;
+  first.dec[0].start_value = 16'd0;
+  first.dec[0].shift = 4'd4;
+  first.zone_width = 12'd16;
+  first.zone_height = 12'd3;
+  // the later frames are tall enough to outlast the window reads
+  second = first;
+  second.triple = 0;
+  second.height = 12'd48;
+  third.stats_en = 1;
+
+  frames[0] = make_frame("regs_stats_triple", first, SCENE_FLAT);
+  regs_fill_flat(frames[0], 1000, 500);
+  foreach (frames[0].vshort_px[i]) frames[0].vshort_px[i] = 12'd200;
+  frames[1] = make_frame("regs_stats_dual_vs", second, SCENE_FLAT);
+  regs_fill_flat(frames[1], 2000, 300);
+  foreach (frames[1].vshort_px[i]) frames[1].vshort_px[i] = 12'd3000;
+  frames[1].send_vshort = 1;
+  build_lines(frames[1], slot_for(frames[1].width), 4, 0);
+  frames[2] = make_frame("regs_stats_triple_next", third, SCENE_NATURAL);
+  foreach (frames[i]) frames[i].predict(FRONT);
+  expected[0] = regs_flat_stats_triple(first, 1000, 500, 200);
+  expected[1] = regs_flat_stats(second, 2000, 300);
+
+  regs_write_cfg(first);
+  for (int n = 0; n < 3; n++) begin
+    int sofs = in_sof_cycles.size();
+    logic [31:0] data;
+    regs_write(REGS_EVENT, REGS_EV_ALL);
+    fork
+      u_sensor.send_frame_then_blank(frames[n]);
+      begin
+        regs_wait_sof(sofs);
+        if (n + 1 < 3) regs_write_cfg((n == 0) ? second : third);
+        if (n > 0) begin
+          regs_check_window(expected[n-1], $sformatf("window during %s", frames[n].name));
+          regs_read(REGS_EVENT, data);
+          tb_check((data & REGS_EV_FRAME_DONE) == 0,
+                   $sformatf("%s ended before the window reads did, so they are not all from its frame time",
+                             frames[n].name));
+        end
+      end
+    join
+    regs_check_frame(frames[n]);
+    regs_expect_event(REGS_EV_FRAME_DONE, REGS_EV_FRAME_BAD, frames[n].name);
   end
 endtask
 
@@ -1013,6 +1087,7 @@ task automatic run_regs_test(string name);
     "regs_decode": fork test_regs_decode(); join
     "regs_stats": fork test_regs_stats(); join
     "regs_commit": fork test_regs_commit(); join
+    "regs_stats_triple": fork test_regs_stats_triple(); join
     "regs_commit_edge": fork test_regs_commit_edge(); join
     "regs_clamp": fork test_regs_clamp(); join
     "regs_clamp_height": fork test_regs_clamp_height(); join

@@ -1247,6 +1247,7 @@ task automatic check_frame_window(msa_frame f);
     bit must_stop = 0;
     // the short-exposure half of the line buffers is plane 1 of the hierarchy
     if (f.linear && (contains(name, "short") || contains(name, "plane[1]") || contains(name, "motion"))) must_stop = 1;
+    if (!f.triple && (contains(name, "stage2") || contains(name, "vshort") || contains(name, "plane[2]"))) must_stop = 1;
     if (!f.cfg.stats_en && contains(name, "stats")) must_stop = 1;
     if (!f.cfg.tnr_en && (contains(name, "tnr") || contains(name, "refdma"))) must_stop = 1;
     if (must_stop) begin
@@ -1271,6 +1272,11 @@ task automatic test_power();
   cfg.stats_en = 0;
   cfg.motion_en = 0;
   frames.push_back(make_frame("power_lean", cfg, SCENE_NATURAL));
+  run_power_frames(frames);
+endtask
+
+// each frame in a window of its own, then no unit clock and no SRAM access in blanking
+task automatic run_power_frames(msa_frame frames[$]);
   foreach (frames[i]) begin
     frames[i].vblank = 3000;
     power_sizes.push_back(frames[i].width * frames[i].height);
@@ -1377,6 +1383,33 @@ task automatic test_triple_basic();
   tb_check(in_lost == 0, $sformatf("%0d input beats lost", in_lost));
 endtask
 
+// stage 2, the very-short plane and its histogram stop in dual and linear frames that carry
+// very-short lines
+task automatic test_triple_power();
+  msa_frame frames[$];
+  msa_frame f;
+  msa_cfg_t cfg = triple_base_cfg(64, 16, 4, 2);
+  sink_ready_permille = 950;
+  cfg.stats_en = 1;
+  cfg.lfm = 1;
+  frames.push_back(make_frame("power_triple", cfg, SCENE_NATURAL));
+  cfg.triple = 0;
+  f = make_frame("power_dual_vs", cfg, SCENE_NATURAL);
+  f.send_vshort = 1;
+  build_lines(f, slot_for(f.width), 4, 0);
+  frames.push_back(f);
+  cfg.triple = 1;
+  cfg.linear_force = 1;
+  f = make_frame("power_linear_vs", cfg, SCENE_NATURAL);
+  f.send_vshort = 1;
+  build_lines(f, slot_for(f.width), 4, 0);
+  frames.push_back(f);
+  run_power_frames(frames);
+  tb_check(power_unit_instances("stage2", 1) + power_unit_instances("vshort", 1) + power_unit_instances("plane[2]", 1) +
+           power_unit_instances("vshort", 0) + power_unit_instances("plane[2]", 0) != 0,
+           "no stage-2 or very-short instance is monitored");
+endtask
+
 // random triple configurations, some clamped to dual at commit, some linear, some dual frames that
 // carry very-short lines
 task automatic test_triple_random();
@@ -1457,11 +1490,12 @@ task automatic run_test(string name);
     "accuracy": fork test_accuracy(); join
     "power": fork test_power(); join
     "regs_reset", "regs_access", "regs_decode", "regs_stats", "regs_commit", "regs_commit_edge", "regs_clamp",
-    "regs_clamp_height", "regs_irq": run_regs_test(name);
+    "regs_clamp_height", "regs_irq", "regs_stats_triple": run_regs_test(name);
     "motion_noise": fork test_motion_noise(); join
     "motion_edge": fork test_motion_edge(); join
     "hdr3_basic": fork test_triple_basic(); join
     "hdr3_random": fork test_triple_random(); join
+    "hdr3_power": fork test_triple_power(); join
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
