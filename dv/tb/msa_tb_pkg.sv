@@ -488,6 +488,22 @@ package msa_tb_pkg;
     msa_scene_fill::fill_natural(f, with_motion, with_noise, border_disc);
   endfunction
 
+  // LEDs that are dark in the short or very-short exposure: discs whose codes drop to a quarter
+  function automatic void add_flicker(msa_frame f, int discs);
+    for (int k = 0; k < discs; k++) begin
+      int centre_row = $urandom_range(0, f.height - 1);
+      int centre_col = $urandom_range(0, f.width - 1);
+      int radius = $urandom_range(2, 6);
+      bit vshort = $urandom_range(0, 1);
+      for (int row = 0; row < f.height; row++)
+        for (int col = 0; col < f.width; col++)
+          if ((row - centre_row) * (row - centre_row) + (col - centre_col) * (col - centre_col) <= radius * radius) begin
+            if (vshort) f.vshort_px[row*f.width+col] = f.vshort_px[row*f.width+col] >> 2;
+            else f.short_px[row*f.width+col] = f.short_px[row*f.width+col] >> 2;
+          end
+    end
+  endfunction
+
   function automatic void fill_static(msa_frame f, real peak);
     msa_scene_fill::fill_static(f, peak);
   endfunction

@@ -45,7 +45,7 @@ localparam logic [31:0] REGS_EV_ECC_SEC = 32'h0200;
 localparam logic [31:0] REGS_EV_ECC_DED = 32'h0400;
 localparam logic [31:0] REGS_EV_CFG_ERR = 32'h1000;
 localparam logic [31:0] REGS_EV_Q_DENY = 32'h2000;
-localparam logic [31:0] REGS_EV_ALL = 32'h7FFF;
+localparam logic [31:0] REGS_EV_ALL = 32'hFFFF;
 
 // STATUS bits that may read 1 in these tests: INPUT_ACTIVE, HEAD_ACTIVE, BLANKING, LINEAR and TRIPLE
 localparam logic [31:0] REGS_STATUS_LIVE = 32'h0000_0067;

@@ -1336,6 +1336,30 @@ function automatic void show_triple(msa_frame f);
            f.send_vshort, f.cfg_err);
 endfunction
 
+// pixels where a triple frame's model output differs from the dual merge of the same codes
+function automatic int stage2_pixels(msa_frame f, bit front);
+  logic [31:0] dual[];
+  int count = 0;
+  if (!f.triple) return 0;
+  msa_model_frame3(f.cfg, front, 0, 0, f.long_px, f.short_px, f.vshort_px, dual);
+  if (f.beats.size() != dual.size()) f.predict(front);
+  foreach (dual[i]) if (dual[i] !== f.beats[i]) count++;
+  return count;
+endfunction
+
+// pixels that LFM changes in a frame's model output
+function automatic int lfm_pixels(msa_frame f, bit front);
+  logic [31:0] plain[];
+  msa_cfg_t cfg = f.cfg;
+  int count = 0;
+  if (!cfg.lfm) return 0;
+  cfg.lfm = 0;
+  msa_model_frame3(cfg, front, f.linear, f.triple, f.long_px, f.short_px, f.vshort_px, plain);
+  if (f.beats.size() != plain.size()) f.predict(front);
+  foreach (plain[i]) if (plain[i] !== f.beats[i]) count++;
+  return count;
+endfunction
+
 // triple frames with LFM off and on, then a dual and a linear frame that discard very-short lines
 task automatic test_triple_basic();
   msa_cfg_t cfg = triple_base_cfg(64, 16, 4, 3);
@@ -1347,7 +1371,9 @@ task automatic test_triple_basic();
   cfg.lfm_min = 6'd4;
   cfg.stagger_vs = 4'd8;
   cfg.ratio_vs = 16'h2000;
-  frames.push_back(make_frame("triple1", cfg, SCENE_NATURAL));
+  f = make_frame("triple1", cfg, SCENE_NATURAL);
+  add_flicker(f, 4);
+  frames.push_back(f);
   cfg.triple = 0;
   f = make_frame("dual_vs", cfg, SCENE_NATURAL);
   f.send_vshort = 1;
@@ -1366,6 +1392,11 @@ task automatic test_triple_basic();
     tb_check(frames[i].triple == (i < 2), $sformatf("%s: run mode %0d", frames[i].name, frames[i].triple));
     show_triple(frames[i]);
   end
+  foreach (frames[i]) frames[i].predict(FRONT);
+  for (int i = 0; i < 2; i++)
+    tb_check(stage2_pixels(frames[i], FRONT) != 0, $sformatf("%s: stage 2 changes no pixel", frames[i].name));
+  tb_check(lfm_pixels(frames[1], FRONT) != 0, "triple1: LFM changes no pixel");
+  tb_check(lfm_pixels(frames[2], FRONT) != 0, "dual_vs: LFM changes no pixel");
   write_cfg(frames[0].pending);
   read_reg(MSA_REG_CTRL, ctrl);
   tb_check(ctrl[6:5] == 2'b01, $sformatf("CTRL reads %08h, TRIPLE set and LFM clear expected", ctrl));
@@ -1416,6 +1447,8 @@ task automatic test_triple_random();
   int configs;
   msa_frame frames[$];
   bit any_cfg_err = 0;
+  int stage2_total = 0;
+  int lfm_total = 0;
   if (!$value$plusargs("configs=%d", configs)) configs = 6;
   sink_ready_permille = 950;
   for (int n = 0; n < configs; n++) begin
@@ -1426,6 +1459,7 @@ task automatic test_triple_random();
       msa_frame f;
       msa_scene_e kind = msa_scene_e'($urandom_range(0, 4));
       f = make_frame($sformatf("triple_random%0d_%0d", n, k), cfg, kind);
+      if (cfg.lfm) add_flicker(f, $urandom_range(1, 4));
       if (!f.triple && $urandom_range(0, 1) == 0) begin
         f.send_vshort = 1;
         build_lines(f, slot_for(f.width), 4, 0);
@@ -1438,6 +1472,13 @@ task automatic test_triple_random();
       frames.push_back(f);
     end
   end
+  foreach (frames[i]) begin
+    frames[i].predict(FRONT);
+    stage2_total += stage2_pixels(frames[i], FRONT);
+    lfm_total += lfm_pixels(frames[i], FRONT);
+  end
+  $display("%0d pixels differ from the dual merge, %0d from the merge without LFM", stage2_total, lfm_total);
+  tb_check(stage2_total != 0, "stage 2 changes no pixel of any frame");
   sensor_gap_permille = 50;
   run_and_check(frames);
   expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
