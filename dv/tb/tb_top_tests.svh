@@ -1441,6 +1441,67 @@ task automatic test_triple_power();
            "no stage-2 or very-short instance is monitored");
 endtask
 
+// pixels of a frame whose stage-1 and stage-2 flicker floors raise the merge input
+function automatic void floors_taken(msa_frame f, output int first, output int second);
+  msa_lin_t long_lin[];
+  msa_lin_t short_lin[];
+  msa_lin_t vshort_lin[];
+  msa_model_pixel_t pixel;
+  first = 0;
+  second = 0;
+  msa_model_decode_frame(f.cfg, f.long_px, long_lin);
+  msa_model_decode_frame(f.cfg, f.short_px, short_lin);
+  msa_model_decode_frame(f.cfg, f.vshort_px, vshort_lin);
+  for (int row = 0; row < f.height; row++)
+    for (int col = 0; col < f.width; col++) begin
+      pixel = msa_model_pixel3(f.cfg, f.linear, f.triple, msa_model_channel(f.cfg, row, col),
+                               msa_model_taps(long_lin, f.width, f.height, row, col),
+                               msa_model_taps(short_lin, f.width, f.height, row, col),
+                               msa_model_taps(vshort_lin, f.width, f.height, row, col));
+      if (pixel.short_floor != pixel.short_norm) first++;
+      if (pixel.vshort_floor != pixel.vshort_norm) second++;
+    end
+endfunction
+
+// LED discs, bright and clipped in the long exposure, dark in the short or the very short, so
+// that both flicker floors are taken
+task automatic test_triple_lfm();
+  msa_frame frames[$];
+  msa_cfg_t cfg = triple_base_cfg(96, 24, 3, 2);
+  sink_ready_permille = 950;
+  cfg.lfm = 1;
+  cfg.lfm_min = 6'd2;
+  cfg.ratio = 16'h0800;
+  cfg.ratio_vs = 16'h4000;
+  for (int n = 0; n < 2; n++) begin
+    msa_frame f = make_frame($sformatf("lfm%0d", n), cfg, SCENE_STATIC);
+    msa_scene scene = new(f.cfg);
+    int first;
+    int second;
+    for (int k = 0; k < 6; k++) begin
+      int centre_row = 3 + 4 * (k % 4);
+      int centre_col = 8 + 15 * k;
+      for (int row = 0; row < f.height; row++)
+        for (int col = 0; col < f.width; col++) begin
+          int ch = int'(msa_model_channel(f.cfg, row, col));
+          if ((row - centre_row) * (row - centre_row) + (col - centre_col) * (col - centre_col) > 9) continue;
+          f.long_px[row*f.width+col] = scene.code_for(ch, 65535.0);
+          f.short_px[row*f.width+col] = scene.code_for(ch, (k % 2 == 0) ? 100.0 : 65535.0);
+          f.vshort_px[row*f.width+col] = scene.code_for(ch, (k % 2 == 0) ? 2000.0 : 50.0);
+        end
+    end
+    floors_taken(f, first, second);
+    $display("%s: stage-1 floor on %0d pixels, stage-2 floor on %0d pixels", f.name, first, second);
+    tb_check(first != 0 && second != 0, $sformatf("%s: a flicker floor is never taken", f.name));
+    frames.push_back(f);
+    cfg.cfa_phase = 2'd1;
+    cfg.lfm_min = 6'd0;
+  end
+  run_and_check(frames);
+  expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
+  tb_check(in_lost == 0, $sformatf("%0d input beats lost", in_lost));
+endtask
+
 // random triple configurations, some clamped to dual at commit, some linear, some dual frames that
 // carry very-short lines
 task automatic test_triple_random();
@@ -1537,6 +1598,7 @@ task automatic run_test(string name);
     "hdr3_basic": fork test_triple_basic(); join
     "hdr3_random": fork test_triple_random(); join
     "hdr3_power": fork test_triple_power(); join
+    "hdr3_lfm": fork test_triple_lfm(); join
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
