@@ -214,7 +214,7 @@ package msa_model_pkg;
     return next;
   endfunction
 
-  // commit clamps; clamps counts the clamped values, up to six
+  // commit clamps, counting the clamped values (up to six)
   function automatic msa_cfg_t msa_model_commit_count(input msa_cfg_t pending, output int clamps);
     msa_cfg_t cfg;
     int       width;
@@ -298,8 +298,8 @@ package msa_model_pkg;
     endcase
   endfunction
 
-  // the only legal line sequence of a mode, as exposure and row per line; line time t carries
-  // VS(t - D), S(t - S) and L(t) in this order
+  // the only legal line sequence of a mode, as exposure and row per line. Line time t carries
+  // VS(t - D), S(t - S) and L(t) in this order.
   function automatic void msa_model_line_order(input msa_cfg_t cfg, input msa_model_mode_e mode,
                                                output int exposures[$], output int rows[$]);
     int height;
@@ -664,7 +664,7 @@ package msa_model_pkg;
     return 9'(256 - keep);
   endfunction
 
-  // merge of one pixel from its taps in any mode; side carries neither BYPASS nor ERROR
+  // merge of one pixel from its taps in any mode, with neither BYPASS nor ERROR in its side byte
   function automatic msa_model_pixel_t msa_model_pixel3(input msa_cfg_t cfg, input bit linear, input bit triple,
                                                         input logic [1:0] channel, input msa_tap3_t taps_long,
                                                         input msa_tap3_t taps_short, input msa_tap3_t taps_vshort);
@@ -799,8 +799,8 @@ package msa_model_pkg;
     end
   endfunction
 
-  // one frame in any mode; the taps are gathered inline because passing the decoded frame per pixel
-  // copies it
+  // One frame in any mode. The taps are gathered inline because passing the decoded frame per pixel
+  // copies it.
   function automatic void msa_model_frame3(input msa_cfg_t cfg, input bit front, input bit linear, input bit triple,
                                            input msa_code_t long_px[], input msa_code_t short_px[],
                                            input msa_code_t vshort_px[], output logic [31:0] beats[]);

@@ -128,7 +128,7 @@ package msa_tb_pkg;
     return 0;
   endfunction
 
-  // one sensor line; its exposure id is {vshort_exp, short_exp}, so both set is the illegal id 3
+  // one sensor line, whose exposure id is {vshort_exp, short_exp} (both set is the illegal id 3)
   typedef struct {
     bit short_exp;
     bit vshort_exp;
@@ -265,8 +265,8 @@ package msa_tb_pkg;
     endfunction
   endclass
 
-  // legal line order. Line time t carries VS(t - D), S(t - S) and L(t) in this order, spread evenly
-  // over the slot; very-short lines are sent when the frame asks for them.
+  // Legal line order. Line time t carries VS(t - D), S(t - S) and L(t) in this order, spread evenly
+  // over the slot, and very-short lines are sent when the frame asks for them.
   function automatic void build_lines(msa_frame f, int slot_clocks, int hgap, bit single_exposure);
     int stagger = int'(f.cfg.stagger);
     int delay = stagger + f.sensor_stagger_vs;

@@ -661,8 +661,8 @@ task automatic test_regs_stats();
   end
 endtask
 
-// a flat triple frame counts its very-short histogram and sets VS_VALID; the dual frame after it
-// with very-short lines counts none and reads zero bins
+// A flat triple frame counts its very-short histogram and sets VS_VALID. The dual frame after it
+// carries very-short lines, counts none of them and reads zero bins.
 function automatic regs_stats_t regs_flat_stats_triple(msa_cfg_t cfg, int long_code, int short_code, int vshort_code);
   regs_stats_t stats = regs_flat_stats(cfg, long_code, short_code);
   stats.vs_valid = 1;
