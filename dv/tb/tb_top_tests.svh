@@ -1502,6 +1502,38 @@ task automatic test_triple_lfm();
   tb_check(in_lost == 0, $sformatf("%0d input beats lost", in_lost));
 endtask
 
+// A triple frame without very-short lines runs dual and one with the long exposure alone runs
+// linear, each for itself. The triple frame after them runs triple again.
+task automatic test_triple_fallback();
+  msa_frame frames[$];
+  msa_frame f;
+  msa_model_order_t order;
+  msa_cfg_t cfg = triple_base_cfg(64, 20, 5, 4);
+  sink_ready_permille = 950;
+  cfg.lfm = 1;
+  f = make_frame("fallback_dual", cfg, SCENE_NATURAL);
+  for (int row = 0; row < f.height; row++) f.drop_line(2, row);
+  order = f.follow_order();
+  tb_check(order.dual_event && !order.linear_event && !f.triple && !f.linear, "fallback_dual: model runs it dual");
+  frames.push_back(f);
+  f = make_frame("fallback_linear", cfg, SCENE_NATURAL);
+  build_lines(f, slot_for(f.width), 4, 1);
+  order = f.follow_order();
+  tb_check(order.linear_event && !order.dual_event && f.linear, "fallback_linear: model runs it linear");
+  frames.push_back(f);
+  f = make_frame("fallback_triple_again", cfg, SCENE_NATURAL);
+  void'(f.follow_order());
+  tb_check(f.triple, "fallback_triple_again: model runs it triple");
+  frames.push_back(f);
+  foreach (frames[i]) tb_check(frames[i].expect_kind == EXPECT_GOOD, $sformatf("%s: not a good frame", frames[i].name));
+  clear_events();
+  run_and_check(frames);
+  expect_events(event_bit(MSA_EV_DUAL) | event_bit(MSA_EV_LINEAR), ERROR_EVENTS);
+  expect_counter(MSA_CNT_FRAME, 3, 3);
+  expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
+  expect_counter(MSA_CNT_ORDER, 0, 0);
+endtask
+
 // random triple configurations, some clamped to dual at commit, some linear, some dual frames that
 // carry very-short lines
 task automatic test_triple_random();
@@ -1599,6 +1631,7 @@ task automatic run_test(string name);
     "hdr3_random": fork test_triple_random(); join
     "hdr3_power": fork test_triple_power(); join
     "hdr3_lfm": fork test_triple_lfm(); join
+    "hdr3_fallback": fork test_triple_fallback(); join
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
