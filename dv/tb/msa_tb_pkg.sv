@@ -128,7 +128,7 @@ package msa_tb_pkg;
     return 0;
   endfunction
 
-  // one sensor line; its exposure id is {vshort_exp, short_exp}, so both set is the illegal id 3
+  // one sensor line, whose exposure id is {vshort_exp, short_exp} (both set is the illegal id 3)
   typedef struct {
     bit short_exp;
     bit vshort_exp;
@@ -265,8 +265,8 @@ package msa_tb_pkg;
     endfunction
   endclass
 
-  // legal line order. Line time t carries VS(t - D), S(t - S) and L(t) in this order, spread evenly
-  // over the slot; very-short lines are sent when the frame asks for them.
+  // Legal line order. Line time t carries VS(t - D), S(t - S) and L(t) in this order, spread evenly
+  // over the slot, and very-short lines are sent when the frame asks for them.
   function automatic void build_lines(msa_frame f, int slot_clocks, int hgap, bit single_exposure);
     int stagger = int'(f.cfg.stagger);
     int delay = stagger + f.sensor_stagger_vs;
@@ -486,6 +486,22 @@ package msa_tb_pkg;
 
   function automatic void fill_natural(msa_frame f, bit with_motion, bit with_noise, bit border_disc);
     msa_scene_fill::fill_natural(f, with_motion, with_noise, border_disc);
+  endfunction
+
+  // LEDs that are dark in the short or very-short exposure: discs whose codes drop to a quarter
+  function automatic void add_flicker(msa_frame f, int discs);
+    for (int k = 0; k < discs; k++) begin
+      int centre_row = $urandom_range(0, f.height - 1);
+      int centre_col = $urandom_range(0, f.width - 1);
+      int radius = $urandom_range(2, 6);
+      bit vshort = $urandom_range(0, 1);
+      for (int row = 0; row < f.height; row++)
+        for (int col = 0; col < f.width; col++)
+          if ((row - centre_row) * (row - centre_row) + (col - centre_col) * (col - centre_col) <= radius * radius) begin
+            if (vshort) f.vshort_px[row*f.width+col] = f.vshort_px[row*f.width+col] >> 2;
+            else f.short_px[row*f.width+col] = f.short_px[row*f.width+col] >> 2;
+          end
+    end
   endfunction
 
   function automatic void fill_static(msa_frame f, real peak);

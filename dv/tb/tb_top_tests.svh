@@ -1247,6 +1247,7 @@ task automatic check_frame_window(msa_frame f);
     bit must_stop = 0;
     // the short-exposure half of the line buffers is plane 1 of the hierarchy
     if (f.linear && (contains(name, "short") || contains(name, "plane[1]") || contains(name, "motion"))) must_stop = 1;
+    if (!f.triple && (contains(name, "stage2") || contains(name, "vshort") || contains(name, "plane[2]"))) must_stop = 1;
     if (!f.cfg.stats_en && contains(name, "stats")) must_stop = 1;
     if (!f.cfg.tnr_en && (contains(name, "tnr") || contains(name, "refdma"))) must_stop = 1;
     if (must_stop) begin
@@ -1271,6 +1272,11 @@ task automatic test_power();
   cfg.stats_en = 0;
   cfg.motion_en = 0;
   frames.push_back(make_frame("power_lean", cfg, SCENE_NATURAL));
+  run_power_frames(frames);
+endtask
+
+// each frame in a window of its own, then no unit clock and no SRAM access in blanking
+task automatic run_power_frames(msa_frame frames[$]);
   foreach (frames[i]) begin
     frames[i].vblank = 3000;
     power_sizes.push_back(frames[i].width * frames[i].height);
@@ -1330,6 +1336,30 @@ function automatic void show_triple(msa_frame f);
            f.send_vshort, f.cfg_err);
 endfunction
 
+// pixels where a triple frame's model output differs from the dual merge of the same codes
+function automatic int stage2_pixels(msa_frame f, bit front);
+  logic [31:0] dual[];
+  int count = 0;
+  if (!f.triple) return 0;
+  msa_model_frame3(f.cfg, front, 0, 0, f.long_px, f.short_px, f.vshort_px, dual);
+  if (f.beats.size() != dual.size()) f.predict(front);
+  foreach (dual[i]) if (dual[i] !== f.beats[i]) count++;
+  return count;
+endfunction
+
+// pixels that LFM changes in a frame's model output
+function automatic int lfm_pixels(msa_frame f, bit front);
+  logic [31:0] plain[];
+  msa_cfg_t cfg = f.cfg;
+  int count = 0;
+  if (!cfg.lfm) return 0;
+  cfg.lfm = 0;
+  msa_model_frame3(cfg, front, f.linear, f.triple, f.long_px, f.short_px, f.vshort_px, plain);
+  if (f.beats.size() != plain.size()) f.predict(front);
+  foreach (plain[i]) if (plain[i] !== f.beats[i]) count++;
+  return count;
+endfunction
+
 // triple frames with LFM off and on, then a dual and a linear frame that discard very-short lines
 task automatic test_triple_basic();
   msa_cfg_t cfg = triple_base_cfg(64, 16, 4, 3);
@@ -1341,7 +1371,9 @@ task automatic test_triple_basic();
   cfg.lfm_min = 6'd4;
   cfg.stagger_vs = 4'd8;
   cfg.ratio_vs = 16'h2000;
-  frames.push_back(make_frame("triple1", cfg, SCENE_NATURAL));
+  f = make_frame("triple1", cfg, SCENE_NATURAL);
+  add_flicker(f, 4);
+  frames.push_back(f);
   cfg.triple = 0;
   f = make_frame("dual_vs", cfg, SCENE_NATURAL);
   f.send_vshort = 1;
@@ -1360,6 +1392,11 @@ task automatic test_triple_basic();
     tb_check(frames[i].triple == (i < 2), $sformatf("%s: run mode %0d", frames[i].name, frames[i].triple));
     show_triple(frames[i]);
   end
+  foreach (frames[i]) frames[i].predict(FRONT);
+  for (int i = 0; i < 2; i++)
+    tb_check(stage2_pixels(frames[i], FRONT) != 0, $sformatf("%s: stage 2 changes no pixel", frames[i].name));
+  tb_check(lfm_pixels(frames[1], FRONT) != 0, "triple1: LFM changes no pixel");
+  tb_check(lfm_pixels(frames[2], FRONT) != 0, "dual_vs: LFM changes no pixel");
   write_cfg(frames[0].pending);
   read_reg(MSA_REG_CTRL, ctrl);
   tb_check(ctrl[6:5] == 2'b01, $sformatf("CTRL reads %08h, TRIPLE set and LFM clear expected", ctrl));
@@ -1377,12 +1414,134 @@ task automatic test_triple_basic();
   tb_check(in_lost == 0, $sformatf("%0d input beats lost", in_lost));
 endtask
 
+// stage 2, the very-short plane and its histogram stop in dual and linear frames that carry
+// very-short lines
+task automatic test_triple_power();
+  msa_frame frames[$];
+  msa_frame f;
+  msa_cfg_t cfg = triple_base_cfg(64, 16, 4, 2);
+  sink_ready_permille = 950;
+  cfg.stats_en = 1;
+  cfg.lfm = 1;
+  frames.push_back(make_frame("power_triple", cfg, SCENE_NATURAL));
+  cfg.triple = 0;
+  f = make_frame("power_dual_vs", cfg, SCENE_NATURAL);
+  f.send_vshort = 1;
+  build_lines(f, slot_for(f.width), 4, 0);
+  frames.push_back(f);
+  cfg.triple = 1;
+  cfg.linear_force = 1;
+  f = make_frame("power_linear_vs", cfg, SCENE_NATURAL);
+  f.send_vshort = 1;
+  build_lines(f, slot_for(f.width), 4, 0);
+  frames.push_back(f);
+  run_power_frames(frames);
+  tb_check(power_unit_instances("stage2", 1) + power_unit_instances("vshort", 1) + power_unit_instances("plane[2]", 1) +
+           power_unit_instances("vshort", 0) + power_unit_instances("plane[2]", 0) != 0,
+           "no stage-2 or very-short instance is monitored");
+endtask
+
+// pixels of a frame whose stage-1 and stage-2 flicker floors raise the merge input
+function automatic void floors_taken(msa_frame f, output int first, output int second);
+  msa_lin_t long_lin[];
+  msa_lin_t short_lin[];
+  msa_lin_t vshort_lin[];
+  msa_model_pixel_t pixel;
+  first = 0;
+  second = 0;
+  msa_model_decode_frame(f.cfg, f.long_px, long_lin);
+  msa_model_decode_frame(f.cfg, f.short_px, short_lin);
+  msa_model_decode_frame(f.cfg, f.vshort_px, vshort_lin);
+  for (int row = 0; row < f.height; row++)
+    for (int col = 0; col < f.width; col++) begin
+      pixel = msa_model_pixel3(f.cfg, f.linear, f.triple, msa_model_channel(f.cfg, row, col),
+                               msa_model_taps(long_lin, f.width, f.height, row, col),
+                               msa_model_taps(short_lin, f.width, f.height, row, col),
+                               msa_model_taps(vshort_lin, f.width, f.height, row, col));
+      if (pixel.short_floor != pixel.short_norm) first++;
+      if (pixel.vshort_floor != pixel.vshort_norm) second++;
+    end
+endfunction
+
+// LED discs, bright and clipped in the long exposure, dark in the short or the very short, so
+// that both flicker floors are taken
+task automatic test_triple_lfm();
+  msa_frame frames[$];
+  msa_cfg_t cfg = triple_base_cfg(96, 24, 3, 2);
+  sink_ready_permille = 950;
+  cfg.lfm = 1;
+  cfg.lfm_min = 6'd2;
+  cfg.ratio = 16'h0800;
+  cfg.ratio_vs = 16'h4000;
+  for (int n = 0; n < 2; n++) begin
+    msa_frame f = make_frame($sformatf("lfm%0d", n), cfg, SCENE_STATIC);
+    msa_scene scene = new(f.cfg);
+    int first;
+    int second;
+    for (int k = 0; k < 6; k++) begin
+      int centre_row = 3 + 4 * (k % 4);
+      int centre_col = 8 + 15 * k;
+      for (int row = 0; row < f.height; row++)
+        for (int col = 0; col < f.width; col++) begin
+          int ch = int'(msa_model_channel(f.cfg, row, col));
+          if ((row - centre_row) * (row - centre_row) + (col - centre_col) * (col - centre_col) > 9) continue;
+          f.long_px[row*f.width+col] = scene.code_for(ch, 65535.0);
+          f.short_px[row*f.width+col] = scene.code_for(ch, (k % 2 == 0) ? 100.0 : 65535.0);
+          f.vshort_px[row*f.width+col] = scene.code_for(ch, (k % 2 == 0) ? 2000.0 : 50.0);
+        end
+    end
+    floors_taken(f, first, second);
+    $display("%s: stage-1 floor on %0d pixels, stage-2 floor on %0d pixels", f.name, first, second);
+    tb_check(first != 0 && second != 0, $sformatf("%s: a flicker floor is never taken", f.name));
+    frames.push_back(f);
+    cfg.cfa_phase = 2'd1;
+    cfg.lfm_min = 6'd0;
+  end
+  run_and_check(frames);
+  expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
+  tb_check(in_lost == 0, $sformatf("%0d input beats lost", in_lost));
+endtask
+
+// A triple frame without very-short lines runs dual and one with the long exposure alone runs
+// linear, each for itself. The triple frame after them runs triple again.
+task automatic test_triple_fallback();
+  msa_frame frames[$];
+  msa_frame f;
+  msa_model_order_t order;
+  msa_cfg_t cfg = triple_base_cfg(64, 20, 5, 4);
+  sink_ready_permille = 950;
+  cfg.lfm = 1;
+  f = make_frame("fallback_dual", cfg, SCENE_NATURAL);
+  for (int row = 0; row < f.height; row++) f.drop_line(2, row);
+  order = f.follow_order();
+  tb_check(order.dual_event && !order.linear_event && !f.triple && !f.linear, "fallback_dual: model runs it dual");
+  frames.push_back(f);
+  f = make_frame("fallback_linear", cfg, SCENE_NATURAL);
+  build_lines(f, slot_for(f.width), 4, 1);
+  order = f.follow_order();
+  tb_check(order.linear_event && !order.dual_event && f.linear, "fallback_linear: model runs it linear");
+  frames.push_back(f);
+  f = make_frame("fallback_triple_again", cfg, SCENE_NATURAL);
+  void'(f.follow_order());
+  tb_check(f.triple, "fallback_triple_again: model runs it triple");
+  frames.push_back(f);
+  foreach (frames[i]) tb_check(frames[i].expect_kind == EXPECT_GOOD, $sformatf("%s: not a good frame", frames[i].name));
+  clear_events();
+  run_and_check(frames);
+  expect_events(event_bit(MSA_EV_DUAL) | event_bit(MSA_EV_LINEAR), ERROR_EVENTS);
+  expect_counter(MSA_CNT_FRAME, 3, 3);
+  expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
+  expect_counter(MSA_CNT_ORDER, 0, 0);
+endtask
+
 // random triple configurations, some clamped to dual at commit, some linear, some dual frames that
 // carry very-short lines
 task automatic test_triple_random();
   int configs;
   msa_frame frames[$];
   bit any_cfg_err = 0;
+  int stage2_total = 0;
+  int lfm_total = 0;
   if (!$value$plusargs("configs=%d", configs)) configs = 6;
   sink_ready_permille = 950;
   for (int n = 0; n < configs; n++) begin
@@ -1393,6 +1552,7 @@ task automatic test_triple_random();
       msa_frame f;
       msa_scene_e kind = msa_scene_e'($urandom_range(0, 4));
       f = make_frame($sformatf("triple_random%0d_%0d", n, k), cfg, kind);
+      if (cfg.lfm) add_flicker(f, $urandom_range(1, 4));
       if (!f.triple && $urandom_range(0, 1) == 0) begin
         f.send_vshort = 1;
         build_lines(f, slot_for(f.width), 4, 0);
@@ -1405,6 +1565,13 @@ task automatic test_triple_random();
       frames.push_back(f);
     end
   end
+  foreach (frames[i]) begin
+    frames[i].predict(FRONT);
+    stage2_total += stage2_pixels(frames[i], FRONT);
+    lfm_total += lfm_pixels(frames[i], FRONT);
+  end
+  $display("%0d pixels differ from the dual merge, %0d from the merge without LFM", stage2_total, lfm_total);
+  tb_check(stage2_total != 0, "stage 2 changes no pixel of any frame");
   sensor_gap_permille = 50;
   run_and_check(frames);
   expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
@@ -1457,11 +1624,14 @@ task automatic run_test(string name);
     "accuracy": fork test_accuracy(); join
     "power": fork test_power(); join
     "regs_reset", "regs_access", "regs_decode", "regs_stats", "regs_commit", "regs_commit_edge", "regs_clamp",
-    "regs_clamp_height", "regs_irq": run_regs_test(name);
+    "regs_clamp_height", "regs_irq", "regs_stats_triple": run_regs_test(name);
     "motion_noise": fork test_motion_noise(); join
     "motion_edge": fork test_motion_edge(); join
     "hdr3_basic": fork test_triple_basic(); join
     "hdr3_random": fork test_triple_random(); join
+    "hdr3_power": fork test_triple_power(); join
+    "hdr3_lfm": fork test_triple_lfm(); join
+    "hdr3_fallback": fork test_triple_fallback(); join
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
