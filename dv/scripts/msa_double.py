@@ -3,12 +3,14 @@
 
 Decode is exact. The normalized short, the clip weight, the motion confidence, the short weight and the
 merged value are real numbers computed from the same registers as the hardware, so the model gives the
-merge that the integer arithmetic approximates. The accuracy target compares the hardware against it
+merge that the integer arithmetic approximates. Triple frames add the second stage with the very short
+exposure, and LED-flicker mitigation adds the flicker flags and clip floors of both stages. The accuracy target compares the hardware against it
 within 1 LSB or 2^-12 relative, whichever is larger. The temporal filter takes its gain from the same
 rule and filters against the previous output without reference quantization, which gives the noise
 reduction that the denoise figure is held to.
 
-As a program it reads one scene (configuration, long and short codes) and writes the expected merge as
+As a program it reads one scene (configuration, long, short and, for a triple frame, very-short codes) and
+writes the expected merge as
 hex of round(value * 256), one pixel per line after a 'WIDTH HEIGHT' header line.
 """
 
@@ -46,10 +48,16 @@ RESET = {
     0x098: (8 << 8) | 8,
     0x0A0: (270 << 16) | 480,
     0x0B0: (1 << 16) | (1 << 8) | 1,
+    0x0C0: 8,
+    0x0C4: 0x8000,
+    0x0C8: 0x80_0000,
+    0x0CC: 16,
 }
 for _channel in range(4):
     RESET[0x050 + 4 * _channel] = 0
     RESET[0x060 + 4 * _channel] = 0
+    RESET[0x0D0 + 4 * _channel] = 0
+    RESET[0x0E0 + 4 * _channel] = 0
 for _segment in range(SEGMENTS):
     RESET[0x100 + 8 * _segment] = 4 << 16
     RESET[0x104 + 8 * _segment] = 0
@@ -77,6 +85,8 @@ class Config:
         self.tnr_en = bool(ctrl >> 2 & 1)
         self.stats_en = bool(ctrl >> 3 & 1)
         self.motion = bool(ctrl >> 4 & 1)
+        self.triple = bool(ctrl >> 5 & 1)
+        self.lfm = bool(ctrl >> 6 & 1)
         self.width = regs[0x020] & 0xFFF
         self.height = regs[0x024] & 0xFFF
         self.stagger = regs[0x028] & 0x3F
@@ -102,6 +112,12 @@ class Config:
         self.tnr_shift = regs[0x088] >> 24 & 0xF
         self.k_min = regs[0x08C] & 0x1FF
         self.k_max = regs[0x08C] >> 16 & 0x1FF
+        self.stagger_vs = regs[0x0C0] & 0xF
+        self.ratio_vs = regs[0x0C4] & 0xFFFF
+        self.lean_level2 = regs[0x0C8] & 0xFF_FFFF
+        self.lfm_min = regs[0x0CC] & 0x3F
+        self.mot2_a = [regs[0x0D0 + 4 * ch] & 0xFF_FFFF for ch in range(4)]
+        self.mot2_b = [regs[0x0E0 + 4 * ch] & 0xFFFF_FFFF for ch in range(4)]
         nseg = regs[0x0B0]
         self.dec_nseg = min(max(nseg & 0x1F, 1), SEGMENTS)
         self.enc_nseg = min(max(nseg >> 8 & 0x1F, 1), SEGMENTS)
@@ -119,6 +135,14 @@ class Config:
         self.width = min(max(self.width, 8), 3840) & ~7
         self.height = min(max(self.height, 3), 4094)
         self.stagger = min(max(self.stagger, 1), 32, self.height - 1)
+        self.triple = self.triple and not self.linear
+        if self.triple:
+            self.ratio_vs = min(max(self.ratio_vs, self.ratio), 0x8000)
+            limit = min(32, self.height - 1) - self.stagger
+            self.stagger_vs = min(max(self.stagger_vs, 1), 8, max(limit, 0))
+            # no triple order fits, so the frame is committed as a dual frame
+            if limit < 1:
+                self.triple = False
 
 
 def channels(cfg, height, width):
@@ -152,22 +176,41 @@ def taps(image):
     return out
 
 
-def merge(cfg, long_codes, short_codes, linear=None):
+def clip_weight(cfg, peak):
+    ramp = np.minimum(256.0, (peak - cfg.clip_lo) * cfg.clip_gain / 2.0 ** cfg.clip_shift)
+    return np.where(peak >= cfg.clip_hi, 256.0, np.where(peak <= cfg.clip_lo, 0.0, ramp))
+
+
+def confidence(cfg, diff, variance):
+    """Motion confidence from the true logarithm; zero where the means agree or detection is off."""
+    with np.errstate(divide="ignore"):
+        z = 16.0 * (2.0 * np.log2(np.where(diff > 0, diff, 1.0)) - np.log2(np.maximum(variance, 1.0)))
+    value = np.clip((z - cfg.mot_offset) * cfg.mot_gain / 2.0 ** cfg.mot_shift, 0.0, 63.0)
+    return np.where(diff > 0, value, 0.0) if cfg.motion else np.zeros_like(diff)
+
+
+def lean(clip, conf, up):
+    raised = clip + (256.0 - clip) * conf / 64.0
+    lowered = clip - clip * conf / 64.0
+    return np.where(clip >= 256.0, 256.0, np.where(up, raised, lowered))
+
+
+def merge(cfg, long_codes, short_codes, vshort_codes=None, linear=None, triple=None):
     """Real-valued merge of one frame; returns a dict of per-pixel arrays."""
     linear = cfg.linear if linear is None else linear
+    triple = (cfg.triple and not linear) if triple is None else triple
     long_lin = decode(cfg, long_codes).astype(np.float64)
     long_taps = taps(long_lin)
     centre_long = long_lin
+    zero = np.zeros_like(long_lin)
     result = {"long": centre_long}
 
-    clip_max = long_taps.max(axis=(0, 1))
-    ramp = np.minimum(256.0, (clip_max - cfg.clip_lo) * cfg.clip_gain / 2.0 ** cfg.clip_shift)
-    clip = np.where(clip_max >= cfg.clip_hi, 256.0, np.where(clip_max <= cfg.clip_lo, 0.0, ramp))
+    clip = clip_weight(cfg, long_taps.max(axis=(0, 1)))
     result["clip"] = clip
 
     if linear:
-        result["weight"] = np.zeros_like(clip)
-        result["confidence"] = np.zeros_like(clip)
+        for key in ("weight", "confidence", "flicker", "weight2", "confidence2", "flicker2", "combined"):
+            result[key] = zero
         result["value"] = centre_long
         return result
 
@@ -175,27 +218,51 @@ def merge(cfg, long_codes, short_codes, linear=None):
     short_lin = decode(cfg, short_codes).astype(np.float64)
     short_taps = taps(short_lin)
     short_norm = short_lin * ratio
+    result["short"] = short_lin
     result["short_norm"] = short_norm
 
-    # motion confidence from the true logarithm
+    # stage 1
     mean_long = np.tensordot(KERNEL, long_taps, axes=([0, 1], [0, 1])) / 16.0
     mean_short = np.tensordot(KERNEL, short_taps, axes=([0, 1], [0, 1])) / 16.0
-    diff = np.abs(mean_short * ratio - mean_long)
+    mean_short_norm = mean_short * ratio
     channel = channels(cfg, *long_lin.shape)
     variance = (np.array(cfg.mot_a, dtype=np.float64)[channel] / 256.0 * mean_long
                 + np.array(cfg.mot_b, dtype=np.float64)[channel])
-    with np.errstate(divide="ignore"):
-        z = 16.0 * (2.0 * np.log2(np.where(diff > 0, diff, 1.0)) - np.log2(np.maximum(variance, 1.0)))
-    confidence = np.clip((z - cfg.mot_offset) * cfg.mot_gain / 2.0 ** cfg.mot_shift, 0.0, 63.0)
-    confidence = np.where(diff > 0, confidence, 0.0) if cfg.motion else np.zeros_like(diff)
-    result["confidence"] = confidence
+    conf = confidence(cfg, np.abs(mean_short_norm - mean_long), variance)
+    flicker = cfg.lfm & (mean_short_norm < mean_long) & (conf >= max(cfg.lfm_min, 1))
+    weight = lean(clip, conf, (mean_long >= cfg.lean_level) & ~flicker)
+    short_floor = np.where(flicker & (centre_long >= cfg.clip_hi), np.maximum(short_norm, cfg.clip_hi), short_norm)
+    value = (1.0 - weight / 256.0) * centre_long + (weight / 256.0) * short_floor
+    result.update(confidence=conf, flicker=flicker, weight=weight, stage1=value,
+                  floor1=flicker & (centre_long >= cfg.clip_hi))
 
-    # weight and merge
-    up = clip + (256.0 - clip) * confidence / 64.0
-    down = clip - clip * confidence / 64.0
-    weight = np.where(clip >= 256.0, 256.0, np.where(mean_long >= cfg.lean_level, up, down))
-    result["weight"] = weight
-    result["value"] = (1.0 - weight / 256.0) * centre_long + (weight / 256.0) * short_norm
+    if not triple:
+        for key in ("weight2", "confidence2"):
+            result[key] = zero
+        result["flicker2"] = np.zeros_like(flicker)
+        result["combined"] = weight
+        result["value"] = value
+        return result
+
+    # stage 2
+    ratio_vs = cfg.ratio_vs / 128.0
+    vshort_lin = decode(cfg, vshort_codes).astype(np.float64)
+    vshort_taps = taps(vshort_lin)
+    vshort_norm = vshort_lin * ratio_vs
+    clip2 = clip_weight(cfg, short_taps.max(axis=(0, 1)))
+    mean_vshort_norm = np.tensordot(KERNEL, vshort_taps, axes=([0, 1], [0, 1])) / 16.0 * ratio_vs
+    variance2 = (np.array(cfg.mot2_a, dtype=np.float64)[channel] / 256.0 * mean_short_norm
+                 + np.array(cfg.mot2_b, dtype=np.float64)[channel])
+    conf2 = confidence(cfg, np.abs(mean_vshort_norm - mean_short_norm), variance2)
+    flicker2 = cfg.lfm & (mean_vshort_norm < mean_short_norm) & (conf2 >= max(cfg.lfm_min, 1))
+    weight2 = lean(clip2, conf2, (mean_short_norm >= cfg.lean_level2) & ~flicker2)
+    weight2 = np.where(weight == 0.0, 0.0, weight2)
+    floor2 = flicker2 & (short_lin >= cfg.clip_hi)
+    vshort_floor = np.where(floor2, np.maximum(vshort_norm, cfg.clip_hi * ratio), vshort_norm)
+    result.update(vshort=vshort_lin, vshort_norm=vshort_norm, clip2=clip2, confidence2=conf2, flicker2=flicker2,
+                  weight2=weight2, floor2=floor2)
+    result["combined"] = 256.0 - (256.0 - weight) * (256.0 - weight2) / 256.0
+    result["value"] = (1.0 - weight2 / 256.0) * value + (weight2 / 256.0) * vshort_floor
     return result
 
 
@@ -290,16 +357,22 @@ def main():
     parser.add_argument("config", help="register file, '0xOFFSET 0xVALUE' per line")
     parser.add_argument("long", help="long codes")
     parser.add_argument("short", help="short codes")
+    parser.add_argument("vshort", nargs="?", help="very-short codes of a triple frame")
     parser.add_argument("-o", "--output", required=True, help="expected merge, hex of round(value * 256)")
     args = parser.parse_args()
 
     cfg = read_config(args.config)
     long_codes = read_hex(args.long)
     short_codes = read_hex(args.short)
-    if long_codes.shape != (cfg.height, cfg.width) or short_codes.shape != long_codes.shape:
+    vshort_codes = read_hex(args.vshort) if args.vshort else None
+    if cfg.triple and vshort_codes is None:
+        print("a triple frame needs the very-short codes", file=sys.stderr)
+        return 1
+    shapes = [codes.shape for codes in (long_codes, short_codes, vshort_codes) if codes is not None]
+    if any(shape != (cfg.height, cfg.width) for shape in shapes):
         print(f"frame size differs from the configuration ({cfg.width}x{cfg.height})", file=sys.stderr)
         return 1
-    write_hex(args.output, quantize(merge(cfg, long_codes, short_codes)["value"]), 8)
+    write_hex(args.output, quantize(merge(cfg, long_codes, short_codes, vshort_codes)["value"]), 8)
     return 0
 
 
