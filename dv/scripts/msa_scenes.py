@@ -13,6 +13,12 @@ still, where the accuracy target applies), moving (noise-free, an edge moves bet
 noisy (Poisson-Gaussian noise; frames of one noisy sequence share a stem and differ in the suffix
 _fNN, and the stem with _clean is the same scene without noise).
 
+The triple folder holds the scenes of three exposures in the same layout, with NAME.vshort.hex for the
+very-short codes. Its scenes.txt reads 'NAME KIND RATIO RATIO_VS WIDTH HEIGHT', where the ratios are the
+real long to short and long to very-short ratios. An LED sequence (KIND led) adds NAME.led.hex with a
+mask per pixel: bit 0 an interior pixel of an LED disc that the long exposure saw lit, bit 1 a one-pixel
+LED, bit 2 a same-colour neighbour of a one-pixel LED, bit 3 a pixel of the low-duty LED and its ring.
+
 The denoise folder holds a static noisy sequence for the temporal filter. frame_00.hex to frame_15.hex
 hold the codes of each frame and clean.hex those of the same scene without noise, with the header line
 above and then one 6-digit hex word per pixel, the short code in bits 23:12 and the long code in bits
@@ -51,7 +57,7 @@ MOT_OFFSET = 5
 MOT_GAIN = 2
 MOT_SHIFT = 0
 
-RATIOS = {1: 0x0080, 16: 0x0800, 256: 0x8000}
+RATIOS = {1: 0x0080, 8: 0x0400, 16: 0x0800, 64: 0x2000, 256: 0x8000}
 REF_BASE = 0x0010_0000
 
 
@@ -188,6 +194,22 @@ class Writer:
         msa_double.write_hex(self.folder / f"{name}.expect.hex", expected, 8)
         self.manifest.append(f"{name} {kind} {ratio} {cfg.width} {cfg.height}")
 
+    def triple(self, name, kind, regs, radiance, mask=None, rng=None):
+        """radiance holds the long, short and very-short radiance, each in long LSB."""
+        cfg = msa_double.Config(regs)
+        ratios = (1.0, cfg.ratio / 128.0, cfg.ratio_vs / 128.0)
+        codes = [expose(cfg, image, ratio, rng) for image, ratio in zip(radiance, ratios)]
+        expected = msa_double.quantize(msa_double.merge(cfg, *codes)["value"])
+
+        msa_double.write_config(self.folder / f"{name}.cfg", regs)
+        for suffix, image in zip(("long", "short", "vshort"), codes):
+            msa_double.write_hex(self.folder / f"{name}.{suffix}.hex", image, 3)
+        msa_double.write_hex(self.folder / f"{name}.expect.hex", expected, 8)
+        if mask is not None:
+            msa_double.write_hex(self.folder / f"{name}.led.hex", mask, 1)
+        self.manifest.append(f"{name} {kind} {ratios[1]:g} {ratios[2]:g} {cfg.width} {cfg.height}")
+        return codes
+
     def close(self):
         (self.folder / "scenes.txt").write_text("\n".join(self.manifest) + "\n")
 
@@ -302,6 +324,157 @@ def write_denoise(folder):
           f"ratio {residual / expected:.4f}")
 
 
+def triple_registers(width, height, ratio, ratio_vs, lfm=False, motion=True, clip=(0xE000, 0xF000, 1, 4),
+                     lean_level=0x8000):
+    regs = registers(width, height, ratio, motion=motion, clip=clip)
+    stagger_vs = min(8, max(1, (height - 1) // 4))
+    regs[0x004] |= 1 << 5 | int(lfm) << 6
+    regs[0x028] = min(24, height - 1 - stagger_vs)
+    regs[0x074] = lean_level
+    regs[0x0C0] = stagger_vs
+    regs[0x0C4] = RATIOS[ratio_vs]
+
+    # second noise model: the very-short mean against the normalized short mean, in long LSB
+    real_ratio = RATIOS[ratio] / 128.0
+    real_ratio_vs = RATIOS[ratio_vs] / 128.0
+    for channel in range(4):
+        regs[0x0D0 + 4 * channel] = int(round((real_ratio + real_ratio_vs) * NOISE_A * 256))
+        regs[0x0E0 + 4 * channel] = int(round((real_ratio ** 2 + real_ratio_vs ** 2) * NOISE_B))
+    return regs
+
+
+def clipped_borders(height, width, peak_long, peak_short):
+    """Blocks that clip the long alone and blocks that clip the short too, each touching a border."""
+    rows, cols = np.mgrid[0:height, 0:width]
+    image = 2500.0 + 150.0 * rows + 40.0 * cols
+    image = np.where((rows < height // 4) & (cols < width // 6), peak_long, image)
+    image = np.where((rows >= height // 3) & (rows < height // 2) & (cols >= width - 3), peak_short, image)
+    image = np.where((rows >= height - 2) & (cols >= width // 3) & (cols < width // 3 + 7), peak_long, image)
+    image = np.where((rows < 2) & (cols >= width // 2) & (cols < width // 2 + 9), peak_short, image)
+    image = np.where((cols < 3) & (rows >= height // 2) & (rows < height // 2 + 5), peak_short, image)
+    image = np.where((cols >= width - 4) & (rows >= height - 6), peak_long, image)
+    return image
+
+
+def moving_three(height, width, shift):
+    """The moving edges of the dual scenes, moved again by shift into the very short."""
+    long_image, short_image = moving_edges(height, width, shift)
+    return long_image, short_image, moving_edges(height, width, 2 * shift)[1]
+
+
+# LED timing in units of the long exposure: the long, short and very-short windows follow each other
+FRAME_PERIOD = 16.37
+
+
+def windows(ratio, ratio_vs):
+    short_start = 1.0
+    vshort_start = short_start + 1.0 / ratio
+    return ((0.0, 1.0), (short_start, 1.0 / ratio), (vshort_start, 1.0 / ratio_vs))
+
+
+def lit_fraction(start, length, period, duty, phase):
+    """Fraction of the window [start, start + length) in which a PWM source of the phase is on."""
+    times = start + length * (np.arange(4096) + 0.5) / 4096.0
+    return float(np.mean(np.mod(times - phase, period) < duty * period))
+
+
+class Led:
+    def __init__(self, row, col, radius, level, period, duty, phase):
+        self.row, self.col, self.radius = row, col, radius
+        self.level, self.period, self.duty, self.phase = level, period, duty, phase
+
+    def area(self, height, width):
+        rows, cols = np.mgrid[0:height, 0:width]
+        if self.radius == 0:
+            return (rows == self.row) & (cols == self.col)
+        return np.hypot(rows - self.row, cols - self.col) <= self.radius
+
+    def interior(self, height, width):
+        rows, cols = np.mgrid[0:height, 0:width]
+        return np.hypot(rows - self.row, cols - self.col) + 2.0 * np.sqrt(2.0) <= self.radius
+
+    def fractions(self, frame, ratio, ratio_vs, phase=None):
+        phase = self.phase + frame * FRAME_PERIOD if phase is None else phase
+        return [lit_fraction(start, length, self.period, self.duty, phase)
+                for start, length in windows(ratio, ratio_vs)]
+
+
+def led_sequence(out, stem, regs, background, leds, frames, phases=None, low_duty=False):
+    """Frames of PWM sources over a static background; each exposure sees the window average."""
+    cfg = msa_double.Config(regs)
+    height, width = background.shape
+    ratio, ratio_vs = cfg.ratio / 128.0, cfg.ratio_vs / 128.0
+    mask = np.zeros((height, width), dtype=np.int64)
+    for led in leds:
+        if led.radius == 0:
+            mask |= np.where(led.area(height, width), 2, 0)
+            for dr in (-2, 0, 2):
+                for dc in (-2, 0, 2):
+                    if (dr, dc) != (0, 0):
+                        mask[led.row + dr, led.col + dc] |= 4
+        else:
+            mask |= np.where(led.interior(height, width), 1, 0)
+        if low_duty:
+            ring = Led(led.row, led.col, led.radius + 2, 0.0, 1.0, 0.0, 0.0)
+            mask |= np.where(ring.area(height, width), 8, 0)
+    lit = []
+    for frame in range(frames):
+        radiance = [background.copy() for _ in range(3)]
+        seen = []
+        for led in leds:
+            phase = None if phases is None else phases[frame]
+            fractions = led.fractions(frame, ratio, ratio_vs, phase)
+            area = led.area(height, width)
+            for exposure in range(3):
+                radiance[exposure] = radiance[exposure] + np.where(area, led.level * fractions[exposure], 0.0)
+            seen.append("".join("LSV"[k] if fractions[k] > 0 else "-" for k in range(3)))
+        out.triple(f"{stem}_f{frame:02d}", "led", regs, radiance, mask)
+        lit.append(" ".join(seen))
+    print(f"{stem}: exposures that catch each source, by frame: " + ", ".join(lit))
+
+
+def write_triple(folder):
+    out = Writer(folder)
+    rng = np.random.default_rng(20261220)
+
+    # static, noise-free, across both transitions
+    for ratio, ratio_vs in ((1, 1), (1, 256), (16, 16), (16, 256), (256, 256)):
+        image = ramp(512, 8, 5.0, 6.0e6, 1, True)
+        out.triple(f"tramp_h_r{ratio}_vs{ratio_vs}", "static", triple_registers(512, 8, ratio, ratio_vs),
+                   (image, image, image))
+    image = ramp(64, 96, 20.0, 3.0e6, 0, True)
+    out.triple("tramp_v_r16_vs256", "static", triple_registers(64, 96, 16, 256), (image, image, image))
+    image = discs(64, 128, rng, (3.0e6, 2.0e5, 7.0e4, 6.2e4))
+    out.triple("tdiscs_r16_vs256", "static", triple_registers(128, 64, 16, 256), (image, image, image))
+    image = clipped_borders(32, 96, 2.0e5, 4.0e6)
+    out.triple("tborder_r16_vs256", "static", triple_registers(96, 32, 16, 256), (image, image, image))
+    image = clipped_borders(24, 64, 9.0e4, 9.0e4)
+    out.triple("tborder_r1_vs256", "static", triple_registers(64, 24, 1, 256), (image, image, image))
+
+    # moving edges
+    out.triple("tmoving_r16_vs256", "moving", triple_registers(128, 32, 16, 256), moving_three(32, 128, 4))
+    out.triple("tmoving_r16_vs16", "moving", triple_registers(128, 24, 16, 16), moving_three(24, 128, 3))
+
+    # PWM sources that each exposure catches or misses from frame to frame
+    background = ramp(128, 48, 1500.0, 9000.0, 1, False)
+    leds = [Led(12, 20, 6, 3.0e6, 0.8, 0.25, 0.1), Led(30, 60, 5, 4.0e5, 0.5, 0.1, 0.3),
+            Led(24, 100, 7, 6.0e6, 0.35, 0.2, 0.05), Led(8, 90, 0, 2.0e6, 0.7, 0.3, 0.2),
+            Led(40, 30, 0, 2.5e6, 0.9, 0.15, 0.6), Led(38, 110, 0, 1.5e6, 0.45, 0.3, 0.4)]
+    for lfm in (False, True):
+        regs = triple_registers(128, 48, 16, 256, lfm=lfm)
+        led_sequence(out, f"led_r16_vs256_lfm{int(lfm)}", regs, background, leds, 8)
+    regs = registers(128, 48, 16)
+    regs[0x004] |= 1 << 6
+    led_sequence(out, "led_dual_r16_lfm1", regs, background, leds, 8)
+
+    # 5% duty source: the long averages it below CLIP_LO, the short catches and clips, the very short misses
+    background = ramp(64, 24, 1500.0, 4000.0, 1, False)
+    regs = triple_registers(64, 24, 8, 64, lfm=True)
+    led_sequence(out, "led_duty5_r8", regs, background, [Led(12, 30, 6, 8.0e5, 2.5, 0.05, 0.0)], 4,
+                 phases=[0.97, 0.9775, 0.985, 0.9925], low_duty=True)
+    out.close()
+
+
 def write_main(folder):
     check_ref_segments(ref_segments())
     out = Writer(folder)
@@ -348,6 +521,7 @@ def write_main(folder):
     out.close()
 
     write_denoise(Path(folder) / "denoise")
+    write_triple(Path(folder) / "triple")
 
 
 def write_unit(folder):
