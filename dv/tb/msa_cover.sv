@@ -12,7 +12,6 @@
   final $display("cover %s %0d", `"name`", name``_hits);
 
 `define MSA_CORE tb.u_dut.u_core
-`define MSA_ORDER tb.u_dut.u_core.u_stagger.u_order
 `define MSA_DEC tb.u_dut.u_core.u_lbuf.g_plane[0].u_plane.u_window.g_row[1].u_dec
 `define MSA_TRACK tb.u_dut.u_refdma.u_track
 `define MSA_RD tb.u_dut.u_refdma.u_rd
@@ -35,22 +34,6 @@ module msa_cover;
 
   assign clk   = tb.aclk;
   assign rst_n = `MSA_CORE.core_rst_n === 1'b1;
-
-  // stagger and ratio
-  logic short_row_0;
-  logic merge_pixel;
-
-  assign short_row_0 = `MSA_ORDER.counted && `MSA_ORDER.legal &&
-      !`MSA_ORDER.is_long && `MSA_ORDER.short_count_q == '0;
-
-  assign merge_pixel = `MSA_CORE.u_sat.in_valid && !`MSA_CORE.u_sat.win.meta.linear &&
-      !`MSA_CORE.u_sat.win.meta.fill;
-
-  `MSA_COVER(stagger_1, short_row_0 && `MSA_ORDER.stagger_q == 6'd1)
-  `MSA_COVER(stagger_17, short_row_0 && `MSA_ORDER.stagger_q == 6'd17)
-  `MSA_COVER(stagger_32, short_row_0 && `MSA_ORDER.stagger_q == 6'd32)
-  `MSA_COVER(ratio_1, merge_pixel && `MSA_CORE.cfg_pipe.ratio == RATIO_ONE)
-  `MSA_COVER(ratio_256, merge_pixel && `MSA_CORE.cfg_pipe.ratio == RATIO_MAX)
 
   // decode of the long centre row
   logic dec_entered;
@@ -79,52 +62,10 @@ module msa_cover;
   `MSA_COVER(dec_code_0, `MSA_DEC.in_valid && `MSA_DEC.code == '0)
   `MSA_COVER(dec_code_4095, `MSA_DEC.in_valid && `MSA_DEC.code == CODE_MAX)
 
-  // clip ramp and borders
-  logic clip_out;
-  logic clip_high;
-  logic clip_low;
-  logic clip_by_neighbour;
-  logic clip_last_row;
-  logic clip_last_col;
-
-  assign clip_out = `MSA_CORE.u_sat.valid_q[5] && !`MSA_CORE.u_sat.s6_meta.fill;
-  assign clip_high = `MSA_CORE.u_sat.s6_at_high;
-  assign clip_low = `MSA_CORE.u_sat.s6_at_low;
-  assign clip_by_neighbour = clip_out && clip_high &&
-      `MSA_CORE.u_sat.s6_long < `MSA_CORE.u_sat.clip_hi_q;
-  assign clip_last_row = `MSA_CORE.u_sat.s6_meta.row == `MSA_CORE.cfg_pipe.height - 1'b1;
-  assign clip_last_col = `MSA_CORE.u_sat.s6_meta.col == `MSA_CORE.cfg_pipe.width - 1'b1;
-
-  `MSA_COVER(clip_below, clip_out && clip_low && !clip_high)
-  `MSA_COVER(clip_ramp, clip_out && !clip_low && !clip_high)
-  `MSA_COVER(clip_above, clip_out && clip_high)
-  `MSA_COVER(clip_border_top, clip_by_neighbour && `MSA_CORE.u_sat.s6_meta.row == '0)
-  `MSA_COVER(clip_border_bottom, clip_by_neighbour && clip_last_row)
-  `MSA_COVER(clip_border_left, clip_by_neighbour && `MSA_CORE.u_sat.s6_meta.col == '0)
-  `MSA_COVER(clip_border_right, clip_by_neighbour && clip_last_col)
-
-  // motion confidence and short weight
-  logic blend_merge;
-  logic weight_merge;
-
-  assign blend_merge = `MSA_CORE.u_blend.in_valid && `MSA_CORE.cfg_pipe.motion_en &&
-      !`MSA_CORE.u_blend.sat.meta.linear && !`MSA_CORE.u_blend.sat.meta.fill;
-  assign weight_merge = `MSA_CORE.u_blend.valid_q[1] && !`MSA_CORE.u_blend.s2_meta.linear &&
-      !`MSA_CORE.u_blend.s2_meta.fill;
-
-  `MSA_COVER(motion_0, blend_merge && `MSA_CORE.u_blend.confidence == '0)
-  `MSA_COVER(motion_63, blend_merge && `MSA_CORE.u_blend.confidence == CONFIDENCE_MAX)
-  `MSA_COVER(weight_0, weight_merge && `MSA_CORE.u_blend.weight_short == '0)
-  `MSA_COVER(weight_full, weight_merge && `MSA_CORE.u_blend.weight_short == FULL_WEIGHT)
-
   // line errors
   `MSA_COVER(line_truncated, `MSA_CORE.events.trunc_line)
   `MSA_COVER(line_over_long, `MSA_CORE.events.long_line)
   `MSA_COVER(line_missing_tail, `MSA_CORE.events.gap_err)
-  `MSA_COVER(line_missing_at_sof, `MSA_ORDER.early_sof)
-  `MSA_COVER(line_extra, `MSA_ORDER.extra_row)
-  `MSA_COVER(order_short_for_long, `MSA_ORDER.order_err && !`MSA_ORDER.is_long)
-  `MSA_COVER(order_long_for_short, `MSA_ORDER.order_err && `MSA_ORDER.is_long)
   `MSA_COVER(overflow, `MSA_CORE.events.overflow)
 
   // secded in each memory
@@ -133,6 +74,22 @@ module msa_cover;
   `MSA_COVER(lbuf_long_ecc_single, |`MSA_CORE.u_lbuf.read_corrected[0])
   `MSA_COVER(lbuf_long_ecc_double, |`MSA_CORE.u_lbuf.read_uncorrectable[0])
   `MSA_COVER(lbuf_short_ecc_single, |`MSA_CORE.u_lbuf.read_corrected[1])
+  `MSA_COVER(lbuf_vshort_ecc_single, `MSA_CORE.u_lbuf.inject_ack_vs_single)
+  `MSA_COVER(lbuf_vshort_ecc_double, `MSA_CORE.u_lbuf.inject_ack_vs_double)
+
+  // stage-2 terms of the beat at the output port, from the testbench (tb_top_triple.svh)
+  logic stage2_beat;
+
+  assign stage2_beat = tb.cover_terms_valid && tb.cover_triple;
+
+  `MSA_COVER(stage2_motion_0, stage2_beat && tb.cover_terms.weight != 0 && tb.cover_terms.confidence2 == 0)
+  `MSA_COVER(stage2_motion_63, stage2_beat && tb.cover_terms.confidence2 == 63)
+  `MSA_COVER(stage2_weight_0, stage2_beat && tb.cover_terms.weight != 0 && tb.cover_terms.weight2 == 0)
+  `MSA_COVER(stage2_weight_full, stage2_beat && tb.cover_terms.weight2 == 256)
+  `MSA_COVER(flicker_stage1, tb.cover_terms_valid && tb.cover_terms.flicker)
+  `MSA_COVER(flicker_stage2, stage2_beat && tb.cover_terms.flicker2)
+  `MSA_COVER(floor_stage1, tb.cover_terms_valid && tb.cover_terms.floor_raised)
+  `MSA_COVER(floor_stage2, stage2_beat && tb.cover_terms.floor2_raised)
 
   // output fifo
   `MSA_COVER(out_fifo_full, tb.u_dut.u_out.full && !tb.u_dut.m_axis_tready)
@@ -281,8 +238,159 @@ module msa_cover;
 
 endmodule
 
+// line order, bound to msa_stagger_order and read through its ports alone
+module msa_cover_order
+  import msa_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 frame_start,
+    input logic                 frame_enable,
+    input logic                 frame_triple,
+    input logic [MSA_ROW_W-1:0] frame_height,
+    input logic [5:0]           frame_stagger,
+    input logic [3:0]           frame_stagger_vs,
+    input logic                 line_start,
+    input logic [1:0]           line_exposure,
+    input logic                 linear,
+    input logic                 early_sof,
+    input logic                 extra_row,
+    input logic                 order_err,
+    input logic                 gap_err,
+    input logic                 dual_enter
+);
+  // line starts of each exposure since the start of frame, and the exposure of the latest line
+  int unsigned starts[4];
+  logic [1:0] exposure_q;
+  logic [1:0] exposure;
+
+  assign exposure = line_start ? line_exposure : exposure_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starts <= '{default: 0};
+      exposure_q <= '0;
+    end else if (frame_start) begin
+      starts <= '{default: 0};
+      exposure_q <= '0;
+    end else if (line_start) begin
+      starts[line_exposure] <= starts[line_exposure] + 1;
+      exposure_q <= line_exposure;
+    end
+  end
+
+  logic short_row_0;
+  logic vshort_row_0;
+  logic in_head;
+  logic in_middle;
+  logic in_short_tail;
+  logic in_vshort_tail;
+
+  assign short_row_0 = frame_enable && line_start && line_exposure == MSA_EXP_SHORT && !linear &&
+      starts[MSA_EXP_SHORT] == 0;
+  assign vshort_row_0 = frame_enable && frame_triple && line_start && line_exposure == MSA_EXP_VSHORT && !linear &&
+      starts[MSA_EXP_VSHORT] == 0;
+  assign in_head = starts[MSA_EXP_LONG] < 32'(frame_stagger);
+  assign in_middle = !in_head && starts[MSA_EXP_LONG] < 32'(frame_height);
+  assign in_short_tail = starts[MSA_EXP_LONG] >= 32'(frame_height) && starts[MSA_EXP_SHORT] < 32'(frame_height);
+  assign in_vshort_tail = starts[MSA_EXP_SHORT] >= 32'(frame_height);
+
+  `MSA_COVER(stagger_1, short_row_0 && frame_stagger == 6'd1)
+  `MSA_COVER(stagger_17, short_row_0 && frame_stagger == 6'd17)
+  `MSA_COVER(stagger_32, short_row_0 && frame_stagger == 6'd32)
+  `MSA_COVER(stagger_vs_1, vshort_row_0 && frame_stagger_vs == 4'd1)
+  `MSA_COVER(stagger_vs_8, vshort_row_0 && frame_stagger_vs == 4'd8)
+  `MSA_COVER(delay_32, vshort_row_0 && 7'(frame_stagger) + 7'(frame_stagger_vs) == 7'd32)
+
+  `MSA_COVER(line_missing_at_sof, early_sof)
+  `MSA_COVER(line_extra, extra_row)
+  `MSA_COVER(order_short_for_long, order_err && exposure == MSA_EXP_SHORT)
+  `MSA_COVER(order_long_for_short, order_err && exposure == MSA_EXP_LONG)
+  `MSA_COVER(order_exposure_3, order_err && exposure == MSA_EXP_ILLEGAL)
+  `MSA_COVER(dual_fallback, dual_enter)
+
+  // a line lost in each part of the triple order
+  `MSA_COVER(triple_lost_in_head, frame_triple && order_err && in_head)
+  `MSA_COVER(triple_lost_in_middle, frame_triple && order_err && in_middle)
+  `MSA_COVER(triple_lost_in_short_tail, frame_triple && order_err && in_short_tail)
+  `MSA_COVER(triple_lost_in_vshort_tail, frame_triple && gap_err && in_vshort_tail)
+endmodule
+
+// clip weights and ratios at the output of msa_sat
+module msa_cover_sat
+  import msa_pkg::*;
+(
+    input logic     clk,
+    input logic     rst_n,
+    input msa_cfg_t cfg_pipe,
+    input logic     out_valid,
+    input msa_sat_t sat
+);
+  localparam msa_weight_t FULL_WEIGHT = msa_weight_t'(256);
+  localparam logic [15:0] RATIO_ONE = 16'h0080;
+  localparam logic [15:0] RATIO_MAX = 16'h8000;
+
+  logic merge_pixel;
+  logic triple_pixel;
+  logic clip_by_neighbour;
+  logic last_row;
+  logic last_col;
+
+  assign merge_pixel = out_valid && !sat.meta.linear && !sat.meta.fill;
+  assign triple_pixel = merge_pixel && sat.meta.triple;
+  assign clip_by_neighbour = out_valid && !sat.meta.fill && sat.clipped && sat.long_px < cfg_pipe.clip_hi;
+  assign last_row = sat.meta.row == cfg_pipe.height - 1'b1;
+  assign last_col = sat.meta.col == cfg_pipe.width - 1'b1;
+
+  `MSA_COVER(ratio_1, merge_pixel && cfg_pipe.ratio == RATIO_ONE)
+  `MSA_COVER(ratio_256, merge_pixel && cfg_pipe.ratio == RATIO_MAX)
+  `MSA_COVER(ratio_vs_at_ratio, triple_pixel && cfg_pipe.ratio_vs == cfg_pipe.ratio)
+  `MSA_COVER(ratio_vs_256, triple_pixel && cfg_pipe.ratio_vs == RATIO_MAX)
+
+  `MSA_COVER(clip_below, out_valid && !sat.meta.fill && sat.clip_weight == '0)
+  `MSA_COVER(clip_ramp, out_valid && !sat.meta.fill && sat.clip_weight != '0 && sat.clip_weight != FULL_WEIGHT)
+  `MSA_COVER(clip_above, out_valid && !sat.meta.fill && sat.clip_weight == FULL_WEIGHT)
+  `MSA_COVER(clip_border_top, clip_by_neighbour && sat.meta.row == '0)
+  `MSA_COVER(clip_border_bottom, clip_by_neighbour && last_row)
+  `MSA_COVER(clip_border_left, clip_by_neighbour && sat.meta.col == '0)
+  `MSA_COVER(clip_border_right, clip_by_neighbour && last_col)
+
+  `MSA_COVER(short_clip_below, triple_pixel && sat.short_clip_weight == '0)
+  `MSA_COVER(short_clip_ramp, triple_pixel && sat.short_clip_weight != '0 && sat.short_clip_weight != FULL_WEIGHT)
+  `MSA_COVER(short_clip_above, triple_pixel && sat.short_clip_weight == FULL_WEIGHT)
+endmodule
+
+// motion confidence, flicker and the short weight at msa_blend
+module msa_cover_blend
+  import msa_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input msa_cfg_t    cfg_pipe,
+    input logic        in_valid,
+    input msa_sat_t    sat,
+    input msa_motion_t motion,
+    input logic        out_valid,
+    input msa_merged_t merged,
+    input msa_weight_t weight
+);
+  localparam msa_weight_t FULL_WEIGHT = msa_weight_t'(256);
+  localparam msa_conf_t CONFIDENCE_MAX = msa_conf_t'(63);
+
+  logic blend_merge;
+  logic weight_merge;
+
+  assign blend_merge = in_valid && cfg_pipe.motion_en && !sat.meta.linear && !sat.meta.fill;
+  assign weight_merge = out_valid && !merged.meta.linear && !merged.meta.fill;
+
+  `MSA_COVER(motion_0, blend_merge && motion.confidence == '0)
+  `MSA_COVER(motion_63, blend_merge && motion.confidence == CONFIDENCE_MAX)
+  `MSA_COVER(flicker_in_blend, blend_merge && motion.flicker)
+  `MSA_COVER(weight_0, weight_merge && weight == '0)
+  `MSA_COVER(weight_full, weight_merge && weight == FULL_WEIGHT)
+endmodule
+
 `undef MSA_CORE
-`undef MSA_ORDER
 `undef MSA_DEC
 `undef MSA_TRACK
 `undef MSA_RD

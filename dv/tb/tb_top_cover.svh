@@ -1,6 +1,44 @@
-// the cover points read internal nets, which a netlist does not keep
+// The cover points read internal nets, which a netlist does not keep. The merge and the line
+// order are read through the ports of their units, bound by module name.
 `ifndef MSA_TB_NETLIST
 msa_cover u_cover ();
+
+bind msa_stagger_order msa_cover_order u_cover_order (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .frame_start     (frame_start),
+    .frame_enable    (frame_enable),
+    .frame_triple    (frame_triple),
+    .frame_height    (frame_height),
+    .frame_stagger   (frame_stagger),
+    .frame_stagger_vs(frame_stagger_vs),
+    .line_start      (line_start),
+    .line_exposure   (line_exposure),
+    .linear          (linear),
+    .early_sof       (early_sof),
+    .extra_row       (extra_row),
+    .order_err       (order_err),
+    .gap_err         (gap_err),
+    .dual_enter      (dual_enter)
+);
+bind msa_sat msa_cover_sat u_cover_sat (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .cfg_pipe (cfg_pipe),
+    .out_valid(out_valid),
+    .sat      (sat)
+);
+bind msa_blend msa_cover_blend u_cover_blend (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .cfg_pipe (cfg_pipe),
+    .in_valid (in_valid),
+    .sat      (sat),
+    .motion   (motion),
+    .out_valid(out_valid),
+    .merged   (merged),
+    .weight   (weight)
+);
 `endif
 
 function automatic bit is_cover_test(string name);

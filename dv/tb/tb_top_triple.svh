@@ -22,12 +22,14 @@ typedef struct {
   bit flicker;
   int weight;
   bit floor;
+  bit floor_raised;
   longint stage1;
   int clip2;
   int confidence2;
   bit flicker2;
   int weight2;
   bit floor2;
+  bit floor2_raised;
   longint value;
   int combined;
 } triple_terms_t;
@@ -106,7 +108,8 @@ function automatic triple_terms_t triple_terms(msa_frame f, int row, int col);
   t.flicker = cfg.lfm && t.mean_short_norm < t.mean_long && t.confidence >= (cfg.lfm_min == 0 ? 1 : int'(cfg.lfm_min));
   t.weight = triple_lean(t.clip, t.confidence, t.mean_long >= longint'(cfg.lean_level) && !t.flicker);
   t.floor = t.flicker && t.long_px >= int'(cfg.clip_hi);
-  short_floor = (t.floor && t.short_norm < longint'(cfg.clip_hi)) ? longint'(cfg.clip_hi) : t.short_norm;
+  t.floor_raised = t.floor && t.short_norm < longint'(cfg.clip_hi);
+  short_floor = t.floor_raised ? longint'(cfg.clip_hi) : t.short_norm;
   t.stage1 = (longint'(256 - t.weight) * t.long_px + longint'(t.weight) * short_floor + 128) >> 8;
   t.value = t.stage1;
   t.combined = t.weight;
@@ -129,7 +132,8 @@ function automatic triple_terms_t triple_terms(msa_frame f, int row, int col);
   vshort_floor = t.vshort_norm;
   if (t.floor2) begin
     longint level = (longint'(cfg.clip_hi) * longint'(cfg.ratio) + 64) >> 7;
-    if (level > vshort_floor) vshort_floor = level;
+    t.floor2_raised = level > vshort_floor;
+    if (t.floor2_raised) vshort_floor = level;
   end
   t.value = (longint'(256 - t.weight2) * t.stage1 + longint'(t.weight2) * vshort_floor + 128) >> 8;
   t.combined = 256 - (((256 - t.weight) * (256 - t.weight2)) >> 8);
@@ -959,8 +963,8 @@ task automatic test_triple_cover();
   foreach (frames[i])
     for (int p = 0; p < frames[i].width * frames[i].height; p++) begin
       triple_terms_t t = triple_terms(frames[i], p / frames[i].width, p % frames[i].width);
-      counts[0] += t.floor;
-      counts[1] += t.floor2;
+      counts[0] += t.floor_raised;
+      counts[1] += t.floor2_raised;
       counts[2] += t.flicker;
       counts[3] += t.flicker2;
       counts[4] += (t.weight2 == 256);
