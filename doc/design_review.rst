@@ -186,6 +186,54 @@ A second reading of the plan found the cases below, each of which held for the p
        the scaled registers and as moving with the plain ones), ``top_*_motion_edge``,
        ``motion_*``.
 
+Three exposures
+===============
+
+The architecture of the third exposure and of LED-flicker mitigation was reviewed in the same way.
+Rows 23 to 27 are the three-exposure cases of that review, where they are rows 15 to 19. That
+review graded no severity for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 32 26
+
+   * - #
+     - failing case
+     - fix
+     - test or run
+   * - 23
+     - LFM on, a one-pixel LED that the long clips and the short misses. The floor raised the
+       neighbours of the LED, whose clip weight comes from the LED alone.
+     - The floor applies only where the longer exposure's own centre is at or above CLIP_HI
+       (interface "Merge" and "Stage 2").
+     - ``top_*_triple_lfm_neighbours`` (dual and triple frames)
+   * - 24
+     - Triple frame, LFM on, RATIO 8, a 5% duty LED that the long averages below CLIP_LO, that
+       the short catches and clips and that the very short misses. The output must equal L in
+       every frame.
+     - A flagged pixel leans to the long at every level, and w2 is 0 wherever w1 is 0
+       (interface "Short weight and lean" and "Stage 2").
+     - ``top_*_triple_lfm_duty``
+   * - 25
+     - Triple, then dual, then triple. The very-short histogram of the triple frame, read during
+       the dual frame, must equal the model, the dual frame's bank must read as invalid, and no
+       SRAM may be accessed in blanking.
+     - The very-short update path stops outside triple frames, VS_VALID is kept per bank, and a
+       read of an invalid bank returns zero without an SRAM access (interface "Statistics").
+     - ``top_*_triple_vs_hist``
+   * - 26
+     - A dual frame fed three exposures loses a short line in the tail, and a forced linear frame
+       fed two exposures loses a long line. Both must raise a gap error and go bad without a
+       mispaired row.
+     - Discarded lines do not restart the line-gap watchdog (interface "Line-gap watchdog").
+     - ``top_*_triple_gap_kept_dual``, ``top_*_triple_gap_kept_linear``
+   * - 27
+     - A commit of STAGGER 30 with STAGGER_VS 8 must raise CFG_ERR and run with STAGGER_VS 2 as a
+       good frame.
+     - The triple commit limits STAGGER_VS to ``min(32, HEIGHT - 1) - STAGGER`` (interface
+       "Configuration sets").
+     - ``top_*_triple_clamp``
+
 Found in verification
 =====================
 

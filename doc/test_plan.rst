@@ -25,6 +25,61 @@ Invariants
    * - a static radiance ramp stays monotone in the form of interface "Monotone ramp"
      - ``top_front_ramp`` at ratios 1, 16 and 256, ``model_self_test``
 
+Three exposures and LED flicker
+===============================
+
+These tests run triple frames, and dual frames with ``CTRL.LFM`` set, against the bit-exact model
+like every other top-level test. Their own checks rest on a second, independent evaluation of the
+merge formulas of the specification (``triple_terms`` in the testbench), and the accuracy and LED
+scenes are written at test time by ``dv/scripts/msa_scenes.py`` into ``build/scenes/triple`` with
+the double-precision model of ``dv/scripts/msa_double.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - tests
+   * - 3840 wide at STAGGER 24 and STAGGER_VS 8, sink ready 95%: no ready clock without a pixel
+       inside a row, no input beat lost, output equal to the model
+     - ``top_*_triple_throughput``, ``top_front_triple_tnr_throughput`` (filter on, read and write
+       latency 50 to 1,000 clocks)
+   * - merge accuracy of the noise-free static triple scenes: 99.9% of pixels within 1 LSB or
+       2^-12 of the double model, and every pixel outside printed
+     - ``top_front_triple_accuracy``
+   * - zero clock enables and SRAM accesses of every instance whose path contains ``stage2``,
+       ``vshort`` or ``plane[2]`` in dual and linear frames that are sent very-short lines,
+       activity of those instances in triple frames, and nothing in blanking
+     - ``top_*_triple_power``
+   * - each output row from long, short and very-short row r exactly once, at (STAGGER,
+       STAGGER_VS) of (1, 1), (24, 8), (13, 3) and (4, 8), with all three exposures weighted in
+       most pixels
+     - ``top_*_triple_pairing``
+   * - a clipped long pixel gives Sn (or the stage-2 merge of Sn) and a clipped short pixel gives
+       VSn, with clipped blocks of each kind on every border
+     - ``top_*_triple_clip``
+   * - a static unclipped pixel with no motion equals L in triple and dual frames, with LFM on and
+       off, and LFM changes no pixel of a static scene without LEDs
+     - ``top_*_triple_static``
+   * - a static ramp through both transitions stays within the bound of interface "Monotone
+       ramp" (the sum of both bounds where the transitions overlap) at RATIO 1, 16 and 256 with
+       RATIO_VS equal to RATIO and 256
+     - ``top_front_triple_ramp``
+   * - LED scene with LFM on: no interior LED pixel that the long saw lit leaves below
+       min(L, CLIP_HI) less 1 LSB or 2^-12. With LFM off the same scene must show dark LED
+       pixels, and their count is printed
+     - ``top_*_triple_lfm_led``
+   * - the same-colour neighbours of a one-pixel LED that the long clips and the short misses
+       keep their own short value, in dual and triple frames
+     - ``top_*_triple_lfm_neighbours``
+   * - triple, LFM on, RATIO 8, a 5% duty LED averaged below CLIP_LO and LEAN_LEVEL by the long,
+       caught and clipped by the short and missed by the very short: the output equals L in
+       every frame
+     - ``top_*_triple_lfm_duty``
+
+The interior of an LED disc is the set of pixels whose nine same-colour taps all lie on the disc.
+The LED check takes the long exposure's decoded centre as the true radiance, because it is the
+exposure that saw the LED lit, and a clipped long stands for any radiance at or above CLIP_HI.
+
 Corner cases
 ============
 
@@ -138,8 +193,14 @@ Temporal filter and reference DMA
 Cover points
 ============
 
-The cover points are ``cover property`` statements in ``dv/tb/msa_cover.sv``, a module that the
-top-level testbench instantiates and that reads the design's state by hierarchical reference. Each
+The cover points are ``cover property`` statements in ``dv/tb/msa_cover.sv``. The module
+``msa_cover``, which the top-level testbench instantiates, reads the design's state by
+hierarchical reference. The points of the line order, the clip weights and the short weight sit in
+modules bound by name to ``msa_stagger_order``, ``msa_sat`` and ``msa_blend`` and read only their
+ports. The stage-2 terms (m2, w2, the flags and the floors) are at no port of the merge units, so
+those points read the terms that the testbench computes for the pixel of each accepted output beat.
+The testbench drives them only when the beat carries the value it computed, and the frame is also
+compared with the model. Each
 point stands on its own source line, because Verilator merges the counts of one line. At the end of
 a run every point prints its count (``cover NAME COUNT``), since the simulator reports no cover
 statistics of its own, and ``make coverage`` reads the same points from Verilator's data. Points of
@@ -159,6 +220,44 @@ the output encoder only in the companion build. Every point must be hit by the c
    * - ``ratio_1``, ``ratio_256``
      - a merging pixel normalized with a committed RATIO of 0x0080 and 0x8000
      - ``top_*_ratio_edges``
+   * - ``stagger_vs_1``, ``stagger_vs_8``, ``delay_32``
+     - very-short row 0 of a triple frame at STAGGER_VS 1 and 8, and at STAGGER + STAGGER_VS = 32
+     - ``top_*_triple_cover``, ``top_*_triple_pairing``, ``top_*_triple_stagger_vs``
+   * - ``ratio_vs_at_ratio``, ``ratio_vs_256``
+     - a triple pixel with RATIO_VS equal to RATIO and equal to 0x8000
+     - ``top_*_triple_cover``
+   * - ``short_clip_below``, ``short_clip_ramp``, ``short_clip_above``
+     - c2 of a triple pixel at 0, inside the ramp and at 256
+     - ``top_*_triple_cover``
+   * - ``stage2_motion_0``, ``stage2_motion_63``
+     - m2 of 0 (where w1 is not 0) and 63 at the output
+     - ``top_*_triple_cover``
+   * - ``stage2_weight_0``, ``stage2_weight_full``
+     - w2 of 0 (where w1 is not 0) and 256 at the output
+     - ``top_*_triple_cover``
+   * - ``flicker_in_blend``, ``flicker_stage1``, ``flicker_stage2``
+     - the stage-1 flag at the input of ``msa_blend``, and the flag of each stage at the output
+     - ``top_*_triple_cover``
+   * - ``floor_stage1``, ``floor_stage2``
+     - the clip floor of each stage raising its input (Sn below CLIP_HI, VSn below F2)
+     - ``top_*_triple_cover``
+   * - ``dual_fallback``
+     - a triple frame falling back to dual
+     - ``top_*_triple_fallback``
+   * - ``order_exposure_3``
+     - an order error on a line with exposure id 3
+     - ``top_*_triple_id3``
+   * - ``triple_lost_in_head``, ``triple_lost_in_middle``, ``triple_lost_in_short_tail``,
+       ``triple_lost_in_vshort_tail``
+     - an order error in the long-only head, in the interleaved middle and in the tail of short and
+       very-short lines, and a line-gap error in the very-short-only tail of a triple frame, each
+       placed by the line starts of each exposure since the start of frame
+     - ``top_*_triple_drop_head``, ``top_*_triple_drop_mid``, ``top_*_triple_drop_tail``,
+       ``top_*_triple_drop_vs_tail``
+   * - ``lbuf_vshort_ecc_single``, ``lbuf_vshort_ecc_double``
+     - a single and a double error injected into a very-short line buffer word
+       (``inject_ack_vs_single`` and ``inject_ack_vs_double`` of ``msa_lbuf``)
+     - ``top_*_triple_ecc_lbuf``
    * - ``dec_segment_0`` to ``dec_segment_15``
      - the segment chosen by the long centre-row decoder with a table of 16 segments
      - ``top_*_cover_pwl``
@@ -175,7 +274,7 @@ the output encoder only in the companion build. Every point must be hit by the c
      - the segment chosen by the reference encoder with a table of 16 segments
      - ``top_front_cover_pwl``
    * - ``clip_below``, ``clip_ramp``, ``clip_above``
-     - the 3x3 long maximum at or below T_lo, between the thresholds, and at or above T_hi
+     - a clip weight c of 0, inside the ramp, and 256
      - ``top_*_basic``
    * - ``clip_border_top``, ``clip_border_bottom``, ``clip_border_left``, ``clip_border_right``
      - a pixel in the first or last row or column with c = 256 from a neighbour, while its own long value is below T_hi
@@ -255,7 +354,10 @@ the output encoder only in the companion build. Every point must be hit by the c
 
 The short half of the line buffers has no point for a double error, because it cannot take one
 by injection. The line buffers write the long and the short word of a column in one clock, and an
-armed double error always goes to the long word. The design has no reset of the statistics of
+armed double error always goes to the long word. The very-short words of the stagger buffer have no
+point of their own, because no port of the contract tells which exposure a corrected stagger word
+belongs to. ``top_*_triple_ecc_stagger`` checks those errors through the counters and the ERROR
+flags of the output instead. The design has no reset of the statistics of
 their own, so the statistics reset is covered as a core reset while a window read waits. Note that
 a short weight of 256 comes only from a clipped pixel, because the lean adds
 ``((256 - c) x m) >> 6`` with m at most 63.
