@@ -179,17 +179,19 @@ endfunction
 
 // release 1.1 registers on top of apply_reg, which knows the release 1.0 map
 function automatic void triple_apply_reg(ref msa_cfg_t cfg, int unsigned addr, logic [31:0] data);
-  apply_reg(cfg, addr, data);
   if (addr >= 32'h0D0 && addr < 32'h0E0) cfg.mot2_a[(addr-32'h0D0)/4] = data[23:0];
   else if (addr >= 32'h0E0 && addr < 32'h0F0) cfg.mot2_b[(addr-32'h0E0)/4] = data;
   else begin
     case (addr)
-      32'h004: {cfg.lfm, cfg.triple} = data[6:5];
+      32'h004: begin
+        apply_reg(cfg, addr, data);
+        {cfg.lfm, cfg.triple} = data[6:5];
+      end
       32'h0C0: cfg.stagger_vs = data[3:0];
       32'h0C4: cfg.ratio_vs = data[15:0];
       32'h0C8: cfg.lean_level2 = data[23:0];
       32'h0CC: cfg.lfm_min = data[5:0];
-      default: ;
+      default: apply_reg(cfg, addr, data);
     endcase
   end
 endfunction
