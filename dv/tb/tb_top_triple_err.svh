@@ -1,11 +1,681 @@
 // three-exposure error tests
 
+localparam logic [2:0] KEEP_LONG = 3'b001;
+localparam logic [2:0] KEEP_DUAL = 3'b011;
+localparam logic [2:0] KEEP_TRIPLE = 3'b111;
+
+function automatic msa_cfg_t triple_cfg(int width, int height, int stagger, int stagger_vs);
+  msa_cfg_t cfg = base_cfg(width, height, stagger);
+  cfg.triple = 1;
+  cfg.stagger_vs = 4'(stagger_vs);
+  cfg.ratio_vs = 16'h4000;
+  for (int ch = 0; ch < 4; ch++) begin
+    cfg.mot2_a[ch] = 24'h00_2200;
+    cfg.mot2_b[ch] = 32'd4000;
+  end
+  return cfg;
+endfunction
+
+// lines rebuilt after the sensor's exposures or its very-short delay were changed
+function automatic void rebuild_lines(msa_frame f, bit send_vshort, int sensor_stagger_vs = -1,
+                                      bit single_exposure = 0);
+  f.send_vshort = send_vshort;
+  if (sensor_stagger_vs > 0) f.sensor_stagger_vs = sensor_stagger_vs;
+  build_lines(f, slot_for(f.width), 4, single_exposure);
+endfunction
+
+function automatic void line_starts(msa_frame f, ref longint starts[$]);
+  longint clock = 0;
+  starts.delete();
+  foreach (f.lines[i]) begin
+    clock += f.lines[i].gap;
+    starts.push_back(clock);
+    clock += f.lines[i].beats;
+  end
+endfunction
+
+// longest time from one kept line start to the next, over the lines of the exposures in keep
+function automatic longint widest_kept_gap(msa_frame f, logic [2:0] keep);
+  longint starts[$];
+  longint last = -1;
+  longint widest = 0;
+  line_starts(f, starts);
+  foreach (f.lines[i]) begin
+    int exposure = line_exposure(f.lines[i]);
+    if (exposure == 3 || !keep[exposure]) continue;
+    if (last >= 0 && starts[i] - last > widest) widest = starts[i] - last;
+    last = starts[i];
+  end
+  return widest;
+endfunction
+
+// Set the watchdog limit from the clean frame's widest kept gap, and make sure that the lost line
+// opens a gap beyond it, so the gap error comes before the line that would take the lost row.
+function automatic int gap_limit(msa_frame clean, logic [2:0] keep);
+  return int'(widest_kept_gap(clean, keep)) + slot_for(clean.width) / 4;
+endfunction
+
+function automatic void check_gap_opened(msa_frame faulty, logic [2:0] keep, int limit);
+  longint widest = widest_kept_gap(faulty, keep);
+  $display("%s: widest kept gap %0d clocks, LINE_GAP_MAX %0d", faulty.name, widest, limit);
+  tb_check(widest > limit + 16, $sformatf("%s: the lost line opens a gap of %0d clocks, not beyond %0d", faulty.name,
+                                          widest, limit));
+endfunction
+
+// every error event and the two fallbacks
+localparam logic [31:0] FALLBACK_EVENTS = 32'h0000_C000;
+
+task automatic triple_run(msa_frame frames[$], bit clear = 1);
+  if (clear) begin
+    clear_counters();
+    clear_events();
+  end
+  run_and_check(frames);
+endtask
+
+// one bad frame and a good triple frame after it
+task automatic triple_fault_then_good(msa_frame bad, msa_counter_e counter, msa_event_e ev,
+                                      logic [31:0] clear_mask);
+  msa_frame frames[$];
+  frames.push_back(bad);
+  frames.push_back(make_frame({bad.name, "_next"}, triple_cfg(64, 24, 3, 2), SCENE_NATURAL));
+  triple_run(frames);
+  expect_counter(counter, 1, 1);
+  expect_counter(MSA_CNT_BAD_FRAME, 1, 1);
+  expect_counter(MSA_CNT_FRAME, 1, 1);
+  expect_events(event_bit(ev) | event_bit(MSA_EV_FRAME_BAD), clear_mask);
+endtask
+
+// lost lines, one per part of the triple order
+
+task automatic test_triple_drop_head();
+  msa_frame f = make_frame("drop_head", triple_cfg(64, 32, 8, 4), SCENE_ROW_UNIQUE);
+  sink_ready_permille = 950;
+  f.drop_line(0, 3);
+  f.expect_kind = EXPECT_BAD;
+  triple_fault_then_good(f, MSA_CNT_ORDER, MSA_EV_ORDER_ERR, event_bit(MSA_EV_GAP_ERR) | FALLBACK_EVENTS);
+endtask
+
+task automatic test_triple_drop_mid();
+  msa_frame short_lost = make_frame("drop_mid_short", triple_cfg(64, 32, 8, 4), SCENE_ROW_UNIQUE);
+  msa_frame vshort_lost = make_frame("drop_mid_vshort", triple_cfg(64, 32, 8, 4), SCENE_ROW_UNIQUE);
+  msa_frame long_lost = make_frame("drop_mid_long", triple_cfg(64, 32, 8, 4), SCENE_ROW_UNIQUE);
+  sink_ready_permille = 950;
+  short_lost.drop_line(1, 9);
+  short_lost.expect_kind = EXPECT_BAD;
+  triple_fault_then_good(short_lost, MSA_CNT_ORDER, MSA_EV_ORDER_ERR, event_bit(MSA_EV_GAP_ERR) | FALLBACK_EVENTS);
+  vshort_lost.drop_line(2, 5);
+  vshort_lost.expect_kind = EXPECT_BAD;
+  triple_fault_then_good(vshort_lost, MSA_CNT_ORDER, MSA_EV_ORDER_ERR, event_bit(MSA_EV_GAP_ERR) | FALLBACK_EVENTS);
+  long_lost.drop_line(0, 20);
+  long_lost.expect_kind = EXPECT_BAD;
+  triple_fault_then_good(long_lost, MSA_CNT_ORDER, MSA_EV_ORDER_ERR, event_bit(MSA_EV_GAP_ERR) | FALLBACK_EVENTS);
+endtask
+
+// line time H + 1 carries VS(H + 1 - D) and S(H + 1 - S) only
+task automatic test_triple_drop_tail();
+  msa_frame f = make_frame("drop_tail_short", triple_cfg(64, 32, 8, 4), SCENE_ROW_UNIQUE);
+  sink_ready_permille = 950;
+  f.drop_line(1, 32 + 1 - 8);
+  f.expect_kind = EXPECT_BAD;
+  triple_fault_then_good(f, MSA_CNT_ORDER, MSA_EV_ORDER_ERR, event_bit(MSA_EV_GAP_ERR) | FALLBACK_EVENTS);
+endtask
+
+// a lost line of the very-short-only tail leaves a legal prefix, so only the watchdog sees it
+task automatic test_triple_drop_vs_tail();
+  msa_cfg_t cfg = triple_cfg(64, 32, 8, 4);
+  msa_frame probe = make_frame("probe", cfg, SCENE_FLAT);
+  msa_frame frames[$];
+  msa_frame bad;
+  int limit = gap_limit(probe, KEEP_TRIPLE);
+  sink_ready_permille = 950;
+  cfg.line_gap_max = 20'(limit);
+  frames.push_back(make_frame("vs_tail_clean", cfg, SCENE_ROW_UNIQUE));
+  bad = make_frame("drop_vs_tail", cfg, SCENE_ROW_UNIQUE);
+  bad.drop_line(2, 32 - 2);
+  check_gap_opened(bad, KEEP_TRIPLE, limit);
+  bad.expect_kind = EXPECT_BAD;
+  frames.push_back(bad);
+  frames.push_back(make_frame("vs_tail_next", cfg, SCENE_NATURAL));
+  triple_run(frames);
+  expect_counter(MSA_CNT_GAP, 1, 1);
+  expect_counter(MSA_CNT_ORDER, 0, 0);
+  expect_counter(MSA_CNT_BAD_FRAME, 1, 1);
+  expect_counter(MSA_CNT_FRAME, 2, 2);
+  expect_events(event_bit(MSA_EV_GAP_ERR) | event_bit(MSA_EV_FRAME_BAD),
+                event_bit(MSA_EV_ORDER_ERR) | event_bit(MSA_EV_SOF_ERR) | FALLBACK_EVENTS);
+endtask
+
+// exposure id 3 in a triple, a dual and a forced linear frame
+task automatic test_triple_id3();
+  msa_frame frames[$];
+  msa_frame triple = make_frame("id3_triple", triple_cfg(64, 24, 4, 3), SCENE_ROW_UNIQUE);
+  msa_cfg_t dual_cfg = base_cfg(64, 24, 4);
+  msa_cfg_t linear_cfg = base_cfg(64, 24, 4);
+  msa_frame dual;
+  msa_frame linear;
+  linear_cfg.linear_force = 1;
+  dual = make_frame("id3_dual", dual_cfg, SCENE_ROW_UNIQUE);
+  linear = make_frame("id3_linear", linear_cfg, SCENE_ROW_UNIQUE);
+  sink_ready_permille = 950;
+  insert_id3_line(triple, triple.find_line(0, 14), 5);
+  insert_id3_line(dual, dual.find_line(1, 9), 9);
+  insert_id3_line(linear, linear.find_line(0, 11), 11);
+  frames = '{triple, dual, linear};
+  foreach (frames[i]) frames[i].expect_kind = EXPECT_BAD;
+  frames.push_back(make_frame("id3_next", triple_cfg(64, 24, 4, 3), SCENE_NATURAL));
+  triple_run(frames);
+  expect_counter(MSA_CNT_ORDER, 3, 3);
+  expect_counter(MSA_CNT_BAD_FRAME, 3, 3);
+  expect_counter(MSA_CNT_FRAME, 1, 1);
+  expect_counter(MSA_CNT_GAP, 0, 0);
+  expect_events(event_bit(MSA_EV_ORDER_ERR) | event_bit(MSA_EV_FRAME_BAD), FALLBACK_EVENTS);
+endtask
+
+// Very-short lines of a dual frame are dropped at the input. The frame is sent twice, with and
+// without them and with the same long and short timing, so every SRAM must count the same.
+task automatic test_triple_vs_in_dual();
+  msa_cfg_t cfg = base_cfg(64, 24, 5);
+  msa_frame with_vshort;
+  msa_frame without;
+  msa_frame frames[$];
+  longint unsigned counts[2][$];
+  int compared = 0;
+  sink_ready_permille = 1000;
+  cfg.stagger_vs = 4'd3;
+  with_vshort = make_frame("dual_fed_vs", cfg, SCENE_NATURAL);
+  rebuild_lines(with_vshort, 1);
+  without = new("dual_plain", cfg);
+  without.long_px = with_vshort.long_px;
+  without.short_px = with_vshort.short_px;
+  without.vshort_px = with_vshort.vshort_px;
+  without.lines = with_vshort.lines;
+  without.vblank = with_vshort.vblank;
+  for (int row = 0; row < without.height; row++) without.drop_line(2, row);
+  tb_check(without.lines.size() == 2 * without.height, "the plain frame still has very-short lines");
+  frames = '{without, with_vshort};
+  foreach (frames[i]) frames[i].predict(FRONT);
+  clear_counters();
+  clear_events();
+  write_cfg(cfg);
+  foreach (frames[i]) begin
+    power_clear_window();
+    power_in_window = 1;
+    u_sensor.send_frame_then_blank(frames[i]);
+    drain(frames[i].width * frames[i].height, 2000);
+    power_in_window = 0;
+    foreach (power_name[k]) counts[i].push_back(power_window[k]);
+  end
+  void'(check_output(frames, FRONT));
+  foreach (power_name[k]) begin
+    if (contains(power_name[k], "stage2") || contains(power_name[k], "vshort") || contains(power_name[k], "plane[2]"))
+      tb_check(counts[1][k] == 0, $sformatf("%s counted %0d in a dual frame fed very-short lines", power_name[k],
+                                            counts[1][k]));
+    if (power_kind[k] == POWER_CLK_GATE) continue;
+    compared++;
+    tb_check(counts[0][k] == counts[1][k], $sformatf("%s: %0d accesses with very-short lines, %0d without",
+                                                     power_name[k], counts[1][k], counts[0][k]));
+  end
+  tb_check(compared != 0, "no SRAM monitor is bound");
+  expect_counter(MSA_CNT_FRAME, 2, 2);
+  expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
+  expect_counter(MSA_CNT_ORDER, 0, 0);
+  expect_events(event_bit(MSA_EV_FRAME_DONE), ERROR_EVENTS | FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD));
+endtask
+
+// mode changes
+
+task automatic test_triple_mode_seq();
+  msa_frame frames[$];
+  msa_cfg_t linear = base_cfg(48, 20, 6);
+  sink_ready_permille = 950;
+  linear.linear_force = 1;
+  frames.push_back(make_frame("seq_triple0", triple_cfg(64, 28, 5, 3), SCENE_NATURAL));
+  frames.push_back(make_frame("seq_dual", base_cfg(64, 24, 9), SCENE_NATURAL));
+  frames.push_back(make_frame("seq_linear", linear, SCENE_NATURAL));
+  frames.push_back(make_frame("seq_triple1", triple_cfg(56, 30, 2, 8), SCENE_RANDOM));
+  foreach (frames[i]) frames[i].vblank = 8;
+  triple_run(frames);
+  expect_counter(MSA_CNT_FRAME, 4, 4);
+  expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
+  expect_events(event_bit(MSA_EV_FRAME_DONE), ERROR_EVENTS | FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD));
+endtask
+
+// a triple frame fed two exposures runs dual; fed the long exposure alone it runs linear
+task automatic test_triple_fallback();
+  msa_frame two = make_frame("fed_two", triple_cfg(64, 28, 6, 4), SCENE_NATURAL);
+  msa_frame one = make_frame("fed_one", triple_cfg(64, 28, 6, 4), SCENE_NATURAL);
+  msa_frame after = make_frame("after_fallback", triple_cfg(64, 28, 6, 4), SCENE_NATURAL);
+  msa_frame frames[$];
+  sink_ready_permille = 950;
+  rebuild_lines(two, 0);
+  two.triple = 0;
+  rebuild_lines(one, 0, -1, 1);
+  one.triple = 0;
+  one.linear = 1;
+  frames = '{two};
+  triple_run(frames);
+  expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
+  expect_counter(MSA_CNT_ORDER, 0, 0);
+  expect_events(event_bit(MSA_EV_DUAL), event_bit(MSA_EV_LINEAR) | ERROR_EVENTS | event_bit(MSA_EV_FRAME_BAD));
+  frames = '{one};
+  triple_run(frames);
+  expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
+  expect_counter(MSA_CNT_ORDER, 0, 0);
+  expect_events(event_bit(MSA_EV_LINEAR), event_bit(MSA_EV_DUAL) | ERROR_EVENTS | event_bit(MSA_EV_FRAME_BAD));
+  frames = '{after};
+  triple_run(frames);
+  expect_counter(MSA_CNT_FRAME, 1, 1);
+  expect_events(event_bit(MSA_EV_FRAME_DONE), FALLBACK_EVENTS | ERROR_EVENTS | event_bit(MSA_EV_FRAME_BAD));
+endtask
+
+// D = 32 with the shortest and the longest very-short delay
+task automatic test_triple_stagger_vs();
+  msa_frame frames[$];
+  sink_ready_permille = 950;
+  frames.push_back(make_frame("delay32_vs1", triple_cfg(64, 40, 31, 1), SCENE_NATURAL));
+  frames.push_back(make_frame("delay32_vs8", triple_cfg(64, 40, 24, 8), SCENE_NATURAL));
+  triple_run(frames);
+  expect_counter(MSA_CNT_FRAME, 2, 2);
+  expect_counter(MSA_CNT_CFG, 0, 0);
+  expect_events(event_bit(MSA_EV_FRAME_DONE), ERROR_EVENTS | FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD));
+endtask
+
+// STAGGER 30 leaves room for two very-short lines of delay
+task automatic test_triple_clamp();
+  msa_frame f = make_frame("clamp_vs8", triple_cfg(64, 40, 30, 8), SCENE_NATURAL);
+  msa_frame frames[$];
+  sink_ready_permille = 950;
+  rebuild_lines(f, 1, 2);
+  frames = '{f};
+  triple_run(frames);
+  expect_counter(MSA_CNT_FRAME, 1, 1);
+  expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
+  expect_counter(MSA_CNT_CFG, 1, 1);
+  expect_events(event_bit(MSA_EV_CFG_ERR) | event_bit(MSA_EV_FRAME_DONE),
+                (ERROR_EVENTS & ~event_bit(MSA_EV_CFG_ERR)) | FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD));
+  u_apb.read_expect(MSA_REG_STAGGER_VS, 32'd8);
+endtask
+
+// STAGGER 32 leaves none, so the frame is committed as a dual frame and raises no fallback
+task automatic test_triple_clamp_dual();
+  msa_frame f = make_frame("clamp_s32", triple_cfg(64, 40, 32, 4), SCENE_NATURAL);
+  msa_frame frames[$];
+  sink_ready_permille = 950;
+  rebuild_lines(f, 0);
+  f.triple = 0;
+  frames = '{f};
+  triple_run(frames);
+  expect_counter(MSA_CNT_FRAME, 1, 1);
+  expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
+  expect_counter(MSA_CNT_CFG, 1, 1);
+  expect_events(event_bit(MSA_EV_CFG_ERR) | event_bit(MSA_EV_FRAME_DONE),
+                (ERROR_EVENTS & ~event_bit(MSA_EV_CFG_ERR)) | FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD));
+endtask
+
+// very-short histogram across triple, dual and triple frames
+
+typedef int unsigned triple_hist_t[256];
+
+function automatic void vshort_histogram(msa_frame f, output triple_hist_t hist);
+  foreach (hist[b]) hist[b] = 0;
+  for (int row = 0; row < f.height; row++)
+    for (int col = 0; col < f.width; col++) begin
+      logic [1:0] ch = msa_model_channel(f.cfg, row, col);
+      msa_lin_t lin = msa_model_decode(f.cfg, f.vshort_px[row*f.width+col], ch);
+      hist[int'(msa_model_log2q4(48'(lin)))]++;
+    end
+endfunction
+
+task automatic check_vshort_bank(string step, logic [31:0] valid_word, triple_hist_t expected);
+  int mismatches = 0;
+  u_apb.read_expect(MSA_REG_STATS_BASE + 13'h0A00, valid_word);
+  for (int bin = 0; bin < 256; bin++) begin
+    logic [31:0] data;
+    read_vshort_bin(bin, data);
+    if (data !== 32'(expected[bin])) begin
+      mismatches++;
+      if (mismatches <= 8) tb_error($sformatf("%s: very-short bin %0d reads %0d, expected %0d", step, bin, data,
+                                              expected[bin]));
+    end
+  end
+  checks++;
+  $display("%s: 256 very-short bins read, %0d differ", step, mismatches);
+endtask
+
+task automatic test_triple_vs_hist();
+  msa_cfg_t triple = triple_cfg(64, 40, 6, 3);
+  msa_cfg_t dual = base_cfg(64, 40, 6);
+  msa_frame frames[$];
+  triple_hist_t first_hist;
+  triple_hist_t zero_hist;
+  longint expected_beats = 0;
+  sink_ready_permille = 950;
+  triple.stats_en = 1;
+  dual.stats_en = 1;
+  frames.push_back(make_frame("hist_triple0", triple, SCENE_NATURAL));
+  frames.push_back(make_frame("hist_dual", dual, SCENE_NATURAL));
+  frames.push_back(make_frame("hist_triple1", triple, SCENE_NATURAL));
+  vshort_histogram(frames[0], first_hist);
+  foreach (zero_hist[b]) zero_hist[b] = 0;
+  foreach (frames[i]) begin
+    frames[i].predict(FRONT);
+    power_sizes.push_back(frames[i].width * frames[i].height);
+  end
+  clear_counters();
+  write_cfg(frames[0].pending);
+  foreach (frames[i]) begin
+    longint unsigned sofs = in_sof_count;
+    fork
+      u_sensor.send_frame(frames[i]);
+      begin
+        while (in_sof_count == sofs) @(posedge aclk);
+        repeat (4) @(posedge aclk);
+        if (i + 1 < frames.size()) write_cfg(frames[i+1].pending);
+        if (i == 1) check_vshort_bank("triple bank read in the dual frame", 32'h3, first_hist);
+        if (i == 2) check_vshort_bank("dual bank read in the triple frame", 32'h1, zero_hist);
+      end
+    join
+    // the next frame starts in blanking, once this one has left
+    expected_beats += frames[i].width * frames[i].height;
+    drain(expected_beats, 3000);
+  end
+  void'(check_output(frames, FRONT));
+  expect_counter(MSA_CNT_FRAME, 3, 3);
+  expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
+  power_report("after the histogram frames");
+  tb_check(power_name.size() != 0, "no power monitor is bound");
+  foreach (power_name[k]) begin
+    if (power_kind[k] == POWER_CLK_GATE) continue;
+    tb_check(power_blank[k] == 0, $sformatf("%s accessed %0d times in blanking", power_name[k], power_blank[k]));
+    tb_check(power_blank_awake[k] == 0, $sformatf("%s awake for %0d clocks in blanking", power_name[k],
+                                                  power_blank_awake[k]));
+  end
+endtask
+
+// a lost kept line among discarded lines of another exposure
+
+task automatic gap_kept(msa_cfg_t cfg, bit send_vshort, int lost_exposure, int lost_row, logic [2:0] keep,
+                        string name);
+  msa_frame probe = make_frame("probe", cfg, SCENE_FLAT);
+  msa_frame frames[$];
+  msa_frame bad;
+  int limit;
+  rebuild_lines(probe, send_vshort);
+  limit = gap_limit(probe, keep);
+  cfg.line_gap_max = 20'(limit);
+  frames.push_back(make_frame({name, "_clean"}, cfg, SCENE_ROW_UNIQUE));
+  bad = make_frame(name, cfg, SCENE_ROW_UNIQUE);
+  frames.push_back(bad);
+  frames.push_back(make_frame({name, "_next"}, cfg, SCENE_NATURAL));
+  foreach (frames[i]) rebuild_lines(frames[i], send_vshort);
+  bad.drop_line(lost_exposure, lost_row);
+  check_gap_opened(bad, keep, limit);
+  bad.expect_kind = EXPECT_BAD;
+  triple_run(frames);
+  expect_counter(MSA_CNT_GAP, 1, 1);
+  expect_counter(MSA_CNT_ORDER, 0, 0);
+  expect_counter(MSA_CNT_BAD_FRAME, 1, 1);
+  expect_counter(MSA_CNT_FRAME, 2, 2);
+  expect_events(event_bit(MSA_EV_GAP_ERR) | event_bit(MSA_EV_FRAME_BAD),
+                event_bit(MSA_EV_ORDER_ERR) | event_bit(MSA_EV_SOF_ERR) | FALLBACK_EVENTS);
+endtask
+
+// a dual frame fed three exposures loses a short line of its short-only tail
+task automatic test_triple_gap_kept_dual();
+  msa_cfg_t cfg = base_cfg(64, 32, 8);
+  sink_ready_permille = 950;
+  cfg.stagger_vs = 4'd5;
+  gap_kept(cfg, 1, 1, 32 - 3, KEEP_DUAL, "kept_dual");
+endtask
+
+// a forced linear frame fed two exposures loses a long line of its interleaved middle
+task automatic test_triple_gap_kept_linear();
+  msa_cfg_t cfg = base_cfg(64, 32, 8);
+  sink_ready_permille = 950;
+  cfg.linear_force = 1;
+  cfg.triple = 1;
+  gap_kept(cfg, 0, 0, 17, KEEP_LONG, "kept_linear");
+endtask
+
+// ECC errors
+
+// an uncorrectable word of very-short row 0, pixels 0 to 7, lies among the taps of these pixels
+function automatic void mark_first_word(msa_frame f);
+  for (int row = 0; row <= 2; row += 2)
+    for (int col = 0; col < 10; col++) f.error_mask[row*f.width+col] = 1;
+endfunction
+
+task automatic expect_ecc(string name, int stg_sec, int stg_ded, int lbuf_sec, int lbuf_ded);
+  msa_counter_e counters[4] = '{MSA_CNT_STG_SEC, MSA_CNT_STG_DED, MSA_CNT_LBUF_SEC, MSA_CNT_LBUF_DED};
+  int expected[4];
+  logic [31:0] set_mask = 0;
+  logic [31:0] clear_mask = 0;
+  expected = '{stg_sec, stg_ded, lbuf_sec, lbuf_ded};
+  foreach (counters[k]) begin
+    int unsigned count;
+    read_counter(counters[k], count);
+    $display("%s: counter %s = %0d", name, counters[k].name(), count);
+    tb_check(count == expected[k], $sformatf("%s: counter %s is %0d, expected %0d", name, counters[k].name(), count,
+                                             expected[k]));
+  end
+  if (stg_sec + lbuf_sec != 0) set_mask |= event_bit(MSA_EV_ECC_SEC);
+  else clear_mask |= event_bit(MSA_EV_ECC_SEC);
+  if (stg_ded + lbuf_ded != 0) set_mask |= event_bit(MSA_EV_ECC_DED);
+  else clear_mask |= event_bit(MSA_EV_ECC_DED);
+  expect_events(set_mask | event_bit(MSA_EV_FRAME_DONE), clear_mask | event_bit(MSA_EV_FRAME_BAD));
+  u_apb.read_expect(MSA_REG_ECC_INJECT, 32'h0);
+endtask
+
+// Line buffer errors, armed before the frame. Each very-short line buffer word is read by two
+// head rows, so it is counted twice. With both bits armed the double error takes word 0 and the
+// single error word 1.
+task automatic test_triple_ecc_lbuf();
+  logic [31:0] bits[3] = '{32'h10, 32'h20, 32'h30};
+  sink_ready_permille = 950;
+  for (int n = 0; n < 3; n++) begin
+    msa_frame frames[$];
+    msa_frame f = make_frame($sformatf("lbuf_vs_ecc%0d", n), triple_cfg(64, 16, 3, 2), SCENE_NATURAL);
+    write_cfg(f.pending);
+    clear_counters();
+    clear_events();
+    u_apb.write(MSA_REG_ECC_INJECT, bits[n]);
+    f.predict(FRONT);
+    if (n != 0) mark_first_word(f);
+    frames.push_back(f);
+    send_frames(frames, 0);
+    drain(f.width * f.height, 2000);
+    void'(check_output(frames, FRONT));
+    case (n)
+      0: expect_ecc(f.name, 0, 0, 2, 0);
+      1: expect_ecc(f.name, 0, 0, 0, 2);
+      default: expect_ecc(f.name, 0, 0, 2, 2);
+    endcase
+  end
+endtask
+
+// Stagger buffer errors on the first word of very-short row 0. The bit is armed in a widened gap
+// before that line, once the long line before it has been written.
+task automatic test_triple_ecc_stagger();
+  sink_ready_permille = 950;
+  for (int n = 0; n < 2; n++) begin
+    msa_frame frames[$];
+    msa_frame f = make_frame($sformatf("stg_vs_ecc%0d", n), triple_cfg(64, 16, 3, 2), SCENE_NATURAL);
+    int first_vshort = f.find_line(2, 0);
+    int unsigned base;
+    bit armed_in_gap;
+    f.lines[first_vshort].gap += 300;
+    write_cfg(f.pending);
+    clear_counters();
+    clear_events();
+    f.predict(FRONT);
+    if (n == 1) mark_first_word(f);
+    frames.push_back(f);
+    base = u_sensor.lines_sent;
+    fork
+      u_sensor.send_frame_then_blank(f);
+      begin
+        while (u_sensor.lines_sent < base + first_vshort) @(posedge aclk);
+        repeat (f.lines[first_vshort-1].beats + 40) @(posedge aclk);
+        u_apb.write(MSA_REG_ECC_INJECT, n == 0 ? 32'h1 : 32'h2);
+        armed_in_gap = (u_sensor.lines_sent == base + first_vshort) && !s_tvalid;
+        tb_check(armed_in_gap, $sformatf("%s: the error was not armed in the gap before very-short row 0", f.name));
+      end
+    join
+    drain(f.width * f.height, 2000);
+    void'(check_output(frames, FRONT));
+    if (n == 0) expect_ecc(f.name, 1, 0, 0, 0);
+    else expect_ecc(f.name, 0, 1, 0, 0);
+  end
+endtask
+
+// resets in the middle of a triple frame
+
+task automatic test_triple_reset_core();
+  msa_cfg_t cfg = triple_cfg(64, 28, 6, 3);
+  msa_frame cut = make_frame("cut_by_core_reset", cfg, SCENE_NATURAL);
+  msa_frame after = make_frame("after_core_reset", cfg, SCENE_NATURAL);
+  msa_frame frames[$];
+  int keep_lines = cut.lines.size() / 2;
+  int unsigned base;
+  longint unsigned lost_before;
+  sink_ready_permille = 950;
+  while (cut.lines.size() > keep_lines) void'(cut.lines.pop_back());
+  cut.vblank = 0;
+  cut.expect_kind = EXPECT_CUT;
+  after.lines[0].gap = 0;
+  frames = '{cut, after};
+  foreach (frames[i]) frames[i].predict(FRONT);
+  clear_counters();
+  write_cfg(cfg);
+  base = u_sensor.lines_sent;
+  fork
+    u_sensor.send_frame(cut);
+    begin
+      while (u_sensor.lines_sent < base + keep_lines - 2) @(posedge aclk);
+      aresetn <= 1'b0;
+      repeat (5) @(posedge aclk);
+      u_apb.expect_error(0, MSA_REG_STATUS);
+    end
+  join
+  repeat (4) @(posedge aclk);
+  tb_check(s_tready === 1'b0, "TREADY high while aresetn is asserted");
+  lost_before = in_lost;
+
+  // the release takes two edges, and both accesses fall in the first clock after it
+  aresetn <= 1'b1;
+  fork
+    begin
+      @(posedge aclk);
+      u_sensor.send_frame_then_blank(after);
+    end
+    begin
+      logic [31:0] data;
+      bit slverr;
+      repeat (2) @(posedge aclk);
+      u_apb.transfer(0, MSA_REG_STATUS, 0, 0, data, slverr, 1);
+      tb_check(!slverr, "STATUS read in the first clock after aresetn was released ended with PSLVERR");
+    end
+  join
+  tb_check(in_lost == lost_before, $sformatf("%0d beats of the frame after the core reset were lost",
+                                             in_lost - lost_before));
+  drain(after.width * after.height, 3000);
+  void'(check_output(frames, FRONT));
+  expect_counter(MSA_CNT_FRAME, 1, 1);
+endtask
+
+task automatic test_triple_reset_apb();
+  msa_cfg_t cfg = triple_cfg(64, 28, 6, 3);
+  msa_frame running = make_frame("running_on_presetn", cfg, SCENE_NATURAL);
+  msa_frame after = make_frame("after_apb_reset", triple_cfg(64, 24, 4, 5), SCENE_NATURAL);
+  msa_frame frames[$];
+  int unsigned base;
+  sink_ready_permille = 950;
+  frames = '{running, after};
+  foreach (frames[i]) frames[i].predict(FRONT);
+  write_cfg(cfg);
+  clear_events();
+  base = u_sensor.lines_sent;
+  fork
+    u_sensor.send_frame_then_blank(running);
+    begin
+      logic [31:0] data;
+      bit slverr;
+      bit beat_after;
+      int unsigned started;
+      while (u_sensor.lines_sent < base + running.lines.size() / 2) @(posedge aclk);
+      presetn <= 1'b0;
+      repeat (8) @(posedge aclk);
+      // release two beats into a line, so the line still runs when the reset ends
+      started = u_sensor.lines_sent;
+      while (u_sensor.lines_sent == started) @(posedge aclk);
+      repeat (2) @(posedge aclk);
+      presetn <= 1'b1;
+      fork
+        begin
+          repeat (2) @(posedge aclk);
+          #1 beat_after = s_tvalid;
+        end
+        u_apb.transfer(0, MSA_REG_CTRL, 0, 0, data, slverr, 1);
+      join
+      tb_check(beat_after, "no stream beat in the first clock after presetn was released");
+      tb_check(!slverr && data === 32'h0,
+               $sformatf("CTRL read in the first clock after presetn rose: %08h, PSLVERR %0d", data, slverr));
+    end
+  join
+  drain(running.width * running.height, 3000);
+  tb_check(in_lost == 0, $sformatf("%0d input beats lost", in_lost));
+
+  // reset values of the release 1.1 registers
+  u_apb.read_expect(MSA_REG_STAGGER_VS, 32'd8);
+  u_apb.read_expect(MSA_REG_RATIO_VS, 32'h8000);
+  u_apb.read_expect(MSA_REG_LEAN_LEVEL2, 32'h80_0000);
+  u_apb.read_expect(MSA_REG_LFM, 32'd16);
+  u_apb.read_expect(MSA_REG_ECC_INJECT, 32'h0);
+  for (int ch = 0; ch < 4; ch++) begin
+    u_apb.read_expect(MSA_REG_MOT2_A0 + 13'(4 * ch), 32'h0);
+    u_apb.read_expect(MSA_REG_MOT2_B0 + 13'(4 * ch), 32'h0);
+  end
+  expect_events(event_bit(MSA_EV_FRAME_DONE), ERROR_EVENTS | FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD));
+  u_apb.read_expect(MSA_REG_CNT0 + 13'(4 * MSA_CNT_FRAME), 32'd1);
+
+  write_cfg(after.pending);
+  u_sensor.send_frame_then_blank(after);
+  drain(after.width * after.height, 3000);
+  void'(check_output(frames, FRONT));
+endtask
+
 task automatic run_triple_err_test(string name);
   case (name)
+    "triple_drop_head": fork test_triple_drop_head(); join
+    "triple_drop_mid": fork test_triple_drop_mid(); join
+    "triple_drop_tail": fork test_triple_drop_tail(); join
+    "triple_drop_vs_tail": fork test_triple_drop_vs_tail(); join
+    "triple_id3": fork test_triple_id3(); join
+    "triple_vs_in_dual": fork test_triple_vs_in_dual(); join
+    "triple_mode_seq": fork test_triple_mode_seq(); join
+    "triple_fallback": fork test_triple_fallback(); join
+    "triple_stagger_vs": fork test_triple_stagger_vs(); join
+    "triple_clamp": fork test_triple_clamp(); join
+    "triple_clamp_dual": fork test_triple_clamp_dual(); join
+    "triple_vs_hist": fork test_triple_vs_hist(); join
+    "triple_gap_kept_dual": fork test_triple_gap_kept_dual(); join
+    "triple_gap_kept_linear": fork test_triple_gap_kept_linear(); join
+    "triple_ecc_lbuf": fork test_triple_ecc_lbuf(); join
+    "triple_ecc_stagger": fork test_triple_ecc_stagger(); join
+    "triple_reset_core": fork test_triple_reset_core(); join
+    "triple_reset_apb": fork test_triple_reset_apb(); join
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
 
 function automatic bit is_triple_err_test(string name);
-  return 0;
+  case (name)
+    "triple_drop_head", "triple_drop_mid", "triple_drop_tail", "triple_drop_vs_tail", "triple_id3",
+    "triple_vs_in_dual", "triple_mode_seq", "triple_fallback", "triple_stagger_vs", "triple_clamp",
+    "triple_clamp_dual", "triple_vs_hist", "triple_gap_kept_dual", "triple_gap_kept_linear", "triple_ecc_lbuf",
+    "triple_ecc_stagger", "triple_reset_core", "triple_reset_apb":
+      return 1;
+    default: return 0;
+  endcase
 endfunction
