@@ -315,22 +315,21 @@ endtask
 
 // very-short histogram across triple, dual and triple frames
 
-typedef int unsigned triple_hist_t[256];
+typedef longint triple_hist_t[MSA_MODEL_HIST_BINS];
 
 function automatic void vshort_histogram(msa_frame f, output triple_hist_t hist);
-  foreach (hist[b]) hist[b] = 0;
-  for (int row = 0; row < f.height; row++)
-    for (int col = 0; col < f.width; col++) begin
-      logic [1:0] ch = msa_model_channel(f.cfg, row, col);
-      msa_lin_t lin = msa_model_decode(f.cfg, f.vshort_px[row*f.width+col], ch);
-      hist[int'(msa_model_log2q4(48'(lin)))]++;
-    end
+  longint hist_long[MSA_MODEL_HIST_BINS];
+  longint hist_short[MSA_MODEL_HIST_BINS];
+  longint zone_long[MSA_MODEL_ZONES];
+  longint zone_short[MSA_MODEL_ZONES];
+  msa_model_stats3(f.cfg, f.linear, f.triple, f.long_px, f.short_px, f.vshort_px, hist_long, hist_short, hist,
+                   zone_long, zone_short);
 endfunction
 
 task automatic check_vshort_bank(string step, logic [31:0] valid_word, triple_hist_t expected);
   int mismatches = 0;
   u_apb.read_expect(MSA_REG_STATS_BASE + 13'h0A00, valid_word);
-  for (int bin = 0; bin < 256; bin++) begin
+  for (int bin = 0; bin < MSA_MODEL_HIST_BINS; bin++) begin
     logic [31:0] data;
     read_vshort_bin(bin, data);
     if (data !== 32'(expected[bin])) begin
