@@ -62,6 +62,19 @@ function automatic void check_gap_opened(msa_frame faulty, logic [2:0] keep, int
                                           widest, limit));
 endfunction
 
+// the model's line checks must read each case as the test does
+function automatic void check_model_order(msa_frame f, msa_model_mode_e mode, bit order_error, bit linear_event = 0,
+                                          bit dual_event = 0);
+  int exposures[$];
+  msa_model_order_t result;
+  foreach (f.lines[i]) exposures.push_back(line_exposure(f.lines[i]));
+  result = msa_model_order(f.cfg, exposures);
+  tb_check(result.mode == mode && result.order_error == order_error && result.linear_event == linear_event &&
+           result.dual_event == dual_event,
+           $sformatf("%s: the model's line checks give mode %s, order error %0d, LINEAR %0d, DUAL %0d", f.name,
+                     result.mode.name(), result.order_error, result.linear_event, result.dual_event));
+endfunction
+
 // every error event and the two fallbacks
 localparam logic [31:0] FALLBACK_EVENTS = 32'h0000_C000;
 
@@ -93,23 +106,23 @@ task automatic test_triple_drop_head();
   sink_ready_permille = 950;
   f.drop_line(0, 3);
   f.expect_kind = EXPECT_BAD;
+  check_model_order(f, MSA_MODEL_TRIPLE, 1);
   triple_fault_then_good(f, MSA_CNT_ORDER, MSA_EV_ORDER_ERR, event_bit(MSA_EV_GAP_ERR) | FALLBACK_EVENTS);
 endtask
 
 task automatic test_triple_drop_mid();
-  msa_frame short_lost = make_frame("drop_mid_short", triple_cfg(64, 32, 8, 4), SCENE_ROW_UNIQUE);
-  msa_frame vshort_lost = make_frame("drop_mid_vshort", triple_cfg(64, 32, 8, 4), SCENE_ROW_UNIQUE);
-  msa_frame long_lost = make_frame("drop_mid_long", triple_cfg(64, 32, 8, 4), SCENE_ROW_UNIQUE);
+  msa_frame lost[3];
+  int rows[3] = '{20, 9, 5};
   sink_ready_permille = 950;
-  short_lost.drop_line(1, 9);
-  short_lost.expect_kind = EXPECT_BAD;
-  triple_fault_then_good(short_lost, MSA_CNT_ORDER, MSA_EV_ORDER_ERR, event_bit(MSA_EV_GAP_ERR) | FALLBACK_EVENTS);
-  vshort_lost.drop_line(2, 5);
-  vshort_lost.expect_kind = EXPECT_BAD;
-  triple_fault_then_good(vshort_lost, MSA_CNT_ORDER, MSA_EV_ORDER_ERR, event_bit(MSA_EV_GAP_ERR) | FALLBACK_EVENTS);
-  long_lost.drop_line(0, 20);
-  long_lost.expect_kind = EXPECT_BAD;
-  triple_fault_then_good(long_lost, MSA_CNT_ORDER, MSA_EV_ORDER_ERR, event_bit(MSA_EV_GAP_ERR) | FALLBACK_EVENTS);
+  foreach (lost[exposure]) begin
+    lost[exposure] = make_frame($sformatf("drop_mid_%s", exposure_prefix(exposure)), triple_cfg(64, 32, 8, 4),
+                                SCENE_ROW_UNIQUE);
+    lost[exposure].drop_line(exposure, rows[exposure]);
+    lost[exposure].expect_kind = EXPECT_BAD;
+    check_model_order(lost[exposure], MSA_MODEL_TRIPLE, 1);
+  end
+  foreach (lost[exposure])
+    triple_fault_then_good(lost[exposure], MSA_CNT_ORDER, MSA_EV_ORDER_ERR, event_bit(MSA_EV_GAP_ERR) | FALLBACK_EVENTS);
 endtask
 
 // line time H + 1 carries VS(H + 1 - D) and S(H + 1 - S) only
@@ -118,6 +131,7 @@ task automatic test_triple_drop_tail();
   sink_ready_permille = 950;
   f.drop_line(1, 32 + 1 - 8);
   f.expect_kind = EXPECT_BAD;
+  check_model_order(f, MSA_MODEL_TRIPLE, 1);
   triple_fault_then_good(f, MSA_CNT_ORDER, MSA_EV_ORDER_ERR, event_bit(MSA_EV_GAP_ERR) | FALLBACK_EVENTS);
 endtask
 
@@ -134,6 +148,7 @@ task automatic test_triple_drop_vs_tail();
   bad = make_frame("drop_vs_tail", cfg, SCENE_ROW_UNIQUE);
   bad.drop_line(2, 32 - 2);
   check_gap_opened(bad, KEEP_TRIPLE, limit);
+  check_model_order(bad, MSA_MODEL_TRIPLE, 0);
   bad.expect_kind = EXPECT_BAD;
   frames.push_back(bad);
   frames.push_back(make_frame("vs_tail_next", cfg, SCENE_NATURAL));
@@ -163,6 +178,9 @@ task automatic test_triple_id3();
   insert_id3_line(linear, linear.find_line(0, 11), 11);
   frames = '{triple, dual, linear};
   foreach (frames[i]) frames[i].expect_kind = EXPECT_BAD;
+  check_model_order(triple, MSA_MODEL_TRIPLE, 1);
+  check_model_order(dual, MSA_MODEL_DUAL, 1);
+  check_model_order(linear, MSA_MODEL_LINEAR, 1);
   frames.push_back(make_frame("id3_next", triple_cfg(64, 24, 4, 3), SCENE_NATURAL));
   triple_run(frames);
   expect_counter(MSA_CNT_ORDER, 3, 3);
@@ -194,6 +212,7 @@ task automatic test_triple_vs_in_dual();
   for (int row = 0; row < without.height; row++) without.drop_line(2, row);
   tb_check(without.lines.size() == 2 * without.height, "the plain frame still has very-short lines");
   frames = '{without, with_vshort};
+  check_model_order(with_vshort, MSA_MODEL_DUAL, 0);
   foreach (frames[i]) frames[i].predict(FRONT);
   clear_counters();
   clear_events();
@@ -253,6 +272,8 @@ task automatic test_triple_fallback();
   rebuild_lines(one, 0, -1, 1);
   one.triple = 0;
   one.linear = 1;
+  check_model_order(two, MSA_MODEL_DUAL, 0, 0, 1);
+  check_model_order(one, MSA_MODEL_LINEAR, 0, 1, 0);
   frames = '{two};
   triple_run(frames);
   expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
@@ -287,6 +308,8 @@ task automatic test_triple_clamp();
   msa_frame frames[$];
   sink_ready_permille = 950;
   rebuild_lines(f, 1, 2);
+  tb_check(f.cfg_err && f.cfg.stagger_vs == 2, $sformatf("the model clamps STAGGER_VS 8 to %0d", f.cfg.stagger_vs));
+  check_model_order(f, MSA_MODEL_TRIPLE, 0);
   frames = '{f};
   triple_run(frames);
   expect_counter(MSA_CNT_FRAME, 1, 1);
@@ -304,6 +327,8 @@ task automatic test_triple_clamp_dual();
   sink_ready_permille = 950;
   rebuild_lines(f, 0);
   f.triple = 0;
+  tb_check(f.cfg_err && !f.cfg.triple, "the model commits STAGGER 32 with TRIPLE as a triple frame");
+  check_model_order(f, MSA_MODEL_DUAL, 0);
   frames = '{f};
   triple_run(frames);
   expect_counter(MSA_CNT_FRAME, 1, 1);
@@ -410,6 +435,7 @@ task automatic gap_kept(msa_cfg_t cfg, bit send_vshort, int lost_exposure, int l
   foreach (frames[i]) rebuild_lines(frames[i], send_vshort);
   bad.drop_line(lost_exposure, lost_row);
   check_gap_opened(bad, keep, limit);
+  check_model_order(bad, keep == KEEP_LONG ? MSA_MODEL_LINEAR : MSA_MODEL_DUAL, 0);
   bad.expect_kind = EXPECT_BAD;
   triple_run(frames);
   expect_counter(MSA_CNT_GAP, 1, 1);
