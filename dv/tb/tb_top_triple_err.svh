@@ -1,10 +1,10 @@
 // three-exposure error tests
 
-localparam logic [2:0] KEEP_LONG = 3'b001;
-localparam logic [2:0] KEEP_DUAL = 3'b011;
-localparam logic [2:0] KEEP_TRIPLE = 3'b111;
+localparam logic [2:0] ERR_KEEP_LONG = 3'b001;
+localparam logic [2:0] ERR_KEEP_DUAL = 3'b011;
+localparam logic [2:0] ERR_KEEP_TRIPLE = 3'b111;
 
-function automatic msa_cfg_t triple_cfg(int width, int height, int stagger, int stagger_vs);
+function automatic msa_cfg_t err_triple_cfg(int width, int height, int stagger, int stagger_vs);
   msa_cfg_t cfg = base_cfg(width, height, stagger);
   cfg.triple = 1;
   cfg.stagger_vs = 4'(stagger_vs);
@@ -17,14 +17,14 @@ function automatic msa_cfg_t triple_cfg(int width, int height, int stagger, int 
 endfunction
 
 // lines rebuilt after the sensor's exposures or its very-short delay were changed
-function automatic void rebuild_lines(msa_frame f, bit send_vshort, int sensor_stagger_vs = -1,
+function automatic void err_rebuild_lines(msa_frame f, bit send_vshort, int sensor_stagger_vs = -1,
                                       bit single_exposure = 0);
   f.send_vshort = send_vshort;
   if (sensor_stagger_vs > 0) f.sensor_stagger_vs = sensor_stagger_vs;
   build_lines(f, slot_for(f.width), 4, single_exposure);
 endfunction
 
-function automatic void line_starts(msa_frame f, ref longint starts[$]);
+function automatic void err_line_starts(msa_frame f, ref longint starts[$]);
   longint clock = 0;
   starts.delete();
   foreach (f.lines[i]) begin
@@ -35,11 +35,11 @@ function automatic void line_starts(msa_frame f, ref longint starts[$]);
 endfunction
 
 // longest time from one kept line start to the next, over the lines of the exposures in keep
-function automatic longint widest_kept_gap(msa_frame f, logic [2:0] keep);
+function automatic longint err_widest_kept_gap(msa_frame f, logic [2:0] keep);
   longint starts[$];
   longint last = -1;
   longint widest = 0;
-  line_starts(f, starts);
+  err_line_starts(f, starts);
   foreach (f.lines[i]) begin
     int exposure = line_exposure(f.lines[i]);
     if (exposure == 3 || !keep[exposure]) continue;
@@ -51,19 +51,19 @@ endfunction
 
 // Set the watchdog limit from the clean frame's widest kept gap, and make sure that the lost line
 // opens a gap beyond it, so the gap error comes before the line that would take the lost row.
-function automatic int gap_limit(msa_frame clean, logic [2:0] keep);
-  return int'(widest_kept_gap(clean, keep)) + slot_for(clean.width) / 4;
+function automatic int err_gap_limit(msa_frame clean, logic [2:0] keep);
+  return int'(err_widest_kept_gap(clean, keep)) + slot_for(clean.width) / 4;
 endfunction
 
-function automatic void check_gap_opened(msa_frame faulty, logic [2:0] keep, int limit);
-  longint widest = widest_kept_gap(faulty, keep);
+function automatic void err_check_gap_opened(msa_frame faulty, logic [2:0] keep, int limit);
+  longint widest = err_widest_kept_gap(faulty, keep);
   $display("%s: widest kept gap %0d clocks, LINE_GAP_MAX %0d", faulty.name, widest, limit);
   tb_check(widest > limit + 16, $sformatf("%s: the lost line opens a gap of %0d clocks, not beyond %0d", faulty.name,
                                           widest, limit));
 endfunction
 
 // the model's line checks must read each case as the test does
-function automatic void check_model_order(msa_frame f, msa_model_mode_e mode, bit order_error, bit linear_event = 0,
+function automatic void err_check_model_order(msa_frame f, msa_model_mode_e mode, bit order_error, bit linear_event = 0,
                                           bit dual_event = 0);
   int exposures[$];
   msa_model_order_t result;
@@ -76,9 +76,9 @@ function automatic void check_model_order(msa_frame f, msa_model_mode_e mode, bi
 endfunction
 
 // every error event and the two fallbacks
-localparam logic [31:0] FALLBACK_EVENTS = 32'h0000_C000;
+localparam logic [31:0] ERR_FALLBACK_EVENTS = 32'h0000_C000;
 
-task automatic triple_run(msa_frame frames[$], bit clear = 1);
+task automatic err_triple_run(msa_frame frames[$], bit clear = 1);
   if (clear) begin
     clear_counters();
     clear_events();
@@ -87,12 +87,12 @@ task automatic triple_run(msa_frame frames[$], bit clear = 1);
 endtask
 
 // one bad frame and a good triple frame after it
-task automatic triple_fault_then_good(msa_frame bad, msa_counter_e counter, msa_event_e ev,
+task automatic err_triple_fault_then_good(msa_frame bad, msa_counter_e counter, msa_event_e ev,
                                       logic [31:0] clear_mask);
   msa_frame frames[$];
   frames.push_back(bad);
-  frames.push_back(make_frame({bad.name, "_next"}, triple_cfg(64, 24, 3, 2), SCENE_NATURAL));
-  triple_run(frames);
+  frames.push_back(make_frame({bad.name, "_next"}, err_triple_cfg(64, 24, 3, 2), SCENE_NATURAL));
+  err_triple_run(frames);
   expect_counter(counter, 1, 1);
   expect_counter(MSA_CNT_BAD_FRAME, 1, 1);
   expect_counter(MSA_CNT_FRAME, 1, 1);
@@ -102,12 +102,12 @@ endtask
 // lost lines, one per part of the triple order
 
 task automatic test_triple_drop_head();
-  msa_frame f = make_frame("drop_head", triple_cfg(64, 32, 8, 4), SCENE_ROW_UNIQUE);
+  msa_frame f = make_frame("drop_head", err_triple_cfg(64, 32, 8, 4), SCENE_ROW_UNIQUE);
   sink_ready_permille = 950;
   f.drop_line(0, 3);
   f.expect_kind = EXPECT_BAD;
-  check_model_order(f, MSA_MODEL_TRIPLE, 1);
-  triple_fault_then_good(f, MSA_CNT_ORDER, MSA_EV_ORDER_ERR, event_bit(MSA_EV_GAP_ERR) | FALLBACK_EVENTS);
+  err_check_model_order(f, MSA_MODEL_TRIPLE, 1);
+  err_triple_fault_then_good(f, MSA_CNT_ORDER, MSA_EV_ORDER_ERR, event_bit(MSA_EV_GAP_ERR) | ERR_FALLBACK_EVENTS);
 endtask
 
 task automatic test_triple_drop_mid();
@@ -115,56 +115,56 @@ task automatic test_triple_drop_mid();
   int rows[3] = '{20, 9, 5};
   sink_ready_permille = 950;
   foreach (lost[exposure]) begin
-    lost[exposure] = make_frame($sformatf("drop_mid_%s", exposure_prefix(exposure)), triple_cfg(64, 32, 8, 4),
+    lost[exposure] = make_frame($sformatf("drop_mid_%s", exposure_prefix(exposure)), err_triple_cfg(64, 32, 8, 4),
                                 SCENE_ROW_UNIQUE);
     lost[exposure].drop_line(exposure, rows[exposure]);
     lost[exposure].expect_kind = EXPECT_BAD;
-    check_model_order(lost[exposure], MSA_MODEL_TRIPLE, 1);
+    err_check_model_order(lost[exposure], MSA_MODEL_TRIPLE, 1);
   end
   foreach (lost[exposure])
-    triple_fault_then_good(lost[exposure], MSA_CNT_ORDER, MSA_EV_ORDER_ERR, event_bit(MSA_EV_GAP_ERR) | FALLBACK_EVENTS);
+    err_triple_fault_then_good(lost[exposure], MSA_CNT_ORDER, MSA_EV_ORDER_ERR, event_bit(MSA_EV_GAP_ERR) | ERR_FALLBACK_EVENTS);
 endtask
 
 // line time H + 1 carries VS(H + 1 - D) and S(H + 1 - S) only
 task automatic test_triple_drop_tail();
-  msa_frame f = make_frame("drop_tail_short", triple_cfg(64, 32, 8, 4), SCENE_ROW_UNIQUE);
+  msa_frame f = make_frame("drop_tail_short", err_triple_cfg(64, 32, 8, 4), SCENE_ROW_UNIQUE);
   sink_ready_permille = 950;
   f.drop_line(1, 32 + 1 - 8);
   f.expect_kind = EXPECT_BAD;
-  check_model_order(f, MSA_MODEL_TRIPLE, 1);
-  triple_fault_then_good(f, MSA_CNT_ORDER, MSA_EV_ORDER_ERR, event_bit(MSA_EV_GAP_ERR) | FALLBACK_EVENTS);
+  err_check_model_order(f, MSA_MODEL_TRIPLE, 1);
+  err_triple_fault_then_good(f, MSA_CNT_ORDER, MSA_EV_ORDER_ERR, event_bit(MSA_EV_GAP_ERR) | ERR_FALLBACK_EVENTS);
 endtask
 
 // a lost line of the very-short-only tail leaves a legal prefix, so only the watchdog sees it
 task automatic test_triple_drop_vs_tail();
-  msa_cfg_t cfg = triple_cfg(64, 32, 8, 4);
+  msa_cfg_t cfg = err_triple_cfg(64, 32, 8, 4);
   msa_frame probe = make_frame("probe", cfg, SCENE_FLAT);
   msa_frame frames[$];
   msa_frame bad;
-  int limit = gap_limit(probe, KEEP_TRIPLE);
+  int limit = err_gap_limit(probe, ERR_KEEP_TRIPLE);
   sink_ready_permille = 950;
   cfg.line_gap_max = 20'(limit);
   frames.push_back(make_frame("vs_tail_clean", cfg, SCENE_ROW_UNIQUE));
   bad = make_frame("drop_vs_tail", cfg, SCENE_ROW_UNIQUE);
   bad.drop_line(2, 32 - 2);
-  check_gap_opened(bad, KEEP_TRIPLE, limit);
-  check_model_order(bad, MSA_MODEL_TRIPLE, 0);
+  err_check_gap_opened(bad, ERR_KEEP_TRIPLE, limit);
+  err_check_model_order(bad, MSA_MODEL_TRIPLE, 0);
   bad.expect_kind = EXPECT_BAD;
   frames.push_back(bad);
   frames.push_back(make_frame("vs_tail_next", cfg, SCENE_NATURAL));
-  triple_run(frames);
+  err_triple_run(frames);
   expect_counter(MSA_CNT_GAP, 1, 1);
   expect_counter(MSA_CNT_ORDER, 0, 0);
   expect_counter(MSA_CNT_BAD_FRAME, 1, 1);
   expect_counter(MSA_CNT_FRAME, 2, 2);
   expect_events(event_bit(MSA_EV_GAP_ERR) | event_bit(MSA_EV_FRAME_BAD),
-                event_bit(MSA_EV_ORDER_ERR) | event_bit(MSA_EV_SOF_ERR) | FALLBACK_EVENTS);
+                event_bit(MSA_EV_ORDER_ERR) | event_bit(MSA_EV_SOF_ERR) | ERR_FALLBACK_EVENTS);
 endtask
 
 // exposure id 3 in a triple, a dual and a forced linear frame
 task automatic test_triple_id3();
   msa_frame frames[$];
-  msa_frame triple = make_frame("id3_triple", triple_cfg(64, 24, 4, 3), SCENE_ROW_UNIQUE);
+  msa_frame triple = make_frame("id3_triple", err_triple_cfg(64, 24, 4, 3), SCENE_ROW_UNIQUE);
   msa_cfg_t dual_cfg = base_cfg(64, 24, 4);
   msa_cfg_t linear_cfg = base_cfg(64, 24, 4);
   msa_frame dual;
@@ -178,16 +178,16 @@ task automatic test_triple_id3();
   insert_id3_line(linear, linear.find_line(0, 11), 11);
   frames = '{triple, dual, linear};
   foreach (frames[i]) frames[i].expect_kind = EXPECT_BAD;
-  check_model_order(triple, MSA_MODEL_TRIPLE, 1);
-  check_model_order(dual, MSA_MODEL_DUAL, 1);
-  check_model_order(linear, MSA_MODEL_LINEAR, 1);
-  frames.push_back(make_frame("id3_next", triple_cfg(64, 24, 4, 3), SCENE_NATURAL));
-  triple_run(frames);
+  err_check_model_order(triple, MSA_MODEL_TRIPLE, 1);
+  err_check_model_order(dual, MSA_MODEL_DUAL, 1);
+  err_check_model_order(linear, MSA_MODEL_LINEAR, 1);
+  frames.push_back(make_frame("id3_next", err_triple_cfg(64, 24, 4, 3), SCENE_NATURAL));
+  err_triple_run(frames);
   expect_counter(MSA_CNT_ORDER, 3, 3);
   expect_counter(MSA_CNT_BAD_FRAME, 3, 3);
   expect_counter(MSA_CNT_FRAME, 1, 1);
   expect_counter(MSA_CNT_GAP, 0, 0);
-  expect_events(event_bit(MSA_EV_ORDER_ERR) | event_bit(MSA_EV_FRAME_BAD), FALLBACK_EVENTS);
+  expect_events(event_bit(MSA_EV_ORDER_ERR) | event_bit(MSA_EV_FRAME_BAD), ERR_FALLBACK_EVENTS);
 endtask
 
 // Very-short lines of a dual frame are dropped at the input. The frame is sent twice, with and
@@ -202,7 +202,7 @@ task automatic test_triple_vs_in_dual();
   sink_ready_permille = 1000;
   cfg.stagger_vs = 4'd3;
   with_vshort = make_frame("dual_fed_vs", cfg, SCENE_NATURAL);
-  rebuild_lines(with_vshort, 1);
+  err_rebuild_lines(with_vshort, 1);
   without = new("dual_plain", cfg);
   without.long_px = with_vshort.long_px;
   without.short_px = with_vshort.short_px;
@@ -212,7 +212,7 @@ task automatic test_triple_vs_in_dual();
   for (int row = 0; row < without.height; row++) without.drop_line(2, row);
   tb_check(without.lines.size() == 2 * without.height, "the plain frame still has very-short lines");
   frames = '{without, with_vshort};
-  check_model_order(with_vshort, MSA_MODEL_DUAL, 0);
+  err_check_model_order(with_vshort, MSA_MODEL_DUAL, 0);
   foreach (frames[i]) frames[i].predict(FRONT);
   clear_counters();
   clear_events();
@@ -239,7 +239,7 @@ task automatic test_triple_vs_in_dual();
   expect_counter(MSA_CNT_FRAME, 2, 2);
   expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
   expect_counter(MSA_CNT_ORDER, 0, 0);
-  expect_events(event_bit(MSA_EV_FRAME_DONE), ERROR_EVENTS | FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD));
+  expect_events(event_bit(MSA_EV_FRAME_DONE), ERROR_EVENTS | ERR_FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD));
 endtask
 
 // mode changes
@@ -249,100 +249,100 @@ task automatic test_triple_mode_seq();
   msa_cfg_t linear = base_cfg(48, 20, 6);
   sink_ready_permille = 950;
   linear.linear_force = 1;
-  frames.push_back(make_frame("seq_triple0", triple_cfg(64, 28, 5, 3), SCENE_NATURAL));
+  frames.push_back(make_frame("seq_triple0", err_triple_cfg(64, 28, 5, 3), SCENE_NATURAL));
   frames.push_back(make_frame("seq_dual", base_cfg(64, 24, 9), SCENE_NATURAL));
   frames.push_back(make_frame("seq_linear", linear, SCENE_NATURAL));
-  frames.push_back(make_frame("seq_triple1", triple_cfg(56, 30, 2, 8), SCENE_RANDOM));
+  frames.push_back(make_frame("seq_triple1", err_triple_cfg(56, 30, 2, 8), SCENE_RANDOM));
   foreach (frames[i]) frames[i].vblank = 8;
-  triple_run(frames);
+  err_triple_run(frames);
   expect_counter(MSA_CNT_FRAME, 4, 4);
   expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
-  expect_events(event_bit(MSA_EV_FRAME_DONE), ERROR_EVENTS | FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD));
+  expect_events(event_bit(MSA_EV_FRAME_DONE), ERROR_EVENTS | ERR_FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD));
 endtask
 
 // a triple frame fed two exposures runs dual; fed the long exposure alone it runs linear
 task automatic test_triple_fallback();
-  msa_frame two = make_frame("fed_two", triple_cfg(64, 28, 6, 4), SCENE_NATURAL);
-  msa_frame one = make_frame("fed_one", triple_cfg(64, 28, 6, 4), SCENE_NATURAL);
-  msa_frame after = make_frame("after_fallback", triple_cfg(64, 28, 6, 4), SCENE_NATURAL);
+  msa_frame two = make_frame("fed_two", err_triple_cfg(64, 28, 6, 4), SCENE_NATURAL);
+  msa_frame one = make_frame("fed_one", err_triple_cfg(64, 28, 6, 4), SCENE_NATURAL);
+  msa_frame after = make_frame("after_fallback", err_triple_cfg(64, 28, 6, 4), SCENE_NATURAL);
   msa_frame frames[$];
   sink_ready_permille = 950;
-  rebuild_lines(two, 0);
+  err_rebuild_lines(two, 0);
   two.triple = 0;
-  rebuild_lines(one, 0, -1, 1);
+  err_rebuild_lines(one, 0, -1, 1);
   one.triple = 0;
   one.linear = 1;
-  check_model_order(two, MSA_MODEL_DUAL, 0, 0, 1);
-  check_model_order(one, MSA_MODEL_LINEAR, 0, 1, 0);
+  err_check_model_order(two, MSA_MODEL_DUAL, 0, 0, 1);
+  err_check_model_order(one, MSA_MODEL_LINEAR, 0, 1, 0);
   frames = '{two};
-  triple_run(frames);
+  err_triple_run(frames);
   expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
   expect_counter(MSA_CNT_ORDER, 0, 0);
   expect_events(event_bit(MSA_EV_DUAL), event_bit(MSA_EV_LINEAR) | ERROR_EVENTS | event_bit(MSA_EV_FRAME_BAD));
   frames = '{one};
-  triple_run(frames);
+  err_triple_run(frames);
   expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
   expect_counter(MSA_CNT_ORDER, 0, 0);
   expect_events(event_bit(MSA_EV_LINEAR), event_bit(MSA_EV_DUAL) | ERROR_EVENTS | event_bit(MSA_EV_FRAME_BAD));
   frames = '{after};
-  triple_run(frames);
+  err_triple_run(frames);
   expect_counter(MSA_CNT_FRAME, 1, 1);
-  expect_events(event_bit(MSA_EV_FRAME_DONE), FALLBACK_EVENTS | ERROR_EVENTS | event_bit(MSA_EV_FRAME_BAD));
+  expect_events(event_bit(MSA_EV_FRAME_DONE), ERR_FALLBACK_EVENTS | ERROR_EVENTS | event_bit(MSA_EV_FRAME_BAD));
 endtask
 
 // D = 32 with the shortest and the longest very-short delay
 task automatic test_triple_stagger_vs();
   msa_frame frames[$];
   sink_ready_permille = 950;
-  frames.push_back(make_frame("delay32_vs1", triple_cfg(64, 40, 31, 1), SCENE_NATURAL));
-  frames.push_back(make_frame("delay32_vs8", triple_cfg(64, 40, 24, 8), SCENE_NATURAL));
-  triple_run(frames);
+  frames.push_back(make_frame("delay32_vs1", err_triple_cfg(64, 40, 31, 1), SCENE_NATURAL));
+  frames.push_back(make_frame("delay32_vs8", err_triple_cfg(64, 40, 24, 8), SCENE_NATURAL));
+  err_triple_run(frames);
   expect_counter(MSA_CNT_FRAME, 2, 2);
   expect_counter(MSA_CNT_CFG, 0, 0);
-  expect_events(event_bit(MSA_EV_FRAME_DONE), ERROR_EVENTS | FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD));
+  expect_events(event_bit(MSA_EV_FRAME_DONE), ERROR_EVENTS | ERR_FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD));
 endtask
 
 // STAGGER 30 leaves room for two very-short lines of delay
 task automatic test_triple_clamp();
-  msa_frame f = make_frame("clamp_vs8", triple_cfg(64, 40, 30, 8), SCENE_NATURAL);
+  msa_frame f = make_frame("clamp_vs8", err_triple_cfg(64, 40, 30, 8), SCENE_NATURAL);
   msa_frame frames[$];
   sink_ready_permille = 950;
-  rebuild_lines(f, 1, 2);
+  err_rebuild_lines(f, 1, 2);
   tb_check(f.cfg_err && f.cfg.stagger_vs == 2, $sformatf("the model clamps STAGGER_VS 8 to %0d", f.cfg.stagger_vs));
-  check_model_order(f, MSA_MODEL_TRIPLE, 0);
+  err_check_model_order(f, MSA_MODEL_TRIPLE, 0);
   frames = '{f};
-  triple_run(frames);
+  err_triple_run(frames);
   expect_counter(MSA_CNT_FRAME, 1, 1);
   expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
   expect_counter(MSA_CNT_CFG, 1, 1);
   expect_events(event_bit(MSA_EV_CFG_ERR) | event_bit(MSA_EV_FRAME_DONE),
-                (ERROR_EVENTS & ~event_bit(MSA_EV_CFG_ERR)) | FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD));
+                (ERROR_EVENTS & ~event_bit(MSA_EV_CFG_ERR)) | ERR_FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD));
   u_apb.read_expect(MSA_REG_STAGGER_VS, 32'd8);
 endtask
 
 // STAGGER 32 leaves none, so the frame is committed as a dual frame and raises no fallback
 task automatic test_triple_clamp_dual();
-  msa_frame f = make_frame("clamp_s32", triple_cfg(64, 40, 32, 4), SCENE_NATURAL);
+  msa_frame f = make_frame("clamp_s32", err_triple_cfg(64, 40, 32, 4), SCENE_NATURAL);
   msa_frame frames[$];
   sink_ready_permille = 950;
-  rebuild_lines(f, 0);
+  err_rebuild_lines(f, 0);
   f.triple = 0;
   tb_check(f.cfg_err && !f.cfg.triple, "the model commits STAGGER 32 with TRIPLE as a triple frame");
-  check_model_order(f, MSA_MODEL_DUAL, 0);
+  err_check_model_order(f, MSA_MODEL_DUAL, 0);
   frames = '{f};
-  triple_run(frames);
+  err_triple_run(frames);
   expect_counter(MSA_CNT_FRAME, 1, 1);
   expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
   expect_counter(MSA_CNT_CFG, 1, 1);
   expect_events(event_bit(MSA_EV_CFG_ERR) | event_bit(MSA_EV_FRAME_DONE),
-                (ERROR_EVENTS & ~event_bit(MSA_EV_CFG_ERR)) | FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD));
+                (ERROR_EVENTS & ~event_bit(MSA_EV_CFG_ERR)) | ERR_FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD));
 endtask
 
 // very-short histogram across triple, dual and triple frames
 
-typedef longint triple_hist_t[MSA_MODEL_HIST_BINS];
+typedef longint err_triple_hist_t[MSA_MODEL_HIST_BINS];
 
-function automatic void vshort_histogram(msa_frame f, output triple_hist_t hist);
+function automatic void err_vshort_histogram(msa_frame f, output err_triple_hist_t hist);
   longint hist_long[MSA_MODEL_HIST_BINS];
   longint hist_short[MSA_MODEL_HIST_BINS];
   longint zone_long[MSA_MODEL_ZONES];
@@ -351,7 +351,7 @@ function automatic void vshort_histogram(msa_frame f, output triple_hist_t hist)
                    zone_long, zone_short);
 endfunction
 
-task automatic check_vshort_bank(string step, logic [31:0] valid_word, triple_hist_t expected);
+task automatic err_check_vshort_bank(string step, logic [31:0] valid_word, err_triple_hist_t expected);
   int mismatches = 0;
   u_apb.read_expect(MSA_REG_STATS_BASE + 13'h0A00, valid_word);
   for (int bin = 0; bin < MSA_MODEL_HIST_BINS; bin++) begin
@@ -368,11 +368,11 @@ task automatic check_vshort_bank(string step, logic [31:0] valid_word, triple_hi
 endtask
 
 task automatic test_triple_vs_hist();
-  msa_cfg_t triple = triple_cfg(64, 40, 6, 3);
+  msa_cfg_t triple = err_triple_cfg(64, 40, 6, 3);
   msa_cfg_t dual = base_cfg(64, 40, 6);
   msa_frame frames[$];
-  triple_hist_t first_hist;
-  triple_hist_t zero_hist;
+  err_triple_hist_t first_hist;
+  err_triple_hist_t zero_hist;
   longint expected_beats = 0;
   sink_ready_permille = 950;
   triple.stats_en = 1;
@@ -380,7 +380,7 @@ task automatic test_triple_vs_hist();
   frames.push_back(make_frame("hist_triple0", triple, SCENE_NATURAL));
   frames.push_back(make_frame("hist_dual", dual, SCENE_NATURAL));
   frames.push_back(make_frame("hist_triple1", triple, SCENE_NATURAL));
-  vshort_histogram(frames[0], first_hist);
+  err_vshort_histogram(frames[0], first_hist);
   foreach (zero_hist[b]) zero_hist[b] = 0;
   foreach (frames[i]) begin
     frames[i].predict(FRONT);
@@ -396,8 +396,8 @@ task automatic test_triple_vs_hist();
         while (in_sof_count == sofs) @(posedge aclk);
         repeat (4) @(posedge aclk);
         if (i + 1 < frames.size()) write_cfg(frames[i+1].pending);
-        if (i == 1) check_vshort_bank("triple bank read in the dual frame", 32'h3, first_hist);
-        if (i == 2) check_vshort_bank("dual bank read in the triple frame", 32'h1, zero_hist);
+        if (i == 1) err_check_vshort_bank("triple bank read in the dual frame", 32'h3, first_hist);
+        if (i == 2) err_check_vshort_bank("dual bank read in the triple frame", 32'h1, zero_hist);
       end
     join
     // the next frame starts in blanking, once this one has left
@@ -419,31 +419,31 @@ endtask
 
 // a lost kept line among discarded lines of another exposure
 
-task automatic gap_kept(msa_cfg_t cfg, bit send_vshort, int lost_exposure, int lost_row, logic [2:0] keep,
+task automatic err_gap_kept(msa_cfg_t cfg, bit send_vshort, int lost_exposure, int lost_row, logic [2:0] keep,
                         string name);
   msa_frame probe = make_frame("probe", cfg, SCENE_FLAT);
   msa_frame frames[$];
   msa_frame bad;
   int limit;
-  rebuild_lines(probe, send_vshort);
-  limit = gap_limit(probe, keep);
+  err_rebuild_lines(probe, send_vshort);
+  limit = err_gap_limit(probe, keep);
   cfg.line_gap_max = 20'(limit);
   frames.push_back(make_frame({name, "_clean"}, cfg, SCENE_ROW_UNIQUE));
   bad = make_frame(name, cfg, SCENE_ROW_UNIQUE);
   frames.push_back(bad);
   frames.push_back(make_frame({name, "_next"}, cfg, SCENE_NATURAL));
-  foreach (frames[i]) rebuild_lines(frames[i], send_vshort);
+  foreach (frames[i]) err_rebuild_lines(frames[i], send_vshort);
   bad.drop_line(lost_exposure, lost_row);
-  check_gap_opened(bad, keep, limit);
-  check_model_order(bad, keep == KEEP_LONG ? MSA_MODEL_LINEAR : MSA_MODEL_DUAL, 0);
+  err_check_gap_opened(bad, keep, limit);
+  err_check_model_order(bad, keep == ERR_KEEP_LONG ? MSA_MODEL_LINEAR : MSA_MODEL_DUAL, 0);
   bad.expect_kind = EXPECT_BAD;
-  triple_run(frames);
+  err_triple_run(frames);
   expect_counter(MSA_CNT_GAP, 1, 1);
   expect_counter(MSA_CNT_ORDER, 0, 0);
   expect_counter(MSA_CNT_BAD_FRAME, 1, 1);
   expect_counter(MSA_CNT_FRAME, 2, 2);
   expect_events(event_bit(MSA_EV_GAP_ERR) | event_bit(MSA_EV_FRAME_BAD),
-                event_bit(MSA_EV_ORDER_ERR) | event_bit(MSA_EV_SOF_ERR) | FALLBACK_EVENTS);
+                event_bit(MSA_EV_ORDER_ERR) | event_bit(MSA_EV_SOF_ERR) | ERR_FALLBACK_EVENTS);
 endtask
 
 // a dual frame fed three exposures loses a short line of its short-only tail
@@ -451,7 +451,7 @@ task automatic test_triple_gap_kept_dual();
   msa_cfg_t cfg = base_cfg(64, 32, 8);
   sink_ready_permille = 950;
   cfg.stagger_vs = 4'd5;
-  gap_kept(cfg, 1, 1, 32 - 3, KEEP_DUAL, "kept_dual");
+  err_gap_kept(cfg, 1, 1, 32 - 3, ERR_KEEP_DUAL, "kept_dual");
 endtask
 
 // a forced linear frame fed two exposures loses a long line of its interleaved middle
@@ -460,18 +460,18 @@ task automatic test_triple_gap_kept_linear();
   sink_ready_permille = 950;
   cfg.linear_force = 1;
   cfg.triple = 1;
-  gap_kept(cfg, 0, 0, 17, KEEP_LONG, "kept_linear");
+  err_gap_kept(cfg, 0, 0, 17, ERR_KEEP_LONG, "kept_linear");
 endtask
 
 // ECC errors
 
 // an uncorrectable word of very-short row 0, pixels 0 to 7, lies among the taps of these pixels
-function automatic void mark_first_word(msa_frame f);
+function automatic void err_mark_first_word(msa_frame f);
   for (int row = 0; row <= 2; row += 2)
     for (int col = 0; col < 10; col++) f.error_mask[row*f.width+col] = 1;
 endfunction
 
-task automatic expect_ecc(string name, int stg_sec, int stg_ded, int lbuf_sec, int lbuf_ded);
+task automatic err_expect_ecc(string name, int stg_sec, int stg_ded, int lbuf_sec, int lbuf_ded);
   msa_counter_e counters[4] = '{MSA_CNT_STG_SEC, MSA_CNT_STG_DED, MSA_CNT_LBUF_SEC, MSA_CNT_LBUF_DED};
   int expected[4];
   logic [31:0] set_mask = 0;
@@ -500,21 +500,21 @@ task automatic test_triple_ecc_lbuf();
   sink_ready_permille = 950;
   for (int n = 0; n < 3; n++) begin
     msa_frame frames[$];
-    msa_frame f = make_frame($sformatf("lbuf_vs_ecc%0d", n), triple_cfg(64, 16, 3, 2), SCENE_NATURAL);
+    msa_frame f = make_frame($sformatf("lbuf_vs_ecc%0d", n), err_triple_cfg(64, 16, 3, 2), SCENE_NATURAL);
     write_cfg(f.pending);
     clear_counters();
     clear_events();
     u_apb.write(MSA_REG_ECC_INJECT, bits[n]);
     f.predict(FRONT);
-    if (n != 0) mark_first_word(f);
+    if (n != 0) err_mark_first_word(f);
     frames.push_back(f);
     send_frames(frames, 0);
     drain(f.width * f.height, 2000);
     void'(check_output(frames, FRONT));
     case (n)
-      0: expect_ecc(f.name, 0, 0, 2, 0);
-      1: expect_ecc(f.name, 0, 0, 0, 2);
-      default: expect_ecc(f.name, 0, 0, 2, 2);
+      0: err_expect_ecc(f.name, 0, 0, 2, 0);
+      1: err_expect_ecc(f.name, 0, 0, 0, 2);
+      default: err_expect_ecc(f.name, 0, 0, 2, 2);
     endcase
   end
 endtask
@@ -525,7 +525,7 @@ task automatic test_triple_ecc_stagger();
   sink_ready_permille = 950;
   for (int n = 0; n < 2; n++) begin
     msa_frame frames[$];
-    msa_frame f = make_frame($sformatf("stg_vs_ecc%0d", n), triple_cfg(64, 16, 3, 2), SCENE_NATURAL);
+    msa_frame f = make_frame($sformatf("stg_vs_ecc%0d", n), err_triple_cfg(64, 16, 3, 2), SCENE_NATURAL);
     int first_vshort = f.find_line(2, 0);
     int unsigned base;
     bit armed_in_gap;
@@ -534,7 +534,7 @@ task automatic test_triple_ecc_stagger();
     clear_counters();
     clear_events();
     f.predict(FRONT);
-    if (n == 1) mark_first_word(f);
+    if (n == 1) err_mark_first_word(f);
     frames.push_back(f);
     base = u_sensor.lines_sent;
     fork
@@ -549,15 +549,15 @@ task automatic test_triple_ecc_stagger();
     join
     drain(f.width * f.height, 2000);
     void'(check_output(frames, FRONT));
-    if (n == 0) expect_ecc(f.name, 1, 0, 0, 0);
-    else expect_ecc(f.name, 0, 1, 0, 0);
+    if (n == 0) err_expect_ecc(f.name, 1, 0, 0, 0);
+    else err_expect_ecc(f.name, 0, 1, 0, 0);
   end
 endtask
 
 // resets in the middle of a triple frame
 
 task automatic test_triple_reset_core();
-  msa_cfg_t cfg = triple_cfg(64, 28, 6, 3);
+  msa_cfg_t cfg = err_triple_cfg(64, 28, 6, 3);
   msa_frame cut = make_frame("cut_by_core_reset", cfg, SCENE_NATURAL);
   msa_frame after = make_frame("after_core_reset", cfg, SCENE_NATURAL);
   msa_frame frames[$];
@@ -610,9 +610,9 @@ task automatic test_triple_reset_core();
 endtask
 
 task automatic test_triple_reset_apb();
-  msa_cfg_t cfg = triple_cfg(64, 28, 6, 3);
+  msa_cfg_t cfg = err_triple_cfg(64, 28, 6, 3);
   msa_frame running = make_frame("running_on_presetn", cfg, SCENE_NATURAL);
-  msa_frame after = make_frame("after_apb_reset", triple_cfg(64, 24, 4, 5), SCENE_NATURAL);
+  msa_frame after = make_frame("after_apb_reset", err_triple_cfg(64, 24, 4, 5), SCENE_NATURAL);
   msa_frame frames[$];
   int unsigned base;
   sink_ready_permille = 950;
@@ -661,7 +661,7 @@ task automatic test_triple_reset_apb();
     u_apb.read_expect(MSA_REG_MOT2_A0 + 13'(4 * ch), 32'h0);
     u_apb.read_expect(MSA_REG_MOT2_B0 + 13'(4 * ch), 32'h0);
   end
-  expect_events(event_bit(MSA_EV_FRAME_DONE), ERROR_EVENTS | FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD));
+  expect_events(event_bit(MSA_EV_FRAME_DONE), ERROR_EVENTS | ERR_FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD));
   u_apb.read_expect(MSA_REG_CNT0 + 13'(4 * MSA_CNT_FRAME), 32'd1);
 
   write_cfg(after.pending);
