@@ -78,10 +78,25 @@ endfunction
 // every error event and the two fallbacks
 localparam logic [31:0] ERR_FALLBACK_EVENTS = 32'h0000_C000;
 
+// all sixteen event bits, DUAL included
+task automatic err_clear_events();
+  u_apb.write(MSA_REG_EVENT, 32'hFFFF);
+endtask
+
+// drain that gives up after a limit, so a lost frame fails at the output check and not at the watchdog
+task automatic err_drain(longint expected_beats, int quiet_clocks, int limit = 200000);
+  int waited = 0;
+  while (longint'(out_beats.size() - out_consumed) < expected_beats && waited < limit) begin
+    @(posedge aclk);
+    waited++;
+  end
+  drain(0, quiet_clocks);
+endtask
+
 task automatic err_triple_run(msa_frame frames[$], bit clear = 1);
   if (clear) begin
     clear_counters();
-    clear_events();
+    err_clear_events();
   end
   run_and_check(frames);
 endtask
@@ -94,6 +109,8 @@ task automatic err_triple_fault_then_good(msa_frame bad, msa_counter_e counter, 
   frames.push_back(make_frame({bad.name, "_next"}, err_triple_cfg(64, 24, 3, 2), SCENE_NATURAL));
   err_triple_run(frames);
   expect_counter(counter, 1, 1);
+  // a frame short of a line never completes, so the next start of frame is early
+  expect_counter(MSA_CNT_SOF_ERR, 1, 1);
   expect_counter(MSA_CNT_BAD_FRAME, 1, 1);
   expect_counter(MSA_CNT_FRAME, 1, 1);
   expect_events(event_bit(ev) | event_bit(MSA_EV_FRAME_BAD), clear_mask);
@@ -157,8 +174,9 @@ task automatic test_triple_drop_vs_tail();
   expect_counter(MSA_CNT_ORDER, 0, 0);
   expect_counter(MSA_CNT_BAD_FRAME, 1, 1);
   expect_counter(MSA_CNT_FRAME, 2, 2);
-  expect_events(event_bit(MSA_EV_GAP_ERR) | event_bit(MSA_EV_FRAME_BAD),
-                event_bit(MSA_EV_ORDER_ERR) | event_bit(MSA_EV_SOF_ERR) | ERR_FALLBACK_EVENTS);
+  expect_counter(MSA_CNT_SOF_ERR, 1, 1);
+  expect_events(event_bit(MSA_EV_GAP_ERR) | event_bit(MSA_EV_FRAME_BAD) | event_bit(MSA_EV_SOF_ERR),
+                event_bit(MSA_EV_ORDER_ERR) | ERR_FALLBACK_EVENTS);
 endtask
 
 // exposure id 3 in a triple, a dual and a forced linear frame
@@ -215,7 +233,7 @@ task automatic test_triple_vs_in_dual();
   err_check_model_order(with_vshort, MSA_MODEL_DUAL, 0);
   foreach (frames[i]) frames[i].predict(FRONT);
   clear_counters();
-  clear_events();
+  err_clear_events();
   write_cfg(cfg);
   foreach (frames[i]) begin
     power_clear_window();
@@ -442,8 +460,9 @@ task automatic err_gap_kept(msa_cfg_t cfg, bit send_vshort, int lost_exposure, i
   expect_counter(MSA_CNT_ORDER, 0, 0);
   expect_counter(MSA_CNT_BAD_FRAME, 1, 1);
   expect_counter(MSA_CNT_FRAME, 2, 2);
-  expect_events(event_bit(MSA_EV_GAP_ERR) | event_bit(MSA_EV_FRAME_BAD),
-                event_bit(MSA_EV_ORDER_ERR) | event_bit(MSA_EV_SOF_ERR) | ERR_FALLBACK_EVENTS);
+  expect_counter(MSA_CNT_SOF_ERR, 1, 1);
+  expect_events(event_bit(MSA_EV_GAP_ERR) | event_bit(MSA_EV_FRAME_BAD) | event_bit(MSA_EV_SOF_ERR),
+                event_bit(MSA_EV_ORDER_ERR) | ERR_FALLBACK_EVENTS);
 endtask
 
 // a dual frame fed three exposures loses a short line of its short-only tail
@@ -503,7 +522,7 @@ task automatic test_triple_ecc_lbuf();
     msa_frame f = make_frame($sformatf("lbuf_vs_ecc%0d", n), err_triple_cfg(64, 16, 3, 2), SCENE_NATURAL);
     write_cfg(f.pending);
     clear_counters();
-    clear_events();
+    err_clear_events();
     u_apb.write(MSA_REG_ECC_INJECT, bits[n]);
     f.predict(FRONT);
     if (n != 0) err_mark_first_word(f);
@@ -532,7 +551,7 @@ task automatic test_triple_ecc_stagger();
     f.lines[first_vshort].gap += 300;
     write_cfg(f.pending);
     clear_counters();
-    clear_events();
+    err_clear_events();
     f.predict(FRONT);
     if (n == 1) err_mark_first_word(f);
     frames.push_back(f);
@@ -556,10 +575,20 @@ endtask
 
 // resets in the middle of a triple frame
 
+// An APB access set up in the clock of the release has its first access clock in the first clock
+// after it, and the beat driven with it is taken at the end of that clock.
+task automatic err_release_access(logic [12:0] addr, output logic [31:0] data, output bit slverr);
+  @(posedge aclk);
+  u_apb.transfer(0, addr, 0, 0, data, slverr, 1);
+  tb_check(u_apb.last_wait_states == 1, $sformatf("read of %03h after the release took %0d wait states", addr,
+                                                  u_apb.last_wait_states));
+endtask
+
 task automatic test_triple_reset_core();
   msa_cfg_t cfg = err_triple_cfg(64, 28, 6, 3);
   msa_frame cut = make_frame("cut_by_core_reset", cfg, SCENE_NATURAL);
   msa_frame after = make_frame("after_core_reset", cfg, SCENE_NATURAL);
+  msa_frame recovered = make_frame("recovered", cfg, SCENE_NATURAL);
   msa_frame frames[$];
   int keep_lines = cut.lines.size() / 2;
   int unsigned base;
@@ -569,7 +598,7 @@ task automatic test_triple_reset_core();
   cut.vblank = 0;
   cut.expect_kind = EXPECT_CUT;
   after.lines[0].gap = 0;
-  frames = '{cut, after};
+  frames = '{cut, after, recovered};
   foreach (frames[i]) frames[i].predict(FRONT);
   clear_counters();
   write_cfg(cfg);
@@ -587,7 +616,7 @@ task automatic test_triple_reset_core();
   tb_check(s_tready === 1'b0, "TREADY high while aresetn is asserted");
   lost_before = in_lost;
 
-  // the release takes two edges, and both accesses fall in the first clock after it
+  // the pin rises at this edge and the synchronized reset two edges later
   aresetn <= 1'b1;
   fork
     begin
@@ -597,16 +626,18 @@ task automatic test_triple_reset_core();
     begin
       logic [31:0] data;
       bit slverr;
-      repeat (2) @(posedge aclk);
-      u_apb.transfer(0, MSA_REG_STATUS, 0, 0, data, slverr, 1);
+      err_release_access(MSA_REG_STATUS, data, slverr);
       tb_check(!slverr, "STATUS read in the first clock after aresetn was released ended with PSLVERR");
     end
   join
-  tb_check(in_lost == lost_before, $sformatf("%0d beats of the frame after the core reset were lost",
+  tb_check(in_lost == lost_before, $sformatf("%0d beats of the frame after the core reset were lost, the first in the first clock after the release",
                                              in_lost - lost_before));
-  drain(after.width * after.height, 3000);
+  err_drain(after.width * after.height, 3000);
+  write_cfg(cfg);
+  u_sensor.send_frame_then_blank(recovered);
+  err_drain(recovered.width * recovered.height, 3000);
   void'(check_output(frames, FRONT));
-  expect_counter(MSA_CNT_FRAME, 1, 1);
+  expect_counter(MSA_CNT_FRAME, 2, 2);
 endtask
 
 task automatic test_triple_reset_apb();
@@ -619,7 +650,7 @@ task automatic test_triple_reset_apb();
   frames = '{running, after};
   foreach (frames[i]) frames[i].predict(FRONT);
   write_cfg(cfg);
-  clear_events();
+  err_clear_events();
   base = u_sensor.lines_sent;
   fork
     u_sensor.send_frame_then_blank(running);
@@ -641,11 +672,11 @@ task automatic test_triple_reset_apb();
           repeat (2) @(posedge aclk);
           #1 beat_after = s_tvalid;
         end
-        u_apb.transfer(0, MSA_REG_CTRL, 0, 0, data, slverr, 1);
+        err_release_access(MSA_REG_CTRL, data, slverr);
       join
       tb_check(beat_after, "no stream beat in the first clock after presetn was released");
       tb_check(!slverr && data === 32'h0,
-               $sformatf("CTRL read in the first clock after presetn rose: %08h, PSLVERR %0d", data, slverr));
+               $sformatf("CTRL read in the first clock after presetn was released: %08h, PSLVERR %0d", data, slverr));
     end
   join
   drain(running.width * running.height, 3000);
