@@ -356,6 +356,17 @@ def clipped_borders(height, width, peak_long, peak_short):
     return image
 
 
+def border_discs(height, width, peak_long, peak_short):
+    """Discs centred on each border, one clipping the long alone and one clipping the short as well."""
+    image = ramp(width, height, 1500.0, 9000.0, 1, False)
+    centres = ((0, width // 3), (height - 1, 2 * width // 3), (height // 2, 0), (height // 3, width - 1),
+               (0, 5 * width // 6), (height - 1, width // 6), (4 * height // 5, 0), (3 * height // 4, width - 1))
+    for index, (row, col) in enumerate(centres):
+        peak = peak_long if index < 4 else peak_short
+        image = image + smooth_disc(height, width, row, col, 5.0, peak)
+    return image
+
+
 def moving_three(height, width, shift):
     """The moving edges of the dual scenes, moved again by shift into the very short."""
     long_image, short_image = moving_edges(height, width, shift)
@@ -448,6 +459,8 @@ def write_triple(folder):
     out.triple("tdiscs_r16_vs256", "static", triple_registers(128, 64, 16, 256), (image, image, image))
     image = clipped_borders(32, 96, 2.0e5, 4.0e6)
     out.triple("tborder_r16_vs256", "static", triple_registers(96, 32, 16, 256), (image, image, image))
+    image = border_discs(40, 128, 2.5e5, 5.0e6)
+    out.triple("tborder_discs_r16_vs256", "static", triple_registers(128, 40, 16, 256), (image, image, image))
     image = clipped_borders(24, 64, 9.0e4, 9.0e4)
     out.triple("tborder_r1_vs256", "static", triple_registers(64, 24, 1, 256), (image, image, image))
 

@@ -270,12 +270,13 @@ module msa_cover_order
     if (!rst_n) begin
       starts <= '{default: 0};
       exposure_q <= '0;
-    end else if (frame_start) begin
-      starts <= '{default: 0};
-      exposure_q <= '0;
-    end else if (line_start) begin
-      starts[line_exposure] <= starts[line_exposure] + 1;
-      exposure_q <= line_exposure;
+    end else begin
+      // the start of frame comes with the start of long row 0, which counts
+      if (frame_start) starts <= '{default: 0};
+      if (line_start) begin
+        starts[line_exposure] <= (frame_start ? 0 : starts[line_exposure]) + 1;
+        exposure_q <= line_exposure;
+      end
     end
   end
 
