@@ -265,14 +265,28 @@ endtask
 task automatic test_triple_mode_seq();
   msa_frame frames[$];
   msa_cfg_t linear = base_cfg(48, 20, 6);
+  int first_sof;
   sink_ready_permille = 950;
   linear.linear_force = 1;
   frames.push_back(make_frame("seq_triple0", err_triple_cfg(64, 28, 5, 3), SCENE_NATURAL));
   frames.push_back(make_frame("seq_dual", base_cfg(64, 24, 9), SCENE_NATURAL));
   frames.push_back(make_frame("seq_linear", linear, SCENE_NATURAL));
   frames.push_back(make_frame("seq_triple1", err_triple_cfg(56, 30, 2, 8), SCENE_RANDOM));
+  err_rebuild_lines(frames[2], 0, -1, 1);
+  first_sof = in_sof_cycles.size();
   foreach (frames[i]) frames[i].vblank = 8;
   err_triple_run(frames);
+
+  // each start of frame must come while the frame before it still drains
+  for (int i = 0; i + 1 < frames.size(); i++) begin
+    longint unsigned last_beat;
+    longint unsigned next_sof;
+    if (frames[i].out_start < 0) continue;
+    last_beat = out_beats[frames[i].out_start+frames[i].out_count-1].cycle;
+    next_sof = in_sof_cycles[first_sof+i+1];
+    tb_check(next_sof < last_beat, $sformatf("%s: next start of frame at cycle %0d, after its last beat at %0d",
+                                             frames[i].name, next_sof, last_beat));
+  end
   expect_counter(MSA_CNT_FRAME, 4, 4);
   expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
   expect_events(event_bit(MSA_EV_FRAME_DONE), ERROR_EVENTS | ERR_FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD));
