@@ -24,6 +24,20 @@ function automatic void err_rebuild_lines(msa_frame f, bit send_vshort, int sens
   build_lines(f, slot_for(f.width), 4, single_exposure);
 endfunction
 
+// a line put in before line index, taking its gap
+function automatic void err_insert_line(msa_frame f, int index, int exposure, int row);
+  msa_line_t line;
+  line.short_exp = exposure[0];
+  line.vshort_exp = exposure[1];
+  line.row = row;
+  line.beats = f.width / 4;
+  line.tlast = 1;
+  line.sof = 0;
+  line.gap = f.lines[index].gap;
+  f.lines[index].gap = 4;
+  f.lines.insert(index, line);
+endfunction
+
 function automatic void err_line_starts(msa_frame f, ref longint starts[$]);
   longint clock = 0;
   starts.delete();
@@ -187,6 +201,7 @@ task automatic test_triple_id3();
   msa_cfg_t linear_cfg = base_cfg(64, 24, 4);
   msa_frame dual;
   msa_frame linear;
+  msa_frame sof_vshort;
   linear_cfg.linear_force = 1;
   dual = make_frame("id3_dual", dual_cfg, SCENE_ROW_UNIQUE);
   linear = make_frame("id3_linear", linear_cfg, SCENE_ROW_UNIQUE);
@@ -196,6 +211,13 @@ task automatic test_triple_id3();
   insert_id3_line(linear, linear.find_line(0, 11), 11);
   frames = '{triple, dual, linear};
   foreach (frames[i]) frames[i].expect_kind = EXPECT_BAD;
+
+  // the start-of-frame line is long row 0 whatever its id; its codes are those of very-short row 0
+  sof_vshort = make_frame("sof_line_vs", err_triple_cfg(64, 24, 4, 3), SCENE_NATURAL);
+  for (int col = 0; col < sof_vshort.width; col++) sof_vshort.vshort_px[col] = sof_vshort.long_px[col];
+  sof_vshort.lines[0].vshort_exp = 1;
+  err_check_model_order(sof_vshort, MSA_MODEL_TRIPLE, 0);
+  frames.push_back(sof_vshort);
   err_check_model_order(triple, MSA_MODEL_TRIPLE, 1);
   err_check_model_order(dual, MSA_MODEL_DUAL, 1);
   err_check_model_order(linear, MSA_MODEL_LINEAR, 1);
@@ -203,7 +225,7 @@ task automatic test_triple_id3();
   err_triple_run(frames);
   expect_counter(MSA_CNT_ORDER, 3, 3);
   expect_counter(MSA_CNT_BAD_FRAME, 3, 3);
-  expect_counter(MSA_CNT_FRAME, 1, 1);
+  expect_counter(MSA_CNT_FRAME, 2, 2);
   expect_counter(MSA_CNT_GAP, 0, 0);
   expect_events(event_bit(MSA_EV_ORDER_ERR) | event_bit(MSA_EV_FRAME_BAD), ERR_FALLBACK_EVENTS);
 endtask
@@ -320,6 +342,37 @@ task automatic test_triple_fallback();
   err_triple_run(frames);
   expect_counter(MSA_CNT_FRAME, 1, 1);
   expect_events(event_bit(MSA_EV_FRAME_DONE), ERR_FALLBACK_EVENTS | ERROR_EVENTS | event_bit(MSA_EV_FRAME_BAD));
+endtask
+
+// a very-short line after the fall back to dual, and a short line after the fall back to linear
+task automatic test_triple_fallback_late();
+  msa_frame late_vshort = make_frame("late_vshort", err_triple_cfg(64, 28, 6, 4), SCENE_ROW_UNIQUE);
+  msa_frame late_short = make_frame("late_short", err_triple_cfg(64, 28, 6, 4), SCENE_ROW_UNIQUE);
+  msa_frame frames[$];
+  sink_ready_permille = 950;
+  err_rebuild_lines(late_vshort, 0);
+  err_insert_line(late_vshort, late_vshort.find_line(0, 14), 2, 0);
+  late_vshort.triple = 0;
+  late_vshort.expect_kind = EXPECT_BAD;
+  err_check_model_order(late_vshort, MSA_MODEL_DUAL, 1, 0, 1);
+  err_rebuild_lines(late_short, 0, -1, 1);
+  err_insert_line(late_short, late_short.find_line(0, 12), 1, 0);
+  late_short.triple = 0;
+  late_short.linear = 1;
+  late_short.expect_kind = EXPECT_BAD;
+  err_check_model_order(late_short, MSA_MODEL_LINEAR, 1, 1, 0);
+  frames = '{late_vshort};
+  err_triple_run(frames);
+  expect_counter(MSA_CNT_ORDER, 1, 1);
+  expect_counter(MSA_CNT_BAD_FRAME, 1, 1);
+  expect_events(event_bit(MSA_EV_DUAL) | event_bit(MSA_EV_ORDER_ERR) | event_bit(MSA_EV_FRAME_BAD),
+                event_bit(MSA_EV_LINEAR) | event_bit(MSA_EV_GAP_ERR));
+  frames = '{late_short};
+  err_triple_run(frames);
+  expect_counter(MSA_CNT_ORDER, 1, 1);
+  expect_counter(MSA_CNT_BAD_FRAME, 1, 1);
+  expect_events(event_bit(MSA_EV_LINEAR) | event_bit(MSA_EV_ORDER_ERR) | event_bit(MSA_EV_FRAME_BAD),
+                event_bit(MSA_EV_DUAL) | event_bit(MSA_EV_GAP_ERR));
 endtask
 
 // D = 32 with the shortest and the longest very-short delay
@@ -624,6 +677,7 @@ task automatic test_triple_reset_core();
       aresetn <= 1'b0;
       repeat (5) @(posedge aclk);
       u_apb.expect_error(0, MSA_REG_STATUS);
+      u_apb.read_expect(MSA_REG_STAGGER_VS, 32'd3);
     end
   join
   repeat (4) @(posedge aclk);
@@ -725,6 +779,7 @@ task automatic run_triple_err_test(string name);
     "triple_vs_in_dual": fork test_triple_vs_in_dual(); join
     "triple_mode_seq": fork test_triple_mode_seq(); join
     "triple_fallback": fork test_triple_fallback(); join
+    "triple_fallback_late": fork test_triple_fallback_late(); join
     "triple_stagger_vs": fork test_triple_stagger_vs(); join
     "triple_clamp": fork test_triple_clamp(); join
     "triple_clamp_dual": fork test_triple_clamp_dual(); join
@@ -742,9 +797,9 @@ endtask
 function automatic bit is_triple_err_test(string name);
   case (name)
     "triple_drop_head", "triple_drop_mid", "triple_drop_tail", "triple_drop_vs_tail", "triple_id3",
-    "triple_vs_in_dual", "triple_mode_seq", "triple_fallback", "triple_stagger_vs", "triple_clamp",
-    "triple_clamp_dual", "triple_vs_hist", "triple_gap_kept_dual", "triple_gap_kept_linear", "triple_ecc_lbuf",
-    "triple_ecc_stagger", "triple_reset_core", "triple_reset_apb":
+    "triple_vs_in_dual", "triple_mode_seq", "triple_fallback", "triple_fallback_late", "triple_stagger_vs",
+    "triple_clamp", "triple_clamp_dual", "triple_vs_hist", "triple_gap_kept_dual", "triple_gap_kept_linear",
+    "triple_ecc_lbuf", "triple_ecc_stagger", "triple_reset_core", "triple_reset_apb":
       return 1;
     default: return 0;
   endcase
