@@ -423,7 +423,7 @@ task automatic test_triple_clamp_dual();
                 (ERROR_EVENTS & ~event_bit(MSA_EV_CFG_ERR)) | ERR_FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD));
 endtask
 
-// very-short histogram across triple, dual and triple frames
+// very-short histogram across triple, dual and triple frames, then a frame that falls back to dual
 
 typedef longint err_triple_hist_t[MSA_MODEL_HIST_BINS];
 
@@ -438,6 +438,7 @@ endfunction
 
 task automatic err_check_vshort_bank(string step, logic [31:0] valid_word, err_triple_hist_t expected);
   int mismatches = 0;
+  longint total = 0;
   u_apb.read_expect(MSA_REG_STATS_BASE + 13'h0A00, valid_word);
   for (int bin = 0; bin < MSA_MODEL_HIST_BINS; bin++) begin
     logic [31:0] data;
@@ -449,7 +450,8 @@ task automatic err_check_vshort_bank(string step, logic [31:0] valid_word, err_t
     end
   end
   checks++;
-  $display("%s: 256 very-short bins read, %0d differ", step, mismatches);
+  foreach (expected[bin]) total += expected[bin];
+  $display("%s: 256 very-short bins read, %0d differ, %0d pixels expected", step, mismatches, total);
 endtask
 
 task automatic test_triple_vs_hist();
@@ -457,6 +459,7 @@ task automatic test_triple_vs_hist();
   msa_cfg_t dual = base_cfg(64, 40, 6);
   msa_frame frames[$];
   err_triple_hist_t first_hist;
+  err_triple_hist_t second_hist;
   err_triple_hist_t zero_hist;
   longint expected_beats = 0;
   sink_ready_permille = 950;
@@ -465,7 +468,12 @@ task automatic test_triple_vs_hist();
   frames.push_back(make_frame("hist_triple0", triple, SCENE_NATURAL));
   frames.push_back(make_frame("hist_dual", dual, SCENE_NATURAL));
   frames.push_back(make_frame("hist_triple1", triple, SCENE_NATURAL));
+  frames.push_back(make_frame("hist_fell_to_dual", triple, SCENE_NATURAL));
+  frames.push_back(make_frame("hist_last", dual, SCENE_NATURAL));
+  err_rebuild_lines(frames[3], 0);
+  frames[3].triple = 0;
   err_vshort_histogram(frames[0], first_hist);
+  err_vshort_histogram(frames[2], second_hist);
   foreach (zero_hist[b]) zero_hist[b] = 0;
   foreach (frames[i]) begin
     frames[i].predict(FRONT);
@@ -483,6 +491,8 @@ task automatic test_triple_vs_hist();
         if (i + 1 < frames.size()) write_cfg(frames[i+1].pending);
         if (i == 1) err_check_vshort_bank("triple bank read in the dual frame", 32'h3, first_hist);
         if (i == 2) err_check_vshort_bank("dual bank read in the triple frame", 32'h1, zero_hist);
+        if (i == 3) err_check_vshort_bank("triple bank read in the frame that fell back", 32'h3, second_hist);
+        if (i == 4) err_check_vshort_bank("bank of the frame that fell back", 32'h1, zero_hist);
       end
     join
     // the next frame starts in blanking, once this one has left
@@ -490,7 +500,7 @@ task automatic test_triple_vs_hist();
     drain(expected_beats, 3000);
   end
   void'(check_output(frames, FRONT));
-  expect_counter(MSA_CNT_FRAME, 3, 3);
+  expect_counter(MSA_CNT_FRAME, 5, 5);
   expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
   power_report("after the histogram frames");
   tb_check(power_name.size() != 0, "no power monitor is bound");
