@@ -661,7 +661,9 @@ task automatic err_release_access(logic [12:0] addr, output logic [31:0] data, o
                                                   u_apb.last_wait_states));
 endtask
 
-task automatic test_triple_reset_core();
+// The next frame starts in the first clock after the release, or some clocks later, so that the
+// rest of the case still runs when that beat is lost.
+task automatic test_triple_reset_core(bit first_clock_beat);
   msa_cfg_t cfg = err_triple_cfg(64, 28, 6, 3);
   msa_frame cut = make_frame("cut_by_core_reset", cfg, SCENE_NATURAL);
   msa_frame after = make_frame("after_core_reset", cfg, SCENE_NATURAL);
@@ -674,7 +676,7 @@ task automatic test_triple_reset_core();
   while (cut.lines.size() > keep_lines) void'(cut.lines.pop_back());
   cut.vblank = 0;
   cut.expect_kind = EXPECT_CUT;
-  after.lines[0].gap = 0;
+  after.lines[0].gap = first_clock_beat ? 0 : 20;
   frames = '{cut, after, recovered};
   foreach (frames[i]) frames[i].predict(FRONT);
   clear_counters();
@@ -708,7 +710,7 @@ task automatic test_triple_reset_core();
       tb_check(!slverr, "STATUS read in the first clock after aresetn was released ended with PSLVERR");
     end
   join
-  tb_check(in_lost == lost_before, $sformatf("%0d beats of the frame after the core reset were lost, the first in the first clock after the release",
+  tb_check(in_lost == lost_before, $sformatf("%0d beats of the frame after the core reset were lost",
                                              in_lost - lost_before));
   err_drain(after.width * after.height, 3000);
   write_cfg(cfg);
@@ -798,7 +800,8 @@ task automatic run_triple_err_test(string name);
     "triple_gap_kept_linear": fork test_triple_gap_kept_linear(); join
     "triple_ecc_lbuf": fork test_triple_ecc_lbuf(); join
     "triple_ecc_stagger": fork test_triple_ecc_stagger(); join
-    "triple_reset_core": fork test_triple_reset_core(); join
+    "triple_reset_core": fork test_triple_reset_core(0); join
+    "triple_reset_core_beat": fork test_triple_reset_core(1); join
     "triple_reset_apb": fork test_triple_reset_apb(); join
     default: tb_error($sformatf("no test named %s", name));
   endcase
@@ -809,7 +812,7 @@ function automatic bit is_triple_err_test(string name);
     "triple_drop_head", "triple_drop_mid", "triple_drop_tail", "triple_drop_vs_tail", "triple_id3",
     "triple_vs_in_dual", "triple_mode_seq", "triple_fallback", "triple_fallback_late", "triple_stagger_vs",
     "triple_clamp", "triple_clamp_dual", "triple_vs_hist", "triple_gap_kept_dual", "triple_gap_kept_linear",
-    "triple_ecc_lbuf", "triple_ecc_stagger", "triple_reset_core", "triple_reset_apb":
+    "triple_ecc_lbuf", "triple_ecc_stagger", "triple_reset_core", "triple_reset_core_beat", "triple_reset_apb":
       return 1;
     default: return 0;
   endcase
