@@ -24,6 +24,20 @@ function automatic void err_rebuild_lines(msa_frame f, bit send_vshort, int sens
   build_lines(f, slot_for(f.width), 4, single_exposure);
 endfunction
 
+// a line put in before line index, taking its gap
+function automatic void err_insert_line(msa_frame f, int index, int exposure, int row);
+  msa_line_t line;
+  line.short_exp = exposure[0];
+  line.vshort_exp = exposure[1];
+  line.row = row;
+  line.beats = f.width / 4;
+  line.tlast = 1;
+  line.sof = 0;
+  line.gap = f.lines[index].gap;
+  f.lines[index].gap = 4;
+  f.lines.insert(index, line);
+endfunction
+
 function automatic void err_line_starts(msa_frame f, ref longint starts[$]);
   longint clock = 0;
   starts.delete();
@@ -187,6 +201,7 @@ task automatic test_triple_id3();
   msa_cfg_t linear_cfg = base_cfg(64, 24, 4);
   msa_frame dual;
   msa_frame linear;
+  msa_frame sof_vshort;
   linear_cfg.linear_force = 1;
   dual = make_frame("id3_dual", dual_cfg, SCENE_ROW_UNIQUE);
   linear = make_frame("id3_linear", linear_cfg, SCENE_ROW_UNIQUE);
@@ -196,6 +211,13 @@ task automatic test_triple_id3();
   insert_id3_line(linear, linear.find_line(0, 11), 11);
   frames = '{triple, dual, linear};
   foreach (frames[i]) frames[i].expect_kind = EXPECT_BAD;
+
+  // the start-of-frame line is long row 0 whatever its id; its codes are those of very-short row 0
+  sof_vshort = make_frame("sof_line_vs", err_triple_cfg(64, 24, 4, 3), SCENE_NATURAL);
+  for (int col = 0; col < sof_vshort.width; col++) sof_vshort.vshort_px[col] = sof_vshort.long_px[col];
+  sof_vshort.lines[0].vshort_exp = 1;
+  err_check_model_order(sof_vshort, MSA_MODEL_TRIPLE, 0);
+  frames.push_back(sof_vshort);
   err_check_model_order(triple, MSA_MODEL_TRIPLE, 1);
   err_check_model_order(dual, MSA_MODEL_DUAL, 1);
   err_check_model_order(linear, MSA_MODEL_LINEAR, 1);
@@ -203,7 +225,7 @@ task automatic test_triple_id3();
   err_triple_run(frames);
   expect_counter(MSA_CNT_ORDER, 3, 3);
   expect_counter(MSA_CNT_BAD_FRAME, 3, 3);
-  expect_counter(MSA_CNT_FRAME, 1, 1);
+  expect_counter(MSA_CNT_FRAME, 2, 2);
   expect_counter(MSA_CNT_GAP, 0, 0);
   expect_events(event_bit(MSA_EV_ORDER_ERR) | event_bit(MSA_EV_FRAME_BAD), ERR_FALLBACK_EVENTS);
 endtask
@@ -265,14 +287,28 @@ endtask
 task automatic test_triple_mode_seq();
   msa_frame frames[$];
   msa_cfg_t linear = base_cfg(48, 20, 6);
+  int first_sof;
   sink_ready_permille = 950;
   linear.linear_force = 1;
   frames.push_back(make_frame("seq_triple0", err_triple_cfg(64, 28, 5, 3), SCENE_NATURAL));
   frames.push_back(make_frame("seq_dual", base_cfg(64, 24, 9), SCENE_NATURAL));
   frames.push_back(make_frame("seq_linear", linear, SCENE_NATURAL));
   frames.push_back(make_frame("seq_triple1", err_triple_cfg(56, 30, 2, 8), SCENE_RANDOM));
+  err_rebuild_lines(frames[2], 0, -1, 1);
+  first_sof = in_sof_cycles.size();
   foreach (frames[i]) frames[i].vblank = 8;
   err_triple_run(frames);
+
+  // each start of frame must come while the frame before it still drains
+  for (int i = 0; i + 1 < frames.size(); i++) begin
+    longint unsigned last_beat;
+    longint unsigned next_sof;
+    if (frames[i].out_start < 0) continue;
+    last_beat = out_beats[frames[i].out_start+frames[i].out_count-1].cycle;
+    next_sof = in_sof_cycles[first_sof+i+1];
+    tb_check(next_sof < last_beat, $sformatf("%s: next start of frame at cycle %0d, after its last beat at %0d",
+                                             frames[i].name, next_sof, last_beat));
+  end
   expect_counter(MSA_CNT_FRAME, 4, 4);
   expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
   expect_events(event_bit(MSA_EV_FRAME_DONE), ERROR_EVENTS | ERR_FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD));
@@ -306,6 +342,37 @@ task automatic test_triple_fallback();
   err_triple_run(frames);
   expect_counter(MSA_CNT_FRAME, 1, 1);
   expect_events(event_bit(MSA_EV_FRAME_DONE), ERR_FALLBACK_EVENTS | ERROR_EVENTS | event_bit(MSA_EV_FRAME_BAD));
+endtask
+
+// a very-short line after the fall back to dual, and a short line after the fall back to linear
+task automatic test_triple_fallback_late();
+  msa_frame late_vshort = make_frame("late_vshort", err_triple_cfg(64, 28, 6, 4), SCENE_ROW_UNIQUE);
+  msa_frame late_short = make_frame("late_short", err_triple_cfg(64, 28, 6, 4), SCENE_ROW_UNIQUE);
+  msa_frame frames[$];
+  sink_ready_permille = 950;
+  err_rebuild_lines(late_vshort, 0);
+  err_insert_line(late_vshort, late_vshort.find_line(0, 14), 2, 0);
+  late_vshort.triple = 0;
+  late_vshort.expect_kind = EXPECT_BAD;
+  err_check_model_order(late_vshort, MSA_MODEL_DUAL, 1, 0, 1);
+  err_rebuild_lines(late_short, 0, -1, 1);
+  err_insert_line(late_short, late_short.find_line(0, 12), 1, 0);
+  late_short.triple = 0;
+  late_short.linear = 1;
+  late_short.expect_kind = EXPECT_BAD;
+  err_check_model_order(late_short, MSA_MODEL_LINEAR, 1, 1, 0);
+  frames = '{late_vshort};
+  err_triple_run(frames);
+  expect_counter(MSA_CNT_ORDER, 1, 1);
+  expect_counter(MSA_CNT_BAD_FRAME, 1, 1);
+  expect_events(event_bit(MSA_EV_DUAL) | event_bit(MSA_EV_ORDER_ERR) | event_bit(MSA_EV_FRAME_BAD),
+                event_bit(MSA_EV_LINEAR) | event_bit(MSA_EV_GAP_ERR));
+  frames = '{late_short};
+  err_triple_run(frames);
+  expect_counter(MSA_CNT_ORDER, 1, 1);
+  expect_counter(MSA_CNT_BAD_FRAME, 1, 1);
+  expect_events(event_bit(MSA_EV_LINEAR) | event_bit(MSA_EV_ORDER_ERR) | event_bit(MSA_EV_FRAME_BAD),
+                event_bit(MSA_EV_DUAL) | event_bit(MSA_EV_GAP_ERR));
 endtask
 
 // D = 32 with the shortest and the longest very-short delay
@@ -356,7 +423,7 @@ task automatic test_triple_clamp_dual();
                 (ERROR_EVENTS & ~event_bit(MSA_EV_CFG_ERR)) | ERR_FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD));
 endtask
 
-// very-short histogram across triple, dual and triple frames
+// very-short histogram across triple, dual and triple frames, then a frame that falls back to dual
 
 typedef longint err_triple_hist_t[MSA_MODEL_HIST_BINS];
 
@@ -371,6 +438,7 @@ endfunction
 
 task automatic err_check_vshort_bank(string step, logic [31:0] valid_word, err_triple_hist_t expected);
   int mismatches = 0;
+  longint total = 0;
   u_apb.read_expect(MSA_REG_STATS_BASE + 13'h0A00, valid_word);
   for (int bin = 0; bin < MSA_MODEL_HIST_BINS; bin++) begin
     logic [31:0] data;
@@ -382,7 +450,8 @@ task automatic err_check_vshort_bank(string step, logic [31:0] valid_word, err_t
     end
   end
   checks++;
-  $display("%s: 256 very-short bins read, %0d differ", step, mismatches);
+  foreach (expected[bin]) total += expected[bin];
+  $display("%s: 256 very-short bins read, %0d differ, %0d pixels expected", step, mismatches, total);
 endtask
 
 task automatic test_triple_vs_hist();
@@ -390,6 +459,7 @@ task automatic test_triple_vs_hist();
   msa_cfg_t dual = base_cfg(64, 40, 6);
   msa_frame frames[$];
   err_triple_hist_t first_hist;
+  err_triple_hist_t second_hist;
   err_triple_hist_t zero_hist;
   longint expected_beats = 0;
   sink_ready_permille = 950;
@@ -398,7 +468,12 @@ task automatic test_triple_vs_hist();
   frames.push_back(make_frame("hist_triple0", triple, SCENE_NATURAL));
   frames.push_back(make_frame("hist_dual", dual, SCENE_NATURAL));
   frames.push_back(make_frame("hist_triple1", triple, SCENE_NATURAL));
+  frames.push_back(make_frame("hist_fell_to_dual", triple, SCENE_NATURAL));
+  frames.push_back(make_frame("hist_last", dual, SCENE_NATURAL));
+  err_rebuild_lines(frames[3], 0);
+  frames[3].triple = 0;
   err_vshort_histogram(frames[0], first_hist);
+  err_vshort_histogram(frames[2], second_hist);
   foreach (zero_hist[b]) zero_hist[b] = 0;
   foreach (frames[i]) begin
     frames[i].predict(FRONT);
@@ -416,6 +491,8 @@ task automatic test_triple_vs_hist();
         if (i + 1 < frames.size()) write_cfg(frames[i+1].pending);
         if (i == 1) err_check_vshort_bank("triple bank read in the dual frame", 32'h3, first_hist);
         if (i == 2) err_check_vshort_bank("dual bank read in the triple frame", 32'h1, zero_hist);
+        if (i == 3) err_check_vshort_bank("triple bank read in the frame that fell back", 32'h3, second_hist);
+        if (i == 4) err_check_vshort_bank("bank of the frame that fell back", 32'h1, zero_hist);
       end
     join
     // the next frame starts in blanking, once this one has left
@@ -423,7 +500,7 @@ task automatic test_triple_vs_hist();
     drain(expected_beats, 3000);
   end
   void'(check_output(frames, FRONT));
-  expect_counter(MSA_CNT_FRAME, 3, 3);
+  expect_counter(MSA_CNT_FRAME, 5, 5);
   expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
   power_report("after the histogram frames");
   tb_check(power_name.size() != 0, "no power monitor is bound");
@@ -584,7 +661,9 @@ task automatic err_release_access(logic [12:0] addr, output logic [31:0] data, o
                                                   u_apb.last_wait_states));
 endtask
 
-task automatic test_triple_reset_core();
+// The next frame starts in the first clock after the release, or some clocks later, so that the
+// rest of the case still runs when that beat is lost.
+task automatic test_triple_reset_core(bit first_clock_beat);
   msa_cfg_t cfg = err_triple_cfg(64, 28, 6, 3);
   msa_frame cut = make_frame("cut_by_core_reset", cfg, SCENE_NATURAL);
   msa_frame after = make_frame("after_core_reset", cfg, SCENE_NATURAL);
@@ -597,7 +676,7 @@ task automatic test_triple_reset_core();
   while (cut.lines.size() > keep_lines) void'(cut.lines.pop_back());
   cut.vblank = 0;
   cut.expect_kind = EXPECT_CUT;
-  after.lines[0].gap = 0;
+  after.lines[0].gap = first_clock_beat ? 0 : 20;
   frames = '{cut, after, recovered};
   foreach (frames[i]) frames[i].predict(FRONT);
   clear_counters();
@@ -610,6 +689,7 @@ task automatic test_triple_reset_core();
       aresetn <= 1'b0;
       repeat (5) @(posedge aclk);
       u_apb.expect_error(0, MSA_REG_STATUS);
+      u_apb.read_expect(MSA_REG_STAGGER_VS, 32'd3);
     end
   join
   repeat (4) @(posedge aclk);
@@ -630,7 +710,7 @@ task automatic test_triple_reset_core();
       tb_check(!slverr, "STATUS read in the first clock after aresetn was released ended with PSLVERR");
     end
   join
-  tb_check(in_lost == lost_before, $sformatf("%0d beats of the frame after the core reset were lost, the first in the first clock after the release",
+  tb_check(in_lost == lost_before, $sformatf("%0d beats of the frame after the core reset were lost",
                                              in_lost - lost_before));
   err_drain(after.width * after.height, 3000);
   write_cfg(cfg);
@@ -711,6 +791,7 @@ task automatic run_triple_err_test(string name);
     "triple_vs_in_dual": fork test_triple_vs_in_dual(); join
     "triple_mode_seq": fork test_triple_mode_seq(); join
     "triple_fallback": fork test_triple_fallback(); join
+    "triple_fallback_late": fork test_triple_fallback_late(); join
     "triple_stagger_vs": fork test_triple_stagger_vs(); join
     "triple_clamp": fork test_triple_clamp(); join
     "triple_clamp_dual": fork test_triple_clamp_dual(); join
@@ -719,7 +800,8 @@ task automatic run_triple_err_test(string name);
     "triple_gap_kept_linear": fork test_triple_gap_kept_linear(); join
     "triple_ecc_lbuf": fork test_triple_ecc_lbuf(); join
     "triple_ecc_stagger": fork test_triple_ecc_stagger(); join
-    "triple_reset_core": fork test_triple_reset_core(); join
+    "triple_reset_core": fork test_triple_reset_core(0); join
+    "triple_reset_core_beat": fork test_triple_reset_core(1); join
     "triple_reset_apb": fork test_triple_reset_apb(); join
     default: tb_error($sformatf("no test named %s", name));
   endcase
@@ -728,9 +810,9 @@ endtask
 function automatic bit is_triple_err_test(string name);
   case (name)
     "triple_drop_head", "triple_drop_mid", "triple_drop_tail", "triple_drop_vs_tail", "triple_id3",
-    "triple_vs_in_dual", "triple_mode_seq", "triple_fallback", "triple_stagger_vs", "triple_clamp",
-    "triple_clamp_dual", "triple_vs_hist", "triple_gap_kept_dual", "triple_gap_kept_linear", "triple_ecc_lbuf",
-    "triple_ecc_stagger", "triple_reset_core", "triple_reset_apb":
+    "triple_vs_in_dual", "triple_mode_seq", "triple_fallback", "triple_fallback_late", "triple_stagger_vs",
+    "triple_clamp", "triple_clamp_dual", "triple_vs_hist", "triple_gap_kept_dual", "triple_gap_kept_linear",
+    "triple_ecc_lbuf", "triple_ecc_stagger", "triple_reset_core", "triple_reset_core_beat", "triple_reset_apb":
       return 1;
     default: return 0;
   endcase
