@@ -468,7 +468,7 @@ task automatic check_triple_window(msa_frame f, ref int triple_seen);
 endtask
 
 // triple, dual, linear and triple again, with very-short lines sent in the dual and linear frames
-task automatic test_triple_power();
+task automatic test_triple_scene_power();
   msa_frame frames[$];
   msa_cfg_t cfg = triple_cfg(64, 20, 4, 3, 16'h0800, 16'h2000);
   int triple_seen = 0;
@@ -984,7 +984,7 @@ task automatic run_triple_test(string name);
     "triple_throughput": fork test_triple_throughput(); join
     "triple_tnr_throughput": fork test_triple_tnr_throughput(); join
     "triple_accuracy": fork test_triple_accuracy(); join
-    "triple_power": fork test_triple_power(); join
+    "triple_power": fork test_triple_scene_power(); join
     "triple_pairing": fork test_triple_pairing(); join
     "triple_clip": fork test_triple_clip(); join
     "triple_static": fork test_triple_static(); join

@@ -315,7 +315,7 @@ task automatic test_triple_mode_seq();
 endtask
 
 // a triple frame fed two exposures runs dual; fed the long exposure alone it runs linear
-task automatic test_triple_fallback();
+task automatic test_triple_err_fallback();
   msa_frame two = make_frame("fed_two", err_triple_cfg(64, 28, 6, 4), SCENE_NATURAL);
   msa_frame one = make_frame("fed_one", err_triple_cfg(64, 28, 6, 4), SCENE_NATURAL);
   msa_frame after = make_frame("after_fallback", err_triple_cfg(64, 28, 6, 4), SCENE_NATURAL);
@@ -790,7 +790,7 @@ task automatic run_triple_err_test(string name);
     "triple_id3": fork test_triple_id3(); join
     "triple_vs_in_dual": fork test_triple_vs_in_dual(); join
     "triple_mode_seq": fork test_triple_mode_seq(); join
-    "triple_fallback": fork test_triple_fallback(); join
+    "triple_fallback": fork test_triple_err_fallback(); join
     "triple_fallback_late": fork test_triple_fallback_late(); join
     "triple_stagger_vs": fork test_triple_stagger_vs(); join
     "triple_clamp": fork test_triple_clamp(); join
