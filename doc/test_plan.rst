@@ -49,7 +49,7 @@ the double-precision model of ``dv/scripts/msa_double.py``.
    * - zero clock enables and SRAM accesses of every instance whose path contains ``stage2``,
        ``vshort`` or ``plane[2]`` in dual and linear frames that are sent very-short lines,
        activity of those instances in triple frames, and nothing in blanking
-     - ``top_*_triple_power``
+     - ``top_*_triple_scene_power``
    * - each output row from long, short and very-short row r exactly once, at (STAGGER,
        STAGGER_VS) of (1, 1), (24, 8), (13, 3) and (4, 8), with all three exposures weighted in
        most pixels
@@ -243,7 +243,7 @@ the output encoder only in the companion build. Every point must be hit by the c
      - ``top_*_triple_cover``
    * - ``dual_fallback``
      - a triple frame falling back to dual
-     - ``top_*_triple_fallback``
+     - ``top_*_triple_err_fallback``
    * - ``order_exposure_3``
      - an order error on a line with exposure id 3
      - ``top_*_triple_id3``
