@@ -1110,7 +1110,8 @@ whose first access clock sees the early copy of ``aresetn`` low ends with ``PSLV
 blocked for as long as ``presetn`` is asserted, so a start of frame in that time keeps the previous
 frame set. A reset is released when its synchronized copy rises, two clock edges after the pin. An
 access whose first access clock is the first clock after the release is sampled normally and
-completes one clock later.
+completes one clock later. ``TREADY`` rises with the release of ``aresetn``, so a beat offered in
+the first clock after the release is taken.
 
 Q-channel
 =========

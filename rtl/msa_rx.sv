@@ -76,12 +76,14 @@ module msa_rx
   logic                              pack_word;
 
   // intake
+  // TREADY follows the synchronized reset itself, so that a beat in the first clock after the
+  // release is taken. ready_q only keeps the unit busy for that clock.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ready_q <= 1'b0;
     else ready_q <= 1'b1;
   end
 
-  assign s_axis_tready = ready_q & ~stopped;
+  assign s_axis_tready = rst_n & ~stopped;
   assign accept        = s_axis_tvalid & s_axis_tready;
   assign commit        = accept & s_axis_tuser[0];
   assign lost          = s_axis_tvalid & ~s_axis_tready;
@@ -280,7 +282,7 @@ module msa_rx
   assert property (@(posedge clk) disable iff (!rst_n) line_fault |-> line_abort);
 
   a_no_accept_in_reset :
-  assert property (@(posedge clk) !ready_q |-> !s_axis_tready);
+  assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
 
   a_orphan_not_stored :
   assert property (@(posedge clk) disable iff (!rst_n) orphan |-> !beat_in_line);
