@@ -119,30 +119,30 @@ module msa_stagger_head
   // row requester
   // A row is taken once the lines of every exposure its mode keeps are queued, and its words are
   // read long, short, very short, word by word.
-  req_state_e                   req_state_q;
-  row_t                         rows_q;
-  logic                         row_linear_q;
-  logic                         row_triple_q;
-  logic          [SLOT_W-1:0]   long_slot_q;
-  logic          [SLOT_W-1:0]   short_slot_q;
-  logic          [SLOT_W-1:0]   vshort_slot_q;
-  addr_t                        long_addr_q;
-  addr_t                        short_addr_q;
-  addr_t                        vshort_addr_q;
-  word_idx_t                    word_q;
-  msa_exposure_e                req_exposure_q;
-  msa_exposure_e                last_exposure;
-  logic                         rdq_valid_q;
-  addr_t                        rdq_addr_q;
-  msa_exposure_e                rdq_exposure_q;
-  logic                         epoch_q;
-  buf_cnt_t                     space_q        [NUM_EXPOSURES];
-  logic                         take_row;
-  logic                         space_ok;
-  logic                         load;
-  logic                         last_load;
-  logic                         word_done;
-  logic                         pop_word       [NUM_EXPOSURES];
+  req_state_e                 req_state_q;
+  row_t                       rows_q;
+  logic                       row_linear_q;
+  logic                       row_triple_q;
+  logic          [SLOT_W-1:0] long_slot_q;
+  logic          [SLOT_W-1:0] short_slot_q;
+  logic          [SLOT_W-1:0] vshort_slot_q;
+  addr_t                      long_addr_q;
+  addr_t                      short_addr_q;
+  addr_t                      vshort_addr_q;
+  word_idx_t                  word_q;
+  msa_exposure_e              req_exposure_q;
+  msa_exposure_e              last_exposure;
+  logic                       rdq_valid_q;
+  addr_t                      rdq_addr_q;
+  msa_exposure_e              rdq_exposure_q;
+  logic                       epoch_q;
+  buf_cnt_t                   space_q        [NUM_EXPOSURES];
+  logic                       take_row;
+  logic                       space_ok;
+  logic                       load;
+  logic                       last_load;
+  logic                       word_done;
+  logic                       pop_word       [NUM_EXPOSURES];
 
   assign take_row = req_state_q == REQ_IDLE & running & (rows_q < height_q) & long_avail &
       (head_linear | short_avail) & (~head_triple | vshort_avail);
@@ -154,7 +154,7 @@ module msa_stagger_head
 
   // the exposure is never the illegal id, and selects no entry past the last buffer
   always_comb begin
-    unique case (req_exposure_q)
+    case (req_exposure_q)
       MSA_EXP_SHORT: space_ok = space_q[SHORT] != '0;
       MSA_EXP_VSHORT: space_ok = space_q[VSHORT] != '0;
       default: space_ok = space_q[LONG] != '0;
@@ -258,7 +258,7 @@ module msa_stagger_head
 
   always_ff @(posedge clk) begin
     if (load) begin
-      unique case (req_exposure_q)
+      case (req_exposure_q)
         MSA_EXP_SHORT: rdq_addr_q <= short_addr_q;
         MSA_EXP_VSHORT: rdq_addr_q <= vshort_addr_q;
         default: rdq_addr_q <= long_addr_q;
@@ -344,27 +344,27 @@ module msa_stagger_head
   msa_issue_t                issue_q;
   msa_issue_t                issue_next;
 
-  assign data_row        = row_q < height_q;
-  assign code_col        = col_q < width_q;
-  assign need_data       = data_row & code_col;
-  assign out_pixel       = row_q >= row_t'(2) & col_q >= msa_col_idx_t'(2);
-  assign last_col        = col_q == col_end_q;
-  assign last_row        = row_q == row_end_q;
+  assign data_row = row_q < height_q;
+  assign code_col = col_q < width_q;
+  assign need_data = data_row & code_col;
+  assign out_pixel = row_q >= row_t'(2) & col_q >= msa_col_idx_t'(2);
+  assign last_col = col_q == col_end_q;
+  assign last_row = row_q == row_end_q;
   assign have_data       = buf_count_q[LONG] != '0 & (head_linear | buf_count_q[SHORT] != '0) &
       (~head_triple | buf_count_q[VSHORT] != '0);
-  assign credit_free     = credits_q != '0;
+  assign credit_free = credits_q != '0;
 
   // Only output pixels wait for the back end. Its readies come straight from flops in the
   // reference DMA and meet the credit check in the last gates before the issue enable.
-  assign ref_ok          = ~back_filter | back_ref_ready;
-  assign run_ok          = ~out_pixel | (credit_free & back_wr_ready & ref_ok);
-  assign fill_ok         = ~out_pixel | (credit_free & back_wr_ready);
-  assign go_run          = running & run_ok & (~need_data | have_data);
-  assign go_fill         = state_q == HEAD_FILL & fill_ok;
-  assign go              = go_run | go_fill;
-  assign last_issue      = last_col & (last_row | go_fill);
+  assign ref_ok = ~back_filter | back_ref_ready;
+  assign run_ok = ~out_pixel | (credit_free & back_wr_ready & ref_ok);
+  assign fill_ok = ~out_pixel | (credit_free & back_wr_ready);
+  assign go_run = running & run_ok & (~need_data | have_data);
+  assign go_fill = state_q == HEAD_FILL & fill_ok;
+  assign go = go_run | go_fill;
+  assign last_issue = last_col & (last_row | go_fill);
 
-  assign pop_word[LONG]  = go_run & need_data & (col_q[2:0] == 3'd7);
+  assign pop_word[LONG] = go_run & need_data & (col_q[2:0] == 3'd7);
   assign pop_word[SHORT] = pop_word[LONG] & ~head_linear;
   assign pop_word[VSHORT] = pop_word[LONG] & head_triple;
 

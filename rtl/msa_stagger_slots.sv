@@ -210,7 +210,9 @@ module msa_stagger_slots
 
   // assertions
   function automatic int unsigned occupancy(qptr_t wr, qptr_t rd);
-    return int'(qptr_t'(wr - rd));
+    qptr_t count;
+    count = wr - rd;
+    return int'(count);
   endfunction
 
   a_candidates_current :
@@ -234,9 +236,13 @@ module msa_stagger_slots
   assert property (@(posedge clk) disable iff (!rst_n) pop && !flush_head |-> in_use_q[long_front]);
 
   a_queues_within_slots :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      occupancy(wr_q[LONG], rd_q[LONG]) + occupancy(wr_q[SHORT], rd_q[SHORT]) +
-      occupancy(wr_q[VSHORT], rd_q[VSHORT]) <= SLOTS);
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy(
+      wr_q[LONG], rd_q[LONG]
+  ) + occupancy(
+      wr_q[SHORT], rd_q[SHORT]
+  ) + occupancy(
+      wr_q[VSHORT], rd_q[VSHORT]
+  ) <= SLOTS);
 
   a_pushed_slot_in_use :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> in_use_q[push_slot]);
@@ -258,7 +264,11 @@ module msa_stagger_slots
 `ifndef SYNTHESIS
   // live queue entries
   function automatic logic live_entry(qptr_t index, qptr_t rd, qptr_t wr);
-    return qptr_t'(index - rd) < qptr_t'(wr - rd);
+    qptr_t offset;
+    qptr_t count;
+    offset = index - rd;
+    count  = wr - rd;
+    return offset < count;
   endfunction
 
   slot_mask_t live_mask;

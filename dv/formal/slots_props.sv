@@ -1,7 +1,7 @@
 module slots_props
   import msa_pkg::*;
 #(
-    parameter  int unsigned SLOTS  = 4,
+    parameter  int unsigned SLOTS  = 3,
     parameter  int unsigned WORDS  = 2,
     localparam int unsigned SLOT_W = $clog2(SLOTS),
     localparam int unsigned ADDR_W = $clog2(SLOTS * WORDS)
@@ -254,6 +254,9 @@ module slots_props
       a_alloc_unowned : assert (!alloc || !own_q[cand_slot] || free_mask[cand_slot]);
       a_free_owned : assert ((free_mask & ~own_q) == '0);
       a_all_free : assert (all_free == (own_q == '0));
+      a_slots_in_range :
+      assert ((!alloc || 32'(cand_slot) < SLOTS) && (!long_avail || 32'(long_front) < SLOTS) &&
+          (!short_avail || 32'(short_front) < SLOTS) && (!vshort_avail || 32'(vshort_front) < SLOTS));
       a_long_avail : assert (long_avail == (ref_visible[0] != '0));
       a_short_avail : assert (short_avail == (ref_visible[1] != '0));
       a_long_order : assert (!long_avail || long_front == ref_front[0]);
