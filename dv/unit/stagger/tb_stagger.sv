@@ -588,6 +588,9 @@ module tb;
       fail($sformatf("frame %0d linear flag %0d", head_frame.id, item.linear));
     if (item.triple != head_frame.exp_triple)
       fail($sformatf("frame %0d triple flag %0d", head_frame.id, item.triple));
+    if (status.triple != head_frame.exp_triple || status.linear != head_frame.exp_linear)
+      fail($sformatf("frame %0d status triple %0d linear %0d", head_frame.id, status.triple,
+                     status.linear));
     if (item.fill) begin
       if (exp_row < 2) fail($sformatf("frame %0d fill in head row %0d", head_frame.id, exp_row));
       if (!filling && exp_col == 0) fail($sformatf("frame %0d fill starts a row", head_frame.id));
