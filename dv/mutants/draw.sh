@@ -1,7 +1,9 @@
 #!/usr/bin/env bash
 # dv/mutants/draw.sh UNIT...
+# dv/mutants/draw.sh --since REV UNIT:CONTROL:DATA...
 # Draws each named unit's share of the one-line faults into mutants.tsv once its unit tests pass.
 # A unit that lost rows is topped up to its share. Lines already in the table are never drawn again.
+# With --since, the given numbers of rows are added from the lines changed or added since REV.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -26,8 +28,9 @@ random_source() {
   echo "$file"
 }
 
-# the intake is tested inside the stagger buffer testbench
-declare -A test_prefixes=([msa_rx]=stagger)
+# the intake is tested inside the stagger buffer testbench, and the stage-2 units inside the merge
+# unit's testbench
+declare -A test_prefixes=([msa_rx]=stagger [msa_motion2]=merge [msa_blend2]=merge)
 
 unit_tests() {
   local short=${test_prefixes[$1]:-${1#msa_}}
@@ -50,6 +53,21 @@ fresh_candidates() {
   done
 }
 
+# lines of a file changed or added since the revision, one number a line
+changed_lines() {
+  git diff -U0 "$since" -- "$1" | awk '/^@@/ {
+    split($3, range, ","); first = substr(range[1], 2) + 0
+    count = (range[2] == "") ? 1 : range[2] + 0
+    for (offset = 0; offset < count; offset++) print first + offset }'
+}
+
+since=""
+if [[ ${1:-} == --since ]]; then
+  since=$2
+  shift 2
+  git rev-parse --verify -q "$since^{commit}" > /dev/null || { echo "no revision $since"; exit 1; }
+fi
+
 if [[ ! -f $table ]]; then
   {
     echo "# Deliberate test bugs: one-line faults planted in a copy of the RTL to measure the tests."
@@ -58,14 +76,20 @@ if [[ ! -f $table ]]; then
   } > "$table"
 fi
 
-for unit in "$@"; do
-  [[ -n ${shares[$unit]:-} ]] || { echo "$unit has no share of the mutants"; exit 1; }
-  read -r control data <<< "${shares[$unit]}"
-  control=$((control - $(rows_of "$unit" control)))
-  data=$((data - $(rows_of "$unit" data)))
-  if ((control <= 0 && data <= 0)); then
-    echo "$unit already has its share"
-    continue
+for argument in "$@"; do
+  if [[ -n $since ]]; then
+    IFS=: read -r unit control data <<< "$argument"
+    [[ $control =~ ^[0-9]+$ && $data =~ ^[0-9]+$ ]] || { echo "$argument is not UNIT:CONTROL:DATA"; exit 1; }
+  else
+    unit=$argument
+    [[ -n ${shares[$unit]:-} ]] || { echo "$unit has no share of the mutants"; exit 1; }
+    read -r control data <<< "${shares[$unit]}"
+    control=$((control - $(rows_of "$unit" control)))
+    data=$((data - $(rows_of "$unit" data)))
+    if ((control <= 0 && data <= 0)); then
+      echo "$unit already has its share"
+      continue
+    fi
   fi
 
   mapfile -t files < <(ls rtl/"$unit".sv rtl/"$unit"_*.sv 2> /dev/null || true)
@@ -77,6 +101,11 @@ for unit in "$@"; do
     { echo "the unit tests of $unit ($tests) do not pass (results in $work/$unit)"; exit 1; }
 
   candidates=$(fresh_candidates "${files[@]}")
+  if [[ -n $since ]]; then
+    candidates=$(while IFS=$'\t' read -r file line kind; do
+      if changed_lines "$file" | grep -qx "$line"; then printf '%s\t%s\t%s\n' "$file" "$line" "$kind"; fi
+    done <<< "$candidates")
+  fi
 
   # ids of rows that left the table stay on comment lines, so that numbering carries on past them
   next=$(awk -F'\t' '
@@ -89,7 +118,9 @@ for unit in "$@"; do
 
     # keyed by unit and kind, and also by the first new id where rows of the kind remain
     key="$unit-$kind"
-    if (($(rows_of "$unit" "$kind"))); then
+    if [[ -n $since ]]; then
+      key="$key-since-$since"
+    elif (($(rows_of "$unit" "$kind"))); then
       key="$key-$(printf 'M%02d' "$next")"
     fi
     source=$(random_source "$key")

@@ -9,7 +9,7 @@ module msa_rx_m24_miter
     input msa_cfg_t                 cfg_pending,
     input logic                     stopped,
     input logic [MSA_IN_DATA_W-1:0] s_axis_tdata,
-    input logic [              1:0] s_axis_tuser,
+    input logic [MSA_IN_USER_W-1:0] s_axis_tuser,
     input logic                     s_axis_tlast,
     input logic                     s_axis_tvalid
 );
@@ -24,6 +24,8 @@ module msa_rx_m24_miter
   msa_row_idx_t               gold_frame_height, gate_frame_height;
   logic [                5:0] gold_frame_stagger, gate_frame_stagger;
   logic [               19:0] gold_frame_gap_max, gate_frame_gap_max;
+  logic                       gold_frame_triple, gate_frame_triple;
+  logic [                3:0] gold_frame_stagger_vs, gate_frame_stagger_vs;
   logic                       gold_line_start, gate_line_start;
   msa_exposure_e              gold_line_exposure, gate_line_exposure;
   logic                       gold_line_end, gate_line_end;
@@ -55,6 +57,8 @@ module msa_rx_m24_miter
       .frame_height (gold_frame_height),
       .frame_stagger(gold_frame_stagger),
       .frame_gap_max(gold_frame_gap_max),
+      .frame_triple (gold_frame_triple),
+      .frame_stagger_vs(gold_frame_stagger_vs),
       .line_start   (gold_line_start),
       .line_exposure(gold_line_exposure),
       .line_end     (gold_line_end),
@@ -87,6 +91,8 @@ module msa_rx_m24_miter
       .frame_height (gate_frame_height),
       .frame_stagger(gate_frame_stagger),
       .frame_gap_max(gate_frame_gap_max),
+      .frame_triple (gate_frame_triple),
+      .frame_stagger_vs(gate_frame_stagger_vs),
       .line_start   (gate_line_start),
       .line_exposure(gate_line_exposure),
       .line_end     (gate_line_end),
@@ -125,6 +131,8 @@ module msa_rx_m24_miter
       assume (gold_frame_height == gate_frame_height);
       assume (gold_frame_stagger == gate_frame_stagger);
       assume (gold_frame_gap_max == gate_frame_gap_max);
+      assume (gold_frame_triple == gate_frame_triple);
+      assume (gold_frame_stagger_vs == gate_frame_stagger_vs);
       assume (gold_line_exposure == gate_line_exposure);
       assume (gold_word_data == gate_word_data);
     end
@@ -146,6 +154,8 @@ module msa_rx_m24_miter
     assert (gold_frame_height == gate_frame_height);
     assert (gold_frame_stagger == gate_frame_stagger);
     assert (gold_frame_gap_max == gate_frame_gap_max);
+    assert (gold_frame_triple == gate_frame_triple);
+    assert (gold_frame_stagger_vs == gate_frame_stagger_vs);
     assert (gold_line_start == gate_line_start);
     assert (gold_line_exposure == gate_line_exposure);
     assert (gold_line_end == gate_line_end);
