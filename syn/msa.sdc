@@ -7,14 +7,27 @@ set_clock_uncertainty -setup 60 [get_clocks aclk]
 set_clock_uncertainty -hold 20 [get_clocks aclk]
 set_clock_transition 20 [get_clocks aclk]
 
+# clock tree insertion delay
+# The registers on the far side of every port hang on the same balanced tree as the block's own, so
+# the ports are timed against a virtual copy of aclk that arrives with the block's insertion delay.
+# The figure is the insertion delay of the layout of the front top at the WC corner. Until the tree
+# is built, aclk itself carries the same figure as its ideal latency, so every port path is timed as
+# before; the layout replaces it by the propagated latency.
+set tree_latency 480
+set_clock_latency $tree_latency [get_clocks aclk]
+create_clock -name aclk_ports -period $clk_period
+set_clock_latency -source $tree_latency [get_clocks aclk_ports]
+set_clock_uncertainty -setup 60 [get_clocks aclk_ports]
+set_clock_uncertainty -hold 20 [get_clocks aclk_ports]
+
 # port budgets
 set port_share 0.30
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
-set_input_delay -max [expr {$port_share * $clk_period}] -clock aclk $data_inputs
-set_input_delay -min 50 -clock aclk $data_inputs
-set_output_delay -max [expr {$port_share * $clk_period}] -clock aclk $data_outputs
-set_output_delay -min -20 -clock aclk $data_outputs
+set_input_delay -max [expr {$port_share * $clk_period}] -clock aclk_ports $data_inputs
+set_input_delay -min 50 -clock aclk_ports $data_inputs
+set_output_delay -max [expr {$port_share * $clk_period}] -clock aclk_ports $data_outputs
+set_output_delay -min -20 -clock aclk_ports $data_outputs
 
 # port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
