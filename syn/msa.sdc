@@ -7,27 +7,28 @@ set_clock_uncertainty -setup 60 [get_clocks aclk]
 set_clock_uncertainty -hold 20 [get_clocks aclk]
 set_clock_transition 20 [get_clocks aclk]
 
-# clock tree insertion delay
+# port reference
 # The registers on the far side of every port hang on the same balanced tree as the block's own, so
-# the ports are timed against a virtual copy of aclk that arrives with the block's insertion delay.
-# The figure is the insertion delay of the layout of the front top at the WC corner. Until the tree
-# is built, aclk itself carries the same figure as its ideal latency, so every port path is timed as
-# before; the layout replaces it by the propagated latency.
-set tree_latency 480
-set_clock_latency $tree_latency [get_clocks aclk]
-create_clock -name aclk_ports -period $clk_period
-set_clock_latency -source $tree_latency [get_clocks aclk_ports]
-set_clock_uncertainty -setup 60 [get_clocks aclk_ports]
-set_clock_uncertainty -hold 20 [get_clocks aclk_ports]
+# every port delay counts from the arrival of aclk at one register of the block, not from the clock
+# port. Once the tree is built, that arrival is the propagated insertion delay of the layout at each
+# corner (440 ps WC and 250 ps BC in the front top), so no latency figure is written here. The
+# register is the sampling stage of the APB reset synchronizer, which runs on the free-running clock
+# and keeps its name in both tops from synthesis to the routed netlist. Before the tree is built the
+# clock is ideal, and the ports are timed from the clock edge as in synthesis.
+set port_reference [get_pins -hierarchical {u_apb_reset.sample*/CLK}]
+if {[llength $port_reference] != 1} {
+  error "port reference: expected one clock pin, found [llength $port_reference]"
+}
 
 # port budgets
 set port_share 0.30
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
-set_input_delay -max [expr {$port_share * $clk_period}] -clock aclk_ports $data_inputs
-set_input_delay -min 50 -clock aclk_ports $data_inputs
-set_output_delay -max [expr {$port_share * $clk_period}] -clock aclk_ports $data_outputs
-set_output_delay -min -20 -clock aclk_ports $data_outputs
+set port_budget [expr {$port_share * $clk_period}]
+set_input_delay -max $port_budget -clock aclk -reference_pin $port_reference $data_inputs
+set_input_delay -min 50 -clock aclk -reference_pin $port_reference $data_inputs
+set_output_delay -max $port_budget -clock aclk -reference_pin $port_reference $data_outputs
+set_output_delay -min -20 -clock aclk -reference_pin $port_reference $data_outputs
 
 # port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
