@@ -2,6 +2,8 @@
 
 localparam int FULL_WIDTH = 3840;
 localparam int FULL_STAGGER = 32;
+localparam int FULL_STAGGER_TRIPLE = 24;
+localparam int FULL_STAGGER_VS = 8;
 // line time of a 2250-row frame at 60 frames per second and 575 MHz
 localparam int FULL_SLOT = 4259;
 localparam int FULL_ROW_KEYS = 8192;
@@ -18,6 +20,7 @@ class msa_full_frame;
   msa_cfg_t cfg;
   int width;
   int height;
+  bit triple;
   bit tnr;
   bit filter;
   msa_ref_frame ref_frame;
@@ -32,6 +35,10 @@ class msa_full_frame;
   longint unsigned ref_checked;
   longint unsigned ref_mismatches;
   longint unsigned filter_changed;
+  longint unsigned stage2_changed;
+  longint unsigned flicker_pixels;
+  longint unsigned short_floors;
+  longint unsigned vshort_floors;
 
   function new(string name, int index, msa_cfg_t pending);
     bit err;
@@ -42,6 +49,7 @@ class msa_full_frame;
     if (err) tb_error($sformatf("%s: configuration refused by the model", name));
     width = int'(cfg.width);
     height = int'(cfg.height);
+    triple = cfg.triple && !cfg.linear_force;
     expected = new[width];
   endfunction
 endclass
@@ -65,8 +73,8 @@ real full_row_rate_min = 1.0e9;
 longint unsigned full_ready_total;
 longint unsigned full_beats_total;
 
-function automatic longint full_key(int frame, bit short_exp, int row);
-  return (longint'(frame) * 2 + short_exp) * FULL_ROW_KEYS + row;
+function automatic longint full_key(int frame, int exposure, int row);
+  return (longint'(frame) * 3 + exposure) * FULL_ROW_KEYS + row;
 endfunction
 
 function automatic bit is_full_test(string name);
@@ -75,13 +83,21 @@ endfunction
 
 // scene
 
+// disc at (x, y) of every 960 x 270 tile
+function automatic bit full_in_disc(int row, int col, int x, int y, int radius);
+  int dx = col % 960 - x;
+  int dy = row % 270 - y;
+  return dx * dx + dy * dy <= radius * radius;
+endfunction
+
 // gradient, texture, a saturated disc and a bar that moves between the exposures, with fresh
 // noise in every frame; the noise is uniform with the variance of the sensor model
-function automatic msa_full_row full_scene_row(msa_scene scene, msa_full_frame f, bit short_exp, int row);
+function automatic msa_full_row full_scene_row(msa_scene scene, msa_full_frame f, int exposure, int row);
   msa_full_row line = new;
   real ratio = ratio_real(f.cfg);
+  real ratio_vs = ratio_vs_real(f.cfg);
   int bar = 700 + 37 * f.index;
-  int shift = short_exp ? 5 : 0;
+  int shift = 5 * exposure;
   line.code = new[f.width];
   for (int col = 0; col < f.width; col++) begin
     int ch = int'(msa_model_channel(f.cfg, row, col));
@@ -92,7 +108,16 @@ function automatic msa_full_row full_scene_row(msa_scene scene, msa_full_frame f
     real noise = (real'($urandom_range(0, 65535)) / 32768.0 - 1.0) * 1.7320508;
     if (dx * dx + dy * dy <= 400.0) rad = 150000.0;
     if (col >= bar + shift && col < bar + shift + 6) rad += 30000.0;
-    if (short_exp) rad = rad / ratio;
+
+    // Triple frames add a lamp that clips the short exposure and two LEDs, one dark in the short
+    // and one dark in the very short, so that stage 2 and both flicker floors take part.
+    if (f.triple) begin
+      if (full_in_disc(row, col, 200, 20, 12)) rad = 2.0e6;
+      if (full_in_disc(row, col, 600, 20, 8) && exposure != 1) rad = 1.5e6;
+      if (full_in_disc(row, col, 860, 20, 8) && exposure != 2) rad = 1.5e6;
+    end
+    if (exposure == 1) rad = rad / ratio;
+    if (exposure == 2) rad = rad / ratio_vs;
     rad += noise * $sqrt(4.0 + rad / 16.0);
     if (rad < 0.0) rad = 0.0;
     line.code[col] = scene.code_for(ch, rad);
@@ -102,30 +127,35 @@ endfunction
 
 // sensor
 
-task automatic full_beat(logic [47:0] data, bit short_exp, bit sof, bit last);
+task automatic full_beat(logic [47:0] data, int exposure, bit sof, bit last);
   @(posedge aclk);
   u_sensor.tvalid <= 1'b1;
   u_sensor.tdata <= data;
-  u_sensor.tuser <= {short_exp, sof};
+  u_sensor.tuser <= {2'(exposure), sof};
   u_sensor.tlast <= last;
 endtask
 
-// the line order of build_lines: a short line at the start of each slot, the long line half a slot on
+// the line order of build_lines: the lines of a slot spread evenly over it, very short, short, long
 task automatic full_send(msa_full_frame f, int vblank);
   msa_scene scene = new(f.cfg);
   int stagger = int'(f.cfg.stagger);
+  int delay = stagger + (f.triple ? int'(f.cfg.stagger_vs) : 0);
   longint unsigned start = cycle;
   bit first = 1;
-  for (int slot = 0; slot < f.height + stagger; slot++) begin
-    for (int half = 0; half < 2; half++) begin
-      bit short_exp = (half == 0);
-      int row = short_exp ? slot - stagger : slot;
-      longint offset;
-      msa_full_row line;
-      if (short_exp ? (slot < stagger || row >= f.height) : (slot >= f.height)) continue;
-      offset = longint'(slot) * FULL_SLOT + ((!short_exp && slot >= stagger) ? FULL_SLOT / 2 : 0);
-      line = full_scene_row(scene, f, short_exp, row);
-      full_code_rows[full_key(f.index, short_exp, row)] = line;
+  for (int slot = 0; slot < f.height + delay; slot++) begin
+    int exposures[$];
+    int rows[$];
+    for (int exposure = 2; exposure >= 0; exposure--) begin
+      int row = slot - (exposure == 2 ? delay : exposure == 1 ? stagger : 0);
+      if (exposure == 2 && !f.triple) continue;
+      if (row < 0 || row >= f.height) continue;
+      exposures.push_back(exposure);
+      rows.push_back(row);
+    end
+    foreach (exposures[k]) begin
+      longint offset = longint'(slot) * FULL_SLOT + (longint'(k) * FULL_SLOT) / exposures.size();
+      msa_full_row line = full_scene_row(scene, f, exposures[k], rows[k]);
+      full_code_rows[full_key(f.index, exposures[k], rows[k])] = line;
       if (full_code_rows.num() > full_peak_rows) full_peak_rows = full_code_rows.num();
       while (longint'(cycle - start) < offset) u_sensor.idle(1);
       for (int beat = 0; beat < f.width / 4; beat++) begin
@@ -135,7 +165,7 @@ task automatic full_send(msa_full_frame f, int vblank);
           in_sof_count++;
           in_sof_cycles.push_back(cycle + 1);
         end
-        full_beat(data, short_exp, first, beat == f.width / 4 - 1);
+        full_beat(data, exposures[k], first, beat == f.width / 4 - 1);
         first = 0;
       end
       u_sensor.idle(4);
@@ -146,9 +176,9 @@ endtask
 
 // model
 
-function automatic msa_full_row full_decoded(msa_full_frame f, bit short_exp, int row);
+function automatic msa_full_row full_decoded(msa_full_frame f, int exposure, int row);
   msa_full_row line;
-  longint key = full_key(f.index, short_exp, row);
+  longint key = full_key(f.index, exposure, row);
   if (!full_code_rows.exists(key)) return null;
   line = full_code_rows[key];
   if (line.lin.size() == 0) begin
@@ -163,12 +193,14 @@ endfunction
 function automatic void full_expect(msa_full_frame f, int row);
   msa_full_row long_rows[3];
   msa_full_row short_rows[3];
+  msa_full_row vshort_rows[3];
   logic [15:0] codes[];
   for (int i = 0; i < 3; i++) begin
     int tap_row = msa_model_mirror(row + 2 * i - 2, f.height);
-    long_rows[i] = full_decoded(f, 1'b0, tap_row);
-    short_rows[i] = full_decoded(f, 1'b1, tap_row);
-    if (long_rows[i] == null || short_rows[i] == null) begin
+    long_rows[i] = full_decoded(f, 0, tap_row);
+    short_rows[i] = full_decoded(f, 1, tap_row);
+    if (f.triple) vshort_rows[i] = full_decoded(f, 2, tap_row);
+    if (long_rows[i] == null || short_rows[i] == null || (f.triple && vshort_rows[i] == null)) begin
       tb_error($sformatf("%s: output row %0d left before input row %0d arrived", f.name, row, tap_row));
       foreach (f.expected[col]) f.expected[col] = 'x;
       f.expect_row = row;
@@ -181,15 +213,24 @@ function automatic void full_expect(msa_full_frame f, int row);
   for (int col = 0; col < f.width; col++) begin
     msa_tap3_t taps_long;
     msa_tap3_t taps_short;
+    msa_tap3_t taps_vshort = '0;
     msa_model_pixel_t pixel;
     for (int j = 0; j < 3; j++) begin
       int tap_col = msa_model_mirror(col + 2 * j - 2, f.width);
       for (int i = 0; i < 3; i++) begin
         taps_long[i][j] = long_rows[i].lin[tap_col];
         taps_short[i][j] = short_rows[i].lin[tap_col];
+        if (f.triple) taps_vshort[i][j] = vshort_rows[i].lin[tap_col];
       end
     end
-    pixel = msa_model_pixel(f.cfg, f.cfg.linear_force, msa_model_channel(f.cfg, row, col), taps_long, taps_short);
+    pixel = msa_model_pixel3(f.cfg, f.cfg.linear_force, f.triple, msa_model_channel(f.cfg, row, col), taps_long,
+                             taps_short, taps_vshort);
+    if (f.triple) begin
+      f.stage2_changed += (pixel.value != pixel.value1);
+      f.flicker_pixels += (pixel.flicker || pixel.flicker2);
+      f.short_floors += (pixel.short_floor != pixel.short_norm);
+      f.vshort_floors += (pixel.vshort_floor != pixel.vshort_norm);
+    end
     if (!FRONT) begin
       f.expected[col] = {16'h0000, pixel.side[7:4], msa_model_encode12(f.cfg, pixel.value)};
     end else if (!f.tnr) begin
@@ -240,8 +281,8 @@ endfunction
 function automatic void full_release(msa_full_frame f, int below);
   for (int row = below - 1; row >= 0; row--) begin
     bit any = 0;
-    for (int e = 0; e < 2; e++) begin
-      longint key = full_key(f.index, e[0], row);
+    for (int exposure = 0; exposure < 3; exposure++) begin
+      longint key = full_key(f.index, exposure, row);
       if (full_code_rows.exists(key)) begin
         full_code_rows.delete(key);
         any = 1;
@@ -373,19 +414,39 @@ function automatic void full_power_figures();
            gates_exempt);
 endfunction
 
+// triple registers of triple_base_cfg, with LFM on
+function automatic msa_cfg_t full_triple_cfg(msa_cfg_t cfg);
+  msa_cfg_t triple = triple_base_cfg(int'(cfg.width), int'(cfg.height), int'(cfg.stagger), FULL_STAGGER_VS);
+  cfg.triple = 1;
+  cfg.lfm = 1;
+  cfg.stagger_vs = triple.stagger_vs;
+  cfg.ratio_vs = triple.ratio_vs;
+  cfg.mot2_a = triple.mot2_a;
+  cfg.mot2_b = triple.mot2_b;
+  return cfg;
+endfunction
+
 // Front: two frames with TNR_EN, the second filtering against the reference the first wrote.
-// Companion: one frame. Read and write latency 50 to 1,000 clocks, sink ready 95%.
-task automatic test_full();
+// Companion: one frame. Read and write latency 50 to 1,000 clocks, sink ready 95%. Triple frames
+// run at STAGGER 24 and STAGGER_VS 8, the largest delay.
+task automatic test_full(bit triple);
   int height;
   int frames = FRONT ? 2 : 1;
+  int stagger = triple ? FULL_STAGGER_TRIPLE : FULL_STAGGER;
   msa_cfg_t cfg;
   longint unsigned total = 0;
   longint unsigned start_cycle;
   if (!$value$plusargs("height=%d", height)) height = 2160;
-  cfg = FRONT ? tnr_cfg(FULL_WIDTH, height, FULL_STAGGER) : base_cfg(FULL_WIDTH, height, FULL_STAGGER);
+  cfg = FRONT ? tnr_cfg(FULL_WIDTH, height, stagger) : base_cfg(FULL_WIDTH, height, stagger);
   cfg.stats_en = 1;
-  $display("full frames: %0dx%0d, STAGGER %0d, %0d frame(s), read and write latency 50 to 1,000, sink ready 95%%",
-           FULL_WIDTH, height, FULL_STAGGER, frames);
+  if (triple) begin
+    cfg = full_triple_cfg(cfg);
+    $display("full frames: %0dx%0d, triple, STAGGER %0d, STAGGER_VS %0d, RATIO_VS %04h, LFM on, %0d frame(s)",
+             FULL_WIDTH, height, cfg.stagger, cfg.stagger_vs, cfg.ratio_vs, frames);
+    $display("read and write latency 50 to 1,000, sink ready 95%%");
+  end else
+    $display("full frames: %0dx%0d, STAGGER %0d, %0d frame(s), read and write latency 50 to 1,000, sink ready 95%%",
+             FULL_WIDTH, height, FULL_STAGGER, frames);
   tnr_begin(950);
   axi_traffic_expected = FRONT;
   u_mem.set_latency(50, 1000, 50, 1000);
@@ -403,6 +464,10 @@ task automatic test_full();
     end
     tb_check(f.filter == (FRONT && n == 1),
              $sformatf("model: %s %s", f.name, f.filter ? "filters" : "does not filter"));
+    tb_check(f.triple == triple && int'(f.cfg.stagger) == stagger &&
+             (!triple || int'(f.cfg.stagger_vs) == FULL_STAGGER_VS),
+             $sformatf("model: %s commits %s at STAGGER %0d, STAGGER_VS %0d", f.name, f.triple ? "triple" : "dual",
+                       f.cfg.stagger, f.cfg.stagger_vs));
     full_frames.push_back(f);
     power_sizes.push_back(f.width * f.height);
     total += longint'(f.width) * f.height;
@@ -449,6 +514,14 @@ task automatic test_full();
              f.mismatches, f.ref_checked, f.ref_mismatches);
     $display("%s: the filter changes %0d pixels in the model", f.name, f.filter_changed);
     if (f.filter) tb_check(f.filter_changed != 0, $sformatf("%s: the model's filter changes no pixel", f.name));
+    if (f.triple) begin
+      $display("%s: in the model stage 2 changes %0d pixels and %0d are flagged as flicker", f.name,
+               f.stage2_changed, f.flicker_pixels);
+      $display("%s: the short floor is taken on %0d pixels and the very-short floor on %0d", f.name, f.short_floors,
+               f.vshort_floors);
+      tb_check(f.stage2_changed != 0, $sformatf("%s: stage 2 changes no pixel in the model", f.name));
+      tb_check(f.short_floors != 0 && f.vshort_floors != 0, $sformatf("%s: a flicker floor is never taken", f.name));
+    end
   end
   tb_check(full_extra_beats == 0, $sformatf("%0d output beats outside the expected frames", full_extra_beats));
   tb_check(out_beats.size() == 0, $sformatf("%0d output beats left unchecked", out_beats.size()));
@@ -494,13 +567,15 @@ task automatic test_full();
   expect_counter(MSA_CNT_FRAME, frames, frames);
   expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
   expect_counter(MSA_CNT_OVERFLOW, 0, 0);
-  expect_events(event_bit(MSA_EV_FRAME_DONE), ERROR_EVENTS);
+  expect_events(event_bit(MSA_EV_FRAME_DONE),
+                ERROR_EVENTS | (triple ? event_bit(MSA_EV_DUAL) | event_bit(MSA_EV_LINEAR) : 32'h0));
   if (FRONT) tb_check(axi_frames.size() == 0, $sformatf("%0d frames never accessed the reference", axi_frames.size()));
 endtask
 
 task automatic run_full_test(string name);
   case (name)
-    "full_frames": fork test_full(); join
+    "full_frames": fork test_full(1'b0); join
+    "full_triple": fork test_full(1'b1); join
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
