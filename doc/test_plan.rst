@@ -135,12 +135,14 @@ Targets
    * - throughput
      - ``top_*_throughput``, ``stagger_throughput``
    * - throughput, bit exactness, reference traffic and blanking power on whole 3840 x 2160 frames
-     - ``full_front`` and ``full_comp`` of ``dv/top/full_frame.list``, run by ``make fullframe``
-       outside ``make test``
+     - ``full_front`` and ``full_comp`` (dual, STAGGER 32), ``full_front_triple`` and
+       ``full_comp_triple`` (triple, STAGGER 24 and STAGGER_VS 8, LFM on) of
+       ``dv/top/full_frame.list``, run by ``make fullframe`` outside ``make test``
    * - merge accuracy
      - ``top_front_accuracy``
    * - power: enables and SRAM accesses in blanking and in stopped units
-     - ``top_*_power``, ``stagger_power``, ``stats_sleep``, ``lbuf_linear``
+     - ``top_*_power``, ``stagger_power``, ``stats_sleep``, ``lbuf_linear``, ``lbuf_vs_power``,
+       ``top_*_triple_scene_power``, ``top_*_triple_vs_in_dual``
    * - throughput with the temporal filter on, read latency 50 to 1,000 clocks
      - ``top_front_tnr_throughput``, ``refdma_rate*``
    * - head rate at a constant 1,000-clock latency (stated, not a pass limit)
