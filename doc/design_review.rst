@@ -273,3 +273,12 @@ the specification as it then stood.
      - The decision clock after the request synchronizer and the intake condition are specified
        (interface "Q-channel").
      - ``top_*_stress_q_edges``.
+   * - 28
+     - A core reset is released in the middle of a triple frame, and the sensor sends the next
+       start-of-frame beat in the first clock after the release. ``TREADY`` rose one clock later,
+       three edges after ``aresetn`` rose, so the beat and its frame were lost. Release 1.0 did
+       the same.
+     - serious
+     - ``TREADY`` follows the synchronized core reset itself, so it rises with the release
+       (interface "Reset").
+     - ``top_*_triple_reset_core_beat``.

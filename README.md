@@ -2,20 +2,23 @@
 
 Meissa-ISP is a staggered-HDR merge and temporal noise-reduction subsystem for an 8.3-megapixel
 automotive front camera (3840 x 2160 at 60 frames per second). It pairs the long and short lines
-of a staggered sensor, decodes the piecewise-linear companding of both, and merges each pixel by
-saturation and motion into 24-bit linear, one pixel per clock at 575 MHz. The design is written in
+of a staggered sensor, and in triple frames a third, very short exposure, decodes the
+piecewise-linear companding of each, and merges each pixel by saturation, motion and LED flicker
+into 24-bit linear, one pixel per clock at 575 MHz. The design is written in
 SystemVerilog for the ASAP7 reference flow. In the front variant each merged pixel is then filtered
 recursively against a 16-bit reference frame in DRAM, which an AXI4 master reads ahead and writes
 back in place.
 
 ```
                      +--------------------------------- msa_core ---------------------------------+
- s_axis (48b) ------>| msa_rx --> msa_stagger ---------> msa_lbuf ------> msa_sat -----+          |
- 4 codes/beat        |            (SRAM ring, 35 lines,  (line SRAMs,    (clip map,    |          |
-                     |             pairing, order check,  PWL decode,     Sn)          v          |
-                     |             head, credits)         3x3 taps)  +--> msa_motion -> msa_blend |--+
-                     |                                                  msa_stats <-- msa_sat    |  |
-                     |                                                  (histograms, zones)      |  |
+ s_axis (48b) ------>| msa_rx --> msa_stagger ---------> msa_lbuf ------> msa_merge:              |
+ 4 codes/beat,       |            (SRAM ring, 44 lines,  (line SRAMs of  msa_sat -----+           |
+ L, S, VS lines      |             order check, rows of   three planes,  (clip maps,  v           |
+                     |             2 or 3 lines, head,    PWL decode,    Sn, VSn)  msa_motion    |
+                     |             credits)               3x3 taps)      msa_blend (stage 1)      |--+
+                     |                                                   msa_motion2, msa_blend2  |  |
+                     |                                                   (stage 2, triple frames) |  |
+                     |                              msa_stats <-- msa_sat (histograms, zones)     |  |
  APB4 <------------->| msa_ctrl (registers, pending/frame/pipeline sets, events, Q-channel)      |  |
  Q-channel, irq <----|                                                                           |  |
                      +---------------------------------------------------------------------------+  |
@@ -31,9 +34,16 @@ back in place.
 
 - AXI4-Stream input of four 12-bit companded pixels per beat, with start of frame, exposure id and
   line end, never stalled.
-- Stagger buffer of 35 line slots in SRAM with SECDED, holding up to 32 lines of stagger in
-  companded form, and an exact line-order check that catches a lost long or short line.
-- Automatic and forced linear mode for single-exposure frames.
+- Stagger buffer of 44 line slots in SRAM with SECDED, holding up to 32 lines of stagger in
+  companded form, and an exact line-order check that catches a lost line of any exposure.
+- Triple frames: a third, very short exposure trailing the short one by 1 to 8 lines (at most 32
+  lines behind the long), merged in a second stage of the same form with its own clip weight from
+  the short exposure, ratio and noise model.
+- LED-flicker mitigation: a pixel whose shorter exposure is darker with enough confidence leans to
+  the longer exposure, and where the longer exposure's own value is clipped, the shorter one is
+  raised to its clip floor, in each stage.
+- Automatic and forced linear mode for single-exposure frames, and automatic dual mode for triple
+  frames that arrive without the very short exposure.
 - Piecewise-linear decode of up to 16 segments, exact to 16-bit linear, with black level per CFA
   channel and a programmable 2x2 phase (RGGB, RCCB).
 - Line buffers that hold the 12-bit codes, with SECDED, mirrored borders and SRAM sleep.
@@ -42,15 +52,16 @@ back in place.
   returns the long value exactly where the short weight is zero.
 - APB4 registers with a pending set committed at start of frame, a pipeline set that travels with
   its frame, saturating error counters, ECC error injection and a level interrupt.
-- Per-exposure 256-bin log histograms and clipped-pixel counts in an 8 x 8 zone grid, double
-  buffered and read through an APB window.
+- Per-exposure 256-bin log histograms (three in triple frames) and clipped-pixel counts in an
+  8 x 8 zone grid, double buffered and read through an APB window.
 - Front variant: recursive temporal filter `((256 - k) prev + k cur) / 256` with the gain k
   from the difference against a noise model, a 16-bit companded reference with four fraction bits,
   and a reference DMA with a 16-entry tracker, look-ahead reads two rows ahead, per-register caps
   on look-ahead reads and writes, and one entry kept for the read the pipeline needs now. An AXI
   error bypasses the filter for the rest of the frame.
 - AMBA Q-channel for quiescence between frames.
-- A clock gate per unit, and enables on every pipeline register.
+- A clock gate per unit, and enables on every pipeline register. The very-short plane, stage 2
+  and the very-short histogram's update path stop outside triple frames.
 
 The specification of the ports, registers and arithmetic is [doc/interface.rst](doc/interface.rst),
 and the review of the architecture with the test of each finding is
