@@ -2,6 +2,8 @@
 
 EQCHECK ?= eqcheck
 LEC_BUDGET ?= 3600
+# golden_x of the job, free or dont_care
+LEC_GOLDEN_X ?= free
 GATE_TIMEOUT ?= 3600
 
 # netlist under test: NETLIST=synth is that of make gate-synth, NETLIST=routed the final netlist of
@@ -22,7 +24,7 @@ stage_synth_command = $(GATESYN) --run-record $(3)/run.json tools/synth_stages.t
   syn/msa.sdc $(JOBS) '$(SYNTH_DONT_USE)' $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 
 # $(call lec_command,TOP,FILELIST,WORKDIR)
-lec_command = GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) bash tools/lec.sh $(1) $(2) $(call gate_netlist,$(1)) \
+lec_command = GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) GOLDEN_X=$(LEC_GOLDEN_X) bash tools/lec.sh $(1) $(2) $(call gate_netlist,$(1)) \
   $(call stage_dir,$(1))/stages $(if $(filter routed,$(NETLIST)),$(call routed_source,$(1)),-) $(abspath $(3)) \
   $(JOBS) $(LEC_BUDGET) $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 

@@ -14,6 +14,7 @@ shift 8
 libraries=("$@")
 gatesyn=${GATESYN:-gatesyn}
 eqcheck=${EQCHECK:-eqcheck}
+golden_x=${GOLDEN_X:-dont_care}
 template=$(dirname "$0")/lec_job.yaml
 
 test -f "$netlist" || { echo "netlist $netlist is missing"; exit 1; }
@@ -51,7 +52,7 @@ fi
 # job
 library_list=$(printf "'%s', " "${libraries[@]}")
 sed -e "s|@TOP@|$top|" -e "s|@LIBS@|${library_list%, }|" -e "s|@HINTS@|$hints|" \
-  -e "s|@THREADS@|$threads|" -e "s|@BUDGET@|$budget|" "$template" > "$work/job.yaml"
+  -e "s|@GOLDEN_X@|$golden_x|" -e "s|@THREADS@|$threads|" -e "s|@BUDGET@|$budget|" "$template" > "$work/job.yaml"
 
 cd "$work"
 start=$SECONDS
