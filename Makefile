@@ -145,8 +145,8 @@ msa_front_top.gate_f := dv/gate/front.f
 msa_companion_top.gate_f := dv/gate/companion.f
 msa_front_top.reset_f := dv/gate/reset_front.f
 msa_companion_top.reset_f := dv/gate/reset_companion.f
-msa_front_top.gate_test := top_front_basic
-msa_companion_top.gate_test := top_comp_basic
+msa_front_top.gate_tests := top_front_basic top_front_triple_lfm
+msa_companion_top.gate_tests := top_comp_basic top_comp_triple_lfm
 
 # synthesis as for make synth that also keeps the stages which guide the equivalence check
 gate-synth:
@@ -168,15 +168,16 @@ lec:
 	  tail -n 2 $(BUILD)/lec-$(NETLIST)/$(t).log | sed 's/^/    /';)
 	@$(call tally,$(BUILD)/lec-$(NETLIST)/results.txt)
 
-# each netlist from unknown values through reset, then the basic test of its variant
+# each netlist from unknown values through reset, then the gate tests of its variant
 gates:
 	@rm -rf $(BUILD)/gates-$(NETLIST) && mkdir -p $(BUILD)/gates-$(NETLIST)
 	@echo "== gates ($(NETLIST))"
 	@$(foreach t,$(TOPS), \
 	  $(call check,gates-$(NETLIST),reset-$(t),$(call need_netlist,$(t)) && \
 	    $(call gate_sim_command,$(t),$($(t).reset_f),tb_gate_reset,$(BUILD)/gates-$(NETLIST)/reset-$(t))) \
-	  $(call check,gates-$(NETLIST),$($(t).gate_test),$(call need_netlist,$(t)) && \
-	    $(call gate_sim_command,$(t),$($(t).gate_f),tb,$(BUILD)/gates-$(NETLIST)/$($(t).gate_test),$($(t).gate_test))))
+	  $(foreach g,$($(t).gate_tests), \
+	    $(call check,gates-$(NETLIST),$(g),$(call need_netlist,$(t)) && \
+	      $(call gate_sim_command,$(t),$($(t).gate_f),tb,$(BUILD)/gates-$(NETLIST)/$(g),$(g)))))
 	@$(call tally,$(BUILD)/gates-$(NETLIST)/results.txt)
 
 versions:
