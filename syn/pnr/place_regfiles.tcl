@@ -15,12 +15,43 @@ foreach inst [$block getInsts] {
   }
 }
 
+# middle of the first M4 pin of a master, from its left edge
+proc pin_middle {master} {
+  foreach mterm [$master getMTerms] {
+    foreach mpin [$mterm getMPins] {
+      foreach box [$mpin getGeometry] {
+        if { [[$box getTechLayer] getName] eq "M4" } {
+          return [expr {([$box xMin] + [$box xMax]) / 2}]
+        }
+      }
+    }
+  }
+  error "[$master getName] has no pin on M4"
+}
+
+# The pins are 24 nm wide on M4 and are reached along M4 from the core. With the column flush at
+# the core edge, the nearest M4 track crossed the pins 1 nm from their outer edge, and the router
+# left about 2,900 violations against the macros' M4 obstruction. The column is moved left until an
+# M4 track crosses the middle of every pin.
+set m4_tracks [[$block findTrackGrid [[ord::get_db_tech] findLayer M4]] getGridX]
+
 set y [expr {double([$core yMin]) / $dbu + $halo_y}]
 foreach inst [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $regfiles] {
   set master [$inst getMaster]
-  set width [expr {double([$master getWidth]) / $dbu}]
   set height [expr {double([$master getHeight]) / $dbu}]
-  set x [expr {double([$core xMax]) / $dbu - $width - $halo_x}]
+  set middle [pin_middle $master]
+  set flush [expr {[$core xMax] - [$master getWidth] - round($halo_x * $dbu)}]
+  set track_x {}
+  foreach track $m4_tracks {
+    if { $track > $flush + $middle } {
+      break
+    }
+    set track_x $track
+  }
+  if { $track_x eq "" } {
+    error "no M4 track left of [$inst getName]"
+  }
+  set x [expr {double($track_x - $middle) / $dbu}]
   place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0
   $inst setPlacementStatus FIRM
   set y [expr {$y + $height + $gap}]
