@@ -19,4 +19,4 @@ pnr_flow_command = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) --no-print-di
 
 # $(call pnr_check_command,TOP,WORK_HOME): routing, router DRC and slack at both corners
 pnr_check_command = python3 tools/pnr_check.py --top $(1) --work $(2)
-pnr_summary = grep -h '^pnr ' $(1) | sed 's/^pnr /    /'
+pnr_summary = { grep -h '^pnr ' $(1) || echo 'pnr: the check printed no figures'; } | sed 's/^pnr /    /'
