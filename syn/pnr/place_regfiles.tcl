@@ -29,10 +29,11 @@ proc pin_middle {master} {
   error "[$master getName] has no pin on M4"
 }
 
-# The pins are 24 nm wide on M4 and are reached along M4 from the core. With the column flush at
-# the core edge, the nearest M4 track crossed the pins 1 nm from their outer edge, and the router
-# left about 2,900 violations against the macros' M4 obstruction. The column is moved left until an
-# M4 track crosses the middle of every pin.
+# The pins are 24 nm wide on M4. The column is moved left of the core edge until an M4 track
+# crosses the middle of every pin, because flush at the edge the track crossed them 1 nm from their
+# outer edge. This does not close the front top, whose router still reaches many of these pins
+# through M5 vias over the pin and leaves about 2,100 violations there. Every clean layout so far had
+# an M5 track 9 to 26 nm outside the outer edge of the pins, and the front has one 33 nm out.
 set m4_tracks [[$block findTrackGrid [[ord::get_db_tech] findLayer M4]] getGridX]
 
 set y [expr {double([$core yMin]) / $dbu + $halo_y}]
