@@ -69,13 +69,16 @@ and the review of the architecture with the test of each finding is
 
 ## Release
 
-This is release 1.0. It has every feature above, and no known data corruption or hang. It passed
-`make ci` (lint, simulation tests, elaboration, coverage, planted faults and proofs), `make synth`,
-`make pnr`, `make lec` on the synthesized and routed netlists, `make gates` on the synthesized and
-routed netlists, and `make fullframe`. The synthesis, layout, equivalence and gate-level runs were
-made before the last two changes of the design, which touch only assertions that synthesis does not
-read. No gate-level simulation with timing was run, and only the basic test of each variant runs on
-the netlists. The known issues below list what else is open.
+This is release 1.1, release 1.0 with three exposures and LED-flicker mitigation. It has every
+feature above, and no known data corruption or hang. Dual frames with LFM off give the output of
+release 1.0 bit for bit. It passed `make ci` (lint, simulation tests, elaboration, coverage,
+planted faults and proofs), `make synth` (three runs), `make lec` on the synthesized and routed
+netlists with RTL x values held free, `make gates` on the synthesized and routed netlists, and
+`make fullframe` with dual and triple frames. `make pnr` passed for the companion top. The front
+top did not pass it: after the two attempts that the layout rules allow, the router left 2,124 DRC
+violations at the pins of its register files, so the front is not signed off at layout (known
+issues). No gate-level simulation with timing was run, and only the basic test and one triple
+test with LFM on of each variant run on the netlists.
 
 ## Repository
 
@@ -107,33 +110,40 @@ with their reasons. They run, are named on the line before the totals, and do no
 | `make formal` | SymbiYosys proofs of the line order, slot ownership, pair release, the reference tracker and the demand read at small sizes ([dv/formal/README.rst](dv/formal/README.rst)), side by side |
 | `make synth` | synthesis of each top at the ASAP7 slow corner against `syn/msa.sdc` (not in CI) |
 | `make pnr` | synthesis, then place and route of each top under OpenROAD-flow-scripts from `syn/pnr/TOP/config.mk`, failing on an unrouted net, a router DRC violation or negative setup or hold slack at the WC or BC corner (not in CI) |
-| `make gate-synth`, `make lec`, `make gates` | synthesis that keeps the stages for the equivalence check, the equivalence of each netlist to its RTL, and each netlist from unknown values through reset and through the basic test of its variant; `NETLIST=routed` takes the netlists of `make pnr` (not in CI) |
-| `make fullframe` | the targets on whole 3840 x 2160 frames with 32-line stagger, from `dv/top/full_frame.list` (not in CI) |
+| `make gate-synth`, `make lec`, `make gates` | synthesis that keeps the stages for the equivalence check, the equivalence of each netlist to its RTL, and each netlist from unknown values through reset and through the basic test and a triple LFM test of its variant; `NETLIST=routed` takes the netlists of `make pnr` (not in CI) |
+| `make fullframe` | the targets on whole 3840 x 2160 frames, dual with 32-line stagger and triple with STAGGER 24 and STAGGER_VS 8, from `dv/top/full_frame.list` (not in CI) |
 
 Python 3 with NumPy generates the scenes. The tools used are listed in tools/README.rst.
 
 ## Measured results
 
+Every figure below was measured on release 1.1 unless the row says otherwise.
+
 | figure | target | result | measured by |
 | --- | --- | --- | --- |
-| throughput, full 3840 x 2160 frames, STAGGER 32 (blanking cut to 8 line times), read latency uniform in 50 to 1,000 clocks, sink ready 95% | one pixel per clock on every active line, no input loss | 1.0000 pixel per ready clock on every one of 4,320 front rows (two frames, the filter on in the second) and 2,160 companion rows, 0 beats lost | `make fullframe` |
-| bit exactness, full frames | every output beat equal to the bit-exact model | 16,588,800 front beats and 16,588,800 reference codes, 8,294,400 companion beats, 0 differ | `make fullframe` |
-| reference traffic, full frames | 2 bytes read and 2 written per pixel of a filtering frame | 2.0000 read and 2.0000 written (16,588,800 bytes each); the first frame, which has no valid reference, 0 read and 2.0000 written | `make fullframe` |
-| power, blanking, full frames | zero enables and SRAM accesses | zero enables, SRAM accesses and SRAM awake clocks in both variants | `make fullframe` |
+| throughput, full 3840 x 2160 dual frames, STAGGER 32 (blanking cut to 8 line times), read latency uniform in 50 to 1,000 clocks, sink ready 95% | one pixel per clock on every active line, no input loss | 1.0000 pixel per ready clock on every one of 4,320 front rows (two frames, the filter on in the second) and 2,160 companion rows, 0 beats lost | `make fullframe` |
+| throughput, full 3840 x 2160 triple frames, STAGGER 24, STAGGER_VS 8, LFM on, otherwise as above | as above | 1.0000 pixel per ready clock on every one of 4,320 front rows (two frames, the filter on in the second) and 2,160 companion rows, 0 of 12,441,600 and 6,220,800 beats lost | `make fullframe` |
+| bit exactness, full frames | every output beat equal to the bit-exact model | dual: 16,588,800 front beats and 16,588,800 reference codes, 8,294,400 companion beats, 0 differ. Triple: the same counts, 0 differ | `make fullframe` |
+| reference traffic, full frames | 2 bytes read and 2 written per pixel of a filtering frame | 2.0000 read and 2.0000 written (16,588,800 bytes each) in dual and triple frames; the first frame, which has no valid reference, 0 read and 2.0000 written | `make fullframe` |
+| power, blanking, full frames | zero enables and SRAM accesses | zero enables, SRAM accesses and SRAM awake clocks in both variants, dual and triple | `make fullframe` |
 | throughput, 3840-wide rows cut to 40 | as above | 1.0000 pixel per ready clock, 0 beats lost, both variants; with the filter on, no bubble in 120 rows | `make test TESTS='top_*_throughput'` |
-| merge accuracy, noise-free static scenes | within 1 LSB or 2^-12 relative for 99.9% of pixels | 100% of 121,856 pixels | `make test TESTS=top_front_accuracy` |
-| head rate at a constant 1,000-clock latency on both channels, 3840 wide | measured and stated (the architecture estimates about 0.94) | 0.9886 pixel per clock with the sink always ready, 0.9493 with the sink ready 95% (the sink's own limit), 0 beats lost | `make test TESTS='top_front_tnr_rate_1000*'` |
+| throughput, triple frames, 3840-wide rows cut to 40, STAGGER 24, STAGGER_VS 8 | as above | 1.0000 pixel per ready clock, 0 beats lost, both variants; with the filter on, no bubble in 72 rows | `make test TESTS='top_*_triple_throughput top_front_triple_tnr_throughput'` |
+| merge accuracy, noise-free static scenes | within 1 LSB or 2^-12 relative for 99.9% of pixels | dual: 100% of 121,856 pixels. Triple: 100% of 44,544 pixels | `make test TESTS='top_front_accuracy top_front_triple_accuracy'` |
+| LED flicker, PWM LED scene over 8 frames | with LFM on, no interior LED pixel that the long exposure saw lit darker than its radiance or CLIP_HI | LFM on: 0 of 856 interior LED pixels dark. LFM off: 598 of 856 dark | `make test TESTS=top_front_triple_lfm_led` |
+| monotone ramp through both transitions, RATIO 1, 16 and 256, RATIO_VS at RATIO and 256 | the drop bounds of the specification | largest drops 0, 2, 0, 0 and 0 LSB against bounds of 2, 66, 1, 5 and 128 | `make test TESTS=top_front_triple_ramp` |
+| head rate at a constant 1,000-clock latency on both channels, 3840 wide | measured and stated (the architecture estimates about 0.94) | 0.9887 pixel per clock with the sink always ready, 0.9493 with the sink ready 95% (the sink's own limit), 0 beats lost | `make test TESTS='top_front_tnr_rate_1000*'` |
 | denoising, static noisy scene, k = 1/4 (K_MIN = K_MAX = 64), 16 frames, 3840 x 40 | residual within 10% of sqrt(k / (2 - k)) = 0.378 of the input noise | 0.381 (ratio 1.008) | `make test TESTS=top_front_tnr_denoise` |
-| power, stopped units in linear frames, and the filter and DMA in frames without TNR_EN and in the companion | zero enables and SRAM accesses | zero | `make test TESTS='top_*_power top_*_tnr_power'` |
-| planted faults | every fault killed or proved equivalent, at most two waived | 30 drawn: 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| RTL line and branch coverage in Verilator, both variants, 38 top-level tests | 90% each | line 97.1% (606 of 624 points), branch 96.3% (1,049 of 1,089), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
-| cover points of the test plan | every point hit | 101 of 101 hit (83 in the front build, 73 in the companion build) | `make coverage` |
-| synthesis at 575 MHz, ASAP7 slow corner, ideal clock | no negative slack | front +41.1 ps (133,356 cells, 57 SRAM macros), companion +119.1 ps (104,373 cells, 51 SRAM macros) | `make synth` |
-| layout at 575 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | front: 175,062 cells after layout (34,981 of them timing-repair buffers) and 57 macros, 146,864 um² in a 258,289 um² core, setup +116.0 ps WC and +425.6 ps BC, hold +47.1 ps WC and +9.2 ps BC, 0 DRC, 0 of 180,517 nets unrouted. Companion: 144,540 cells (34,659 buffers) and 51 macros, 136,228 um² in 239,435 um², setup +211.1 / +463.2 ps, hold +47.6 / +10.3 ps, 0 DRC, 0 of 148,747 nets unrouted | `make pnr` |
-| the combinational qactive path after layout | within the 40% of the period that the port budgets leave | +200.4 ps from `s_axis_tvalid` and +191.7 ps from PSEL at WC setup, +198.9 ps at BC hold | `make pnr` |
-| equivalence of each netlist to its RTL, whole tops | proved | synthesized and routed netlists of both tops proved equivalent (exit 0), with RTL x values taken as don't-care and the clock and reset glitch rule off (tools/README.rst) | `make lec`, `make lec NETLIST=routed` |
+| power, stopped units in linear and dual frames, and the filter and DMA in frames without TNR_EN and in the companion | zero enables and SRAM accesses | zero, including the very-short plane, stage 2 and the very-short histogram in dual and linear frames fed three exposures | `make test TESTS='top_*_power top_*_tnr_power top_*_triple_scene_power top_*_triple_vs_in_dual'` |
+| planted faults | every fault killed or proved equivalent, at most two waived | 38 rows (30 of release 1.0 less two whose lines are gone, two to top up, eight over the lines of three exposures): 33 killed, 3 proved equivalent, 2 waived | `make mutants` |
+| RTL line and branch coverage in Verilator, both variants, 67 top-level tests | 90% each | line 97.0% (710 of 732 points), branch 96.6% (1,238 of 1,281), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
+| cover points of the test plan | every point hit | 126 of 126 hit | `make coverage` |
+| synthesis at 575 MHz, ASAP7 slow corner, ideal clock, three runs | no negative slack | front +361.0 ps in each run (174,323 cells, 75 SRAM macros), companion +349.1 ps in each run (145,654 cells, 69 macros); the worst path of both runs from the stagger port's write enable register to its RAM, and the APB path from PSEL +502.2 ps in the front | `make synth` |
+| layout at 575 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | companion: 159,541 cells (1,241 hold buffers) and 69 macros, 172,536 um² in a 309,419 um² core, setup +351.3 ps WC and +509.5 ps BC, hold +47.2 ps WC and +3.2 ps BC, 0 DRC, 0 of 166,241 nets unrouted. Front: failed (known issues) | `make pnr` |
+| the combinational qactive path after layout, companion | within the 40% of the period that the port budgets leave | +369.8 ps from `s_axis_tvalid` and +420.5 ps from PSEL at WC setup, +70.6 ps at BC hold | `make pnr` |
+| hold buffers from the port timing model, release 1.0 RTL | ports timed as the flops behind them see the clock | front 34,981 with the ports on the ideal clock, 807 with the ports timed from the block's own tree (146,870 cells); companion 34,659 and 1,454 (113,951 cells) | `make pnr` |
+| equivalence of each netlist to its RTL, whole tops | proved | synthesized and routed netlists of both tops proved equivalent (exit 0), with RTL x values held free and the clock and reset glitch rule off (tools/README.rst) | `make lec`, `make lec NETLIST=routed` |
 | netlists from unknown values through reset | every control output known | pass for the synthesized and routed netlists of both tops | `make gates`, `make gates NETLIST=routed` |
-| basic test on the netlists | pass | `top_front_basic` and `top_comp_basic` pass on the synthesized and routed netlists, with the ASAP7 cell models and no timing | `make gates`, `make gates NETLIST=routed` |
+| basic test and a triple LFM test on the netlists | pass | `top_*_basic` and `top_*_triple_lfm` pass on the synthesized and routed netlists of both tops, with the ASAP7 cell models and no timing | `make gates`, `make gates NETLIST=routed` |
 
 ## Known issues
 
@@ -144,39 +154,54 @@ Python 3 with NumPy generates the scenes. The tools used are listed in tools/REA
   holds only two bursts, so look-ahead stops and the writes take fifteen entries, and
   `top_front_tnr_limits_demand_narrow` reaches the state (16 outstanding, 3 demand reads in the
   last entry per frame) and passes.
-- The front layout closed on its third attempt, one more than the two that the layout rules allow
-  before falling back to reduced sizes. The first two failed on router DRC violations at the pins of
-  the register-file macros (722 and 513), which a placement script now avoids by placing them in a
-  column at the core's edge, pins toward the core. That cause was inferred from where the
-  violations clustered and was not proved.
-- About 35,000 hold buffers are inserted in each top, because the clock tree's latency (about
-  480 ps) meets a 50 ps early input delay at ports timed against the ideal clock.
-- The synthesized slack of the front varied between runs with the same inputs (+41.1 ps and
-  +305 ps, and -3.4 ps on an earlier output stage, on PSEL feeding the write enables of the pending
-  set). The cause was not found, so the margin of `make synth` on that path is thin.
-- The equivalence proofs take x values of the RTL as don't-care, because `msa_stagger_slots` can read
-  past the 36 entries of a pair queue behind a 6-bit pointer (never in operation, since the pointers
-  wrap at 36), and a proof with x values left free gave no answer in 28 minutes. They also run with
-  the clock and reset glitch rule off, so glitches on clocks and resets are not checked.
-- The gate-level runs use no timing (no SDF), and only the basic test of each variant runs on the
-  netlists.
+- The front top does not pass `make pnr`. In both attempts that the layout rules allow, the router
+  left DRC violations (2,927, then 2,124) at the pins of the 14 register files in the column at
+  the core's right edge, mostly M4 spacing, short and end-of-line faults, and the second attempt
+  then stopped at parasitic extraction. Its best figures, from that attempt and estimated from
+  placement parasitics: 194,422 cells (2,395 hold buffers) and 75 macros, 183,820 um² in a
+  328,106 um² core, setup +91.8 ps WC and +443.7 ps BC, hold +18.4 ps WC and +8.1 ps BC. The
+  companion, with the same column rule, passes. The cause is thought to be the distance from the
+  pin edges to the nearest M5 track (9 to 26 nm in the layouts that routed clean, 33 and 44 nm in
+  the failing ones), which was not tested (tools/README.rst, "Layout").
+- The routed front netlist that `make lec NETLIST=routed` and `make gates NETLIST=routed` passed is
+  that of the failed layout.
+- The hold-buffer counts of release 1.0 (34,981 and 34,659) were read from that release's layout
+  as timing-repair buffers, and the later counts are the instances named `hold*` in the routed
+  netlist, so the comparison is not strictly like for like.
+- The ports are timed from the clock's arrival at one register of the block's own tree (the
+  sampling stage of the APB reset synchronizer). That register sits near the early end of the
+  tree, and the 80 to 100 ps of spread across the tree is covered only by the clock uncertainty.
+  Synthesis reads the reference pin as the clock port itself, and a reference that it cannot find
+  would only be a warning there (the layout stops on it).
+- The gate-level runs use no timing (no SDF), and only the basic test and one triple-frame test
+  with LFM on of each variant run on the netlists.
 - Planted faults M03 and M22 survive and are waived with reasons (dv/mutants/waived.tsv); no proof
   of their equivalence was run.
 - The tracker's safety and progress are proved unbounded at 8 entries and bounded to depth 10 at
   16 entries, and the demand read of the whole DMA is proved bounded to depth 30 on frames of up to
-  3 rows of 8 or 16 pixels with its SRAMs replaced by models. The progress of pair release is
-  proved only to depth 40 with 8-pixel lines. The bounds at full width and the real pipeline
-  latency are covered by simulation only.
+  3 rows of 8 or 16 pixels with its SRAMs replaced by models. The progress of row release is
+  proved only to depth 40 with 8-pixel lines, and slot ownership with three line queues only at
+  3 slots (at 4 slots the prover gave no answer in 21 minutes). The line-gap watchdog is outside
+  the proofs. The bounds at full width and the real pipeline latency are covered by simulation
+  only.
 - Verilator checks `disable iff` only at the assertion's own clock, so an assertion with `|=>` in a
   unit whose clock was stopped across a core reset can fail in the coverage build on an attempt
   from before the reset. The three that did so in the coverage set (two in `msa_stagger_slots`,
   one in `msa_out_stage`) were rewritten to start from registered antecedents. About 25 others of
   the same form remain and may still do this in tests outside the coverage set.
-- A lost long line in forced linear mode, and a lost short line in the short-only tail, are found
-  only at the next start of frame or by the line-gap watchdog, because lines carry no row number.
-  Rows built from the shifted lines leave the block before the frame is marked bad, so a consumer
-  must drop a frame that ends without FRAME_DONE.
-- At a constant 1,000-clock latency on both channels the head keeps 0.9886 pixel per clock with an
+- Lines carry no row number, so a lost long line in forced linear mode, a lost short line in the
+  short-only tail of a dual frame and a lost very-short line in the very-short-only tail of a
+  triple frame are found only at the next start of frame or by the line-gap watchdog. Rows built
+  from the shifted lines leave the block before the frame is marked bad, so a consumer must drop a
+  frame that ends without FRAME_DONE.
+- No cover point sees an ECC error in a very-short stagger slot, because no signal at a unit port
+  tells which exposure a corrected stagger word belongs to. `top_*_triple_ecc_stagger` checks such
+  errors through the counters and the ERROR flags of the affected pixels.
+- The triple error tests reset each domain at one point of a frame only, check the double-error
+  cases through the ERROR flag alone, and send no id-3 line on a start-of-frame beat. The bit-exact
+  model's line order does not cover line lengths or gaps, and the timing of STATUS.TRIPLE is not
+  checked.
+- At a constant 1,000-clock latency on both channels the head keeps 0.9887 pixel per clock with an
   always-ready sink. The unit testbench of the DMA, whose head takes pixels with no row gaps,
   measures 0.91 pixel per clock in the same condition. Both are above the sensor's line rate, so no
   input is lost, but they show that the tracker then runs nearly full.
@@ -186,8 +211,9 @@ Python 3 with NumPy generates the scenes. The tools used are listed in tools/REA
 - Every register access takes one wait state, because the APB response is registered. `qactive`
   stays combinational from `s_axis_tvalid` and `PSEL`, for the reason given in the specification's
   Q-channel section.
-- The unit tests of `msa_ctrl`, `msa_rx` and `msa_stagger` were written by their designers. The
-  top-level tests, written from the specification alone, are the independent check of these units.
+- The unit tests of `msa_ctrl`, `msa_rx` and `msa_stagger`, and those added for three exposures to
+  `msa_lbuf`, `msa_stats` and the merge units, were written by their designers. The top-level tests, written from the specification alone, are the independent
+  check of these units.
 - Counter saturation at 0xFFFF and a counter access in the clock of an increment are checked only
   in the control unit test, not at the top level.
 - The reset synchronizers have no reset of their own, so the synchronized resets are unknown for
