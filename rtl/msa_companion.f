@@ -27,6 +27,7 @@ rtl/msa_lbuf_plane.sv
 rtl/msa_lbuf.sv
 rtl/msa_sat.sv
 rtl/msa_log2q4.sv
+rtl/msa_motion_conf.sv
 rtl/msa_motion.sv
 rtl/msa_blend.sv
 rtl/msa_motion2.sv

@@ -51,10 +51,6 @@ module msa_motion
   localparam int unsigned OFFSET_W = 12;
   localparam int unsigned GAIN_W = 8;
   localparam int unsigned SHIFT_W = 4;
-  localparam int unsigned EXCESS_W = OFFSET_W + 1;
-  localparam int unsigned SCALED_W = EXCESS_W + GAIN_W + 1;
-  localparam int unsigned SCALED_PIECE_W = EXCESS_W + NIBBLE_W + 1;
-  localparam int signed CONF_MAX = (1 << MSA_CONF_W) - 1;
   localparam logic [RATIO_W-1:0] RATIO_MIN = 16'h0080;
   localparam logic [RATIO_W-1:0] RATIO_MAX = 16'h8000;
 
@@ -72,9 +68,6 @@ module msa_motion
   typedef logic [NOISE_TOP_W-1:0] noise_top_t;
   typedef logic [LOG_DIFF_W-1:0] log_diff_t;
   typedef logic [LOG_NOISE_W-1:0] log_noise_t;
-  typedef logic signed [EXCESS_W-1:0] excess_t;
-  typedef logic signed [SCALED_PIECE_W-1:0] scaled_piece_t;
-  typedef logic signed [SCALED_W-1:0] scaled_t;
 
   // a + 2b + c along one row of taps
   function automatic row_sum_t weigh_row(input msa_lin_t [TAPS-1:0] taps);
@@ -165,28 +158,6 @@ module msa_motion
   msa_meta_t                                           s9_meta;
   logic                                                s9_below;
 
-  // stage 10: log ratio less the offset
-  excess_t                                             s10_excess;
-  logic                                                s10_diff_zero;
-  msa_lin_t                                            s10_mean_long;
-  msa_meta_t                                           s10_meta;
-  logic                                                s10_below;
-
-  // stage 11: gain in two nibbles
-  scaled_piece_t                                       s11_scaled_low;
-  scaled_piece_t                                       s11_scaled_high;
-  logic                                                s11_diff_zero;
-  msa_lin_t                                            s11_mean_long;
-  msa_meta_t                                           s11_meta;
-  logic                                                s11_below;
-
-  // stage 12: gain
-  scaled_t                                             s12_scaled;
-  logic                                                s12_diff_zero;
-  msa_lin_t                                            s12_mean_long;
-  msa_meta_t                                           s12_meta;
-  logic                                                s12_below;
-
   // valid pipe
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,6 +169,35 @@ module msa_motion
 
   assign out_valid = valid_q[LATENCY-1];
   assign busy = |valid_q;
+
+  // stages 10 to 13
+  // They are placed ahead of the local copies so that the enable of that block stays at line 206,
+  // where planted fault M20 finds it by number because stage 1 has the same text.
+  msa_motion_conf #(
+      .LOG_DIFF_W (LOG_DIFF_W),
+      .LOG_NOISE_W(LOG_NOISE_W),
+      .MEAN_W     (MSA_LIN_W),
+      .TRIPLE_ONLY(1'b0)
+  ) u_conf (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (valid_q[11:8]),
+      .log_diff  (log_diff),
+      .log_noise (log_noise),
+      .diff_zero (s9_diff_zero),
+      .below     (s9_below),
+      .mean      (s9_mean_long),
+      .meta      (s9_meta),
+      .offset    (offset_q),
+      .gain      (gain_q),
+      .shift     (shift_q),
+      .motion_en (motion_en_q),
+      .lfm_min   (lfm_min_q),
+      .confidence(motion.confidence),
+      .out_mean  (motion.mean_long),
+      .flicker   (motion.flicker),
+      .out_meta  (meta)
+  );
 
   // local copies
   // The pipeline set changes only while the unit is empty, so a copy taken with each input pixel
@@ -383,69 +383,6 @@ module msa_motion
       s9_mean_long <= s8_mean_long;
       s9_meta <= s8_meta;
       s9_below <= s8_below;
-    end
-  end
-
-  // stage 10
-  always_ff @(posedge clk) begin
-    if (valid_q[8]) begin
-      s10_excess <= (excess_t'(log_diff) <<< 1) - excess_t'(log_noise) - excess_t'(offset_q);
-      s10_diff_zero <= s9_diff_zero;
-      s10_mean_long <= s9_mean_long;
-      s10_meta <= s9_meta;
-      s10_below <= s9_below;
-    end
-  end
-
-  // stage 11
-  always_ff @(posedge clk) begin
-    if (valid_q[9]) begin
-      s11_scaled_low <= s10_excess * $signed({1'b0, gain_q[NIBBLE_W-1:0]});
-      s11_scaled_high <= s10_excess * $signed({1'b0, gain_q[GAIN_W-1:NIBBLE_W]});
-      s11_diff_zero <= s10_diff_zero;
-      s11_mean_long <= s10_mean_long;
-      s11_meta <= s10_meta;
-      s11_below <= s10_below;
-    end
-  end
-
-  // stage 12
-  always_ff @(posedge clk) begin
-    if (valid_q[10]) begin
-      s12_scaled <= scaled_t'(s11_scaled_low) + (scaled_t'(s11_scaled_high) <<< NIBBLE_W);
-      s12_diff_zero <= s11_diff_zero;
-      s12_mean_long <= s11_mean_long;
-      s12_meta <= s11_meta;
-      s12_below <= s11_below;
-    end
-  end
-
-  // stage 13: shift, limit and the cases without motion
-  scaled_t   shifted;
-  msa_conf_t confidence;
-  logic      no_motion;
-  logic      flicker;
-
-  always_comb begin
-    shifted   = s12_scaled >>> shift_q;
-    no_motion = s12_diff_zero | ~motion_en_q | s12_meta.linear | s12_meta.fill;
-    if (no_motion || shifted < 0) begin
-      confidence = '0;
-    end else if (shifted > scaled_t'(CONF_MAX)) begin
-      confidence = msa_conf_t'(CONF_MAX);
-    end else begin
-      confidence = msa_conf_t'(shifted);
-    end
-    // the short mean is the darker one and the confidence reaches max(LFM_MIN, 1)
-    flicker = s12_below & (confidence != '0) & (confidence >= lfm_min_q);
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[LATENCY-2]) begin
-      motion.confidence <= confidence;
-      motion.mean_long <= s12_mean_long;
-      motion.flicker <= flicker;
-      meta <= s12_meta;
     end
   end
 

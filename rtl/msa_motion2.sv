@@ -50,10 +50,6 @@ module msa_motion2
   localparam int unsigned OFFSET_W = 12;
   localparam int unsigned GAIN_W = 8;
   localparam int unsigned SHIFT_W = 4;
-  localparam int unsigned EXCESS_W = OFFSET_W + 1;
-  localparam int unsigned SCALED_W = EXCESS_W + GAIN_W + 1;
-  localparam int unsigned SCALED_PIECE_W = EXCESS_W + NIBBLE_W + 1;
-  localparam int signed CONF_MAX = (1 << MSA_CONF_W) - 1;
   localparam logic [RATIO_W-1:0] RATIO_MIN = 16'h0080;
   localparam logic [RATIO_W-1:0] RATIO_MAX = 16'h8000;
 
@@ -72,9 +68,6 @@ module msa_motion2
   typedef logic [NOISE_TOP_W-1:0] noise_top_t;
   typedef logic [LOG_DIFF_W-1:0] log_diff_t;
   typedef logic [LOG_NOISE_W-1:0] log_noise_t;
-  typedef logic signed [EXCESS_W-1:0] excess_t;
-  typedef logic signed [SCALED_PIECE_W-1:0] scaled_piece_t;
-  typedef logic signed [SCALED_W-1:0] scaled_t;
 
   function automatic row_sum_t weigh_row(input msa_lin_t [TAPS-1:0] taps);
     return row_sum_t'(taps[0]) + (row_sum_t'(taps[1]) << 1) + row_sum_t'(taps[2]);
@@ -207,28 +200,6 @@ module msa_motion2
   logic                           s11_below;
   diff_t                          s11_mean_short;
   msa_meta_t                      s11_meta;
-
-  // stage 12: log ratio less the offset
-  excess_t                        s12_excess;
-  logic                           s12_diff_zero;
-  logic                           s12_below;
-  diff_t                          s12_mean_short;
-  msa_meta_t                      s12_meta;
-
-  // stage 13: gain in two nibbles
-  scaled_piece_t                  s13_scaled_low;
-  scaled_piece_t                  s13_scaled_high;
-  logic                           s13_diff_zero;
-  logic                           s13_below;
-  diff_t                          s13_mean_short;
-  msa_meta_t                      s13_meta;
-
-  // stage 14: gain
-  scaled_t                        s14_scaled;
-  logic                           s14_diff_zero;
-  logic                           s14_below;
-  diff_t                          s14_mean_short;
-  msa_meta_t                      s14_meta;
 
   // valid pipe
   always_ff @(posedge clk or negedge rst_n) begin
@@ -407,67 +378,32 @@ module msa_motion2
     end
   end
 
-  // stage 12
-  always_ff @(posedge clk) begin
-    if (valid_q[10]) begin
-      s12_excess <= (excess_t'(log_diff) <<< 1) - excess_t'(log_noise) - excess_t'(offset_q);
-      s12_diff_zero <= s11_diff_zero;
-      s12_below <= s11_below;
-      s12_mean_short <= s11_mean_short;
-      s12_meta <= s11_meta;
-    end
-  end
-
-  // stage 13
-  always_ff @(posedge clk) begin
-    if (valid_q[11]) begin
-      s13_scaled_low <= s12_excess * $signed({1'b0, gain_q[NIBBLE_W-1:0]});
-      s13_scaled_high <= s12_excess * $signed({1'b0, gain_q[GAIN_W-1:NIBBLE_W]});
-      s13_diff_zero <= s12_diff_zero;
-      s13_below <= s12_below;
-      s13_mean_short <= s12_mean_short;
-      s13_meta <= s12_meta;
-    end
-  end
-
-  // stage 14
-  always_ff @(posedge clk) begin
-    if (valid_q[12]) begin
-      s14_scaled <= scaled_t'(s13_scaled_low) + (scaled_t'(s13_scaled_high) <<< NIBBLE_W);
-      s14_diff_zero <= s13_diff_zero;
-      s14_below <= s13_below;
-      s14_mean_short <= s13_mean_short;
-      s14_meta <= s13_meta;
-    end
-  end
-
-  // stage 15: shift, limit, the cases without motion and the flicker flag
-  scaled_t   shifted;
-  msa_conf_t confidence;
-  logic      no_motion;
-  logic      flicker;
-
-  always_comb begin
-    shifted = s14_scaled >>> shift_q;
-    no_motion = s14_diff_zero | ~motion_en_q | ~s14_meta.triple | s14_meta.linear | s14_meta.fill;
-    if (no_motion || shifted < 0) begin
-      confidence = '0;
-    end else if (shifted > scaled_t'(CONF_MAX)) begin
-      confidence = msa_conf_t'(CONF_MAX);
-    end else begin
-      confidence = msa_conf_t'(shifted);
-    end
-    flicker = s14_below & (confidence != '0) & (confidence >= lfm_min_q);
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[LATENCY-2]) begin
-      motion.confidence <= confidence;
-      motion.mean_short <= s14_mean_short;
-      motion.flicker <= flicker;
-      meta <= s14_meta;
-    end
-  end
+  // stages 12 to 15
+  msa_motion_conf #(
+      .LOG_DIFF_W (LOG_DIFF_W),
+      .LOG_NOISE_W(LOG_NOISE_W),
+      .MEAN_W     (DIFF_W),
+      .TRIPLE_ONLY(1'b1)
+  ) u_conf (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (valid_q[13:10]),
+      .log_diff  (log_diff),
+      .log_noise (log_noise),
+      .diff_zero (s11_diff_zero),
+      .below     (s11_below),
+      .mean      (s11_mean_short),
+      .meta      (s11_meta),
+      .offset    (offset_q),
+      .gain      (gain_q),
+      .shift     (shift_q),
+      .motion_en (motion_en_q),
+      .lfm_min   (lfm_min_q),
+      .confidence(motion.confidence),
+      .out_mean  (motion.mean_short),
+      .flicker   (motion.flicker),
+      .out_meta  (meta)
+  );
 
 `ifndef SYNTHESIS
   // assertions

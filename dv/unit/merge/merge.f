@@ -1,6 +1,7 @@
 rtl/msa_pkg.sv
 rtl/msa_clk_gate.sv
 rtl/msa_log2q4.sv
+rtl/msa_motion_conf.sv
 rtl/msa_sat.sv
 rtl/msa_motion.sv
 rtl/msa_blend.sv
