@@ -134,7 +134,9 @@ module msa_ram_sp
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
-      assign tile_ce[r] = (read | write) & (row == ROW_W'(r));
+      // the enable leaves the write enable out, so that its wide fan-out to the macros' we_in
+      // pins stays off the enable path
+      assign tile_ce[r] = ce & ~sleep & (row == ROW_W'(r));
 
       for (genvar c = 0; c < COLS; c++) begin : g_col
         case (MACRO)
