@@ -64,18 +64,18 @@ module msa_ram_sp
     return best;
   endfunction
 
+  logic access;
   logic read;
-  logic write;
 
-  assign read  = ce & ~we & ~sleep;
-  assign write = ce & we & ~sleep;
+  assign access = ce & ~sleep;
+  assign read   = access & ~we;
 
   if (USE_FLOPS) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
     always_ff @(posedge clk) begin
-      if (write) mem[addr] <= wdata;
+      if (access && we) mem[addr] <= wdata;
     end
 
     always_ff @(posedge clk) begin
@@ -136,7 +136,7 @@ module msa_ram_sp
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       // the enable leaves the write enable out, so that its wide fan-out to the macros' we_in
       // pins stays off the enable path
-      assign tile_ce[r] = ce & ~sleep & (row == ROW_W'(r));
+      assign tile_ce[r] = access & (row == ROW_W'(r));
 
       for (genvar c = 0; c < COLS; c++) begin : g_col
         case (MACRO)
