@@ -15,6 +15,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# hold repair
+# The repair stops at zero slack at the corner it works on, and the companion was left 0.8 ps short
+# at BC into an SRAM write-data pin, so it aims 15 ps above zero. The check itself stays at zero.
+export HOLD_SLACK_MARGIN = 15
+
 # floorplan
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2

@@ -74,10 +74,12 @@ feature above, and no known data corruption or hang. Dual frames with LFM off gi
 release 1.0 bit for bit. It passed `make ci` (lint, simulation tests, elaboration, coverage,
 planted faults and proofs), `make synth` (three runs), `make lec` on the synthesized and routed
 netlists with RTL x values held free, `make gates` on the synthesized and routed netlists, and
-`make fullframe` with dual and triple frames. `make pnr` passed for the companion top. The front
-top did not pass it: after the two attempts that the layout rules allow, the router left 2,124 DRC
-violations at the pins of its register files, so the front is not signed off at layout (known
-issues). No gate-level simulation with timing was run, and only the basic test and one triple
+`make fullframe` with dual and triple frames. `make pnr` passed for the companion top on the final RTL. The front top did not pass `make pnr`:
+after the two attempts that the layout rules allow, the router left 2,124 DRC violations at the
+pins of its register files, so the front is not signed off at layout (known issues). Those two
+attempts, and the routed front netlist that `make lec` and `make gates` passed, are of the RTL
+before its last two changes (a module shared by the two motion detectors, and the RAM wrapper's
+macro enable), which change no behaviour. No gate-level simulation with timing was run, and only the basic test and one triple
 test with LFM on of each variant run on the netlists.
 
 ## Repository
@@ -97,8 +99,9 @@ The test command is `make ci`, which runs `make lint`, `make test`, `make elab`,
 `make formal` and `make coverage` and ends with a line `N passed, N failed`. Known failures are
 listed in `dv/known_failures.txt` (simulation) and `dv/coverage/known_failures.txt` (coverage runs)
 with their reasons. They run, are named on the line before the totals, and do not fail the run.
-`.ci/run` installs what is missing and calls `make ci`. On an 8-core machine `make ci` took
-16 minutes 42 seconds in a clean clone (70 CPU-minutes, so at least 35 minutes on two cores).
+`.ci/run` installs what is missing and calls `make ci`. On an 8-core machine `.ci/run` took
+15 minutes 41 seconds in a clean clone with an empty HOME, beside other jobs (64 CPU-minutes, so
+at least 32 minutes on two cores).
 
 | target | what it does |
 | --- | --- |
@@ -137,9 +140,9 @@ Every figure below was measured on release 1.1 unless the row says otherwise.
 | planted faults | every fault killed or proved equivalent, at most two waived | 38 rows (30 of release 1.0 less two whose lines are gone, two to top up, eight over the lines of three exposures): 33 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | RTL line and branch coverage in Verilator, both variants, 67 top-level tests | 90% each | line 97.0% (710 of 732 points), branch 96.6% (1,238 of 1,281), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
 | cover points of the test plan | every point hit | 126 of 126 hit | `make coverage` |
-| synthesis at 575 MHz, ASAP7 slow corner, ideal clock, three runs | no negative slack | front +361.0 ps in each run (174,323 cells, 75 SRAM macros), companion +349.1 ps in each run (145,654 cells, 69 macros); the worst path of both runs from the stagger port's write enable register to its RAM, and the APB path from PSEL +502.2 ps in the front | `make synth` |
-| layout at 575 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | companion: 159,541 cells (1,241 hold buffers) and 69 macros, 172,536 um² in a 309,419 um² core, setup +351.3 ps WC and +509.5 ps BC, hold +47.2 ps WC and +3.2 ps BC, 0 DRC, 0 of 166,241 nets unrouted. Front: failed (known issues) | `make pnr` |
-| the combinational qactive path after layout, companion | within the 40% of the period that the port budgets leave | +369.8 ps from `s_axis_tvalid` and +420.5 ps from PSEL at WC setup, +70.6 ps at BC hold | `make pnr` |
+| synthesis at 575 MHz, ASAP7 slow corner, ideal clock, three runs | no negative slack | front +313.9 ps in each run (173,787 cells, 75 SRAM macros), companion +155.1 ps in each run (143,238 cells, 69 macros); the worst path of both from `m_axis_tready` into the statistics unit | `make synth` |
+| layout at 575 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | companion: 158,088 cells without macros (1,702 hold buffers) and 69 macros, 172,403 um² in a 309,118 um² core, setup +319.6 ps WC and +523.9 ps BC, hold +43.5 ps WC and +7.9 ps BC, 0 DRC, 0 of 164,937 nets unrouted (on its first run on the final RTL, without the hold repair margin, BC hold missed by 0.8 ps). Front: failed (known issues) | `make pnr` |
+| the combinational qactive path after layout, companion, RTL before its last two changes | within the 40% of the period that the port budgets leave | +369.8 ps from `s_axis_tvalid` and +420.5 ps from PSEL at WC setup, +70.6 ps at BC hold | `make pnr` |
 | hold buffers from the port timing model, release 1.0 RTL | ports timed as the flops behind them see the clock | front 34,981 with the ports on the ideal clock, 807 with the ports timed from the block's own tree (146,870 cells); companion 34,659 and 1,454 (113,951 cells) | `make pnr` |
 | equivalence of each netlist to its RTL, whole tops | proved | synthesized and routed netlists of both tops proved equivalent (exit 0), with RTL x values held free and the clock and reset glitch rule off (tools/README.rst) | `make lec`, `make lec NETLIST=routed` |
 | netlists from unknown values through reset | every control output known | pass for the synthesized and routed netlists of both tops | `make gates`, `make gates NETLIST=routed` |
@@ -165,6 +168,12 @@ Every figure below was measured on release 1.1 unless the row says otherwise.
   the failing ones), which was not tested (tools/README.rst, "Layout").
 - The routed front netlist that `make lec NETLIST=routed` and `make gates NETLIST=routed` passed is
   that of the failed layout.
+- `make synth` is sensitive to changes of the RTL that change no logic. Sharing the confidence
+  stages of the two motion detectors moved the front from +361.0 ps to -218.9 ps, on the write
+  enable of the stagger RAM, whose fan-out to 33 macros the synthesizer had left unbuffered on the
+  enable path. The RAM wrapper now builds the macro enables without the write enable, and the
+  front gives +313.9 ps, but why the synthesizer buffers such a net in one build and not in another
+  was not found.
 - The hold-buffer counts of release 1.0 (34,981 and 34,659) were read from that release's layout
   as timing-repair buffers, and the later counts are the instances named `hold*` in the routed
   netlist, so the comparison is not strictly like for like.
