@@ -77,8 +77,8 @@ netlists with RTL x values held free, `make gates` on the synthesized and routed
 `make fullframe` with dual and triple frames. `make pnr` passed for the companion top on the final RTL. The front top did not pass `make pnr`:
 after the two attempts that the layout rules allow, the router left 2,124 DRC violations at the
 pins of its register files, so the front is not signed off at layout (known issues). Those two
-attempts, and the routed front netlist that `make lec` and `make gates` passed, are of the RTL
-before its last two changes (a module shared by the two motion detectors, and the RAM wrapper's
+attempts, the routed front netlist that `make lec` and `make gates` passed, and the `make
+fullframe` runs are of the RTL before its last two changes (a module shared by the two motion detectors, and the RAM wrapper's
 macro enable), which change no behaviour. No gate-level simulation with timing was run, and only the basic test and one triple
 test with LFM on of each variant run on the netlists.
 
