@@ -555,10 +555,13 @@ package msa_model_pkg;
     return 9'(ramp);
   endfunction
 
+  // a linear value times a 9.7 ratio, rounded
+  function automatic msa_out_t msa_model_normalize(input msa_lin_t value, input logic [15:0] ratio);
+    return 24'((longint'(value) * longint'(ratio) + 64) >> 7);
+  endfunction
+
   function automatic msa_out_t msa_model_norm_short(input msa_cfg_t cfg, input msa_lin_t short_px);
-    longint product;
-    product = longint'(short_px) * longint'(cfg.ratio);
-    return 24'((product + 64) >> 7);
+    return msa_model_normalize(short_px, cfg.ratio);
   endfunction
 
   // binomial 3x3 mean of same-colour taps
@@ -647,14 +650,12 @@ package msa_model_pkg;
   endfunction
 
   function automatic msa_out_t msa_model_norm_vshort(input msa_cfg_t cfg, input msa_lin_t vshort_px);
-    longint product;
-    product = longint'(vshort_px) * longint'(cfg.ratio_vs);
-    return 24'((product + 64) >> 7);
+    return msa_model_normalize(vshort_px, cfg.ratio_vs);
   endfunction
 
   // stage-2 floor F2: CLIP_HI in long units through RATIO
   function automatic msa_out_t msa_model_vshort_floor(input msa_cfg_t cfg);
-    return 24'((longint'(cfg.clip_hi) * longint'(cfg.ratio) + 64) >> 7);
+    return msa_model_norm_short(cfg, cfg.clip_hi);
   endfunction
 
   // weight of the shorter exposures together, for the side byte
