@@ -34,12 +34,19 @@
 #define MSA_DMA_LIMIT_OFFSET      0x098u
 #define MSA_STATS_ZONE_OFFSET     0x0A0u
 #define MSA_PWL_NSEG_OFFSET       0x0B0u
+#define MSA_CLIP2_LO_OFFSET       0x0B4u
+#define MSA_CLIP2_HI_OFFSET       0x0B8u
+#define MSA_CLIP2_GAIN_OFFSET     0x0BCu
 #define MSA_STAGGER_VS_OFFSET     0x0C0u
 #define MSA_RATIO_VS_OFFSET       0x0C4u
 #define MSA_LEAN_LEVEL2_OFFSET    0x0C8u
 #define MSA_LFM_OFFSET            0x0CCu
 #define MSA_MOT2_A_OFFSET(ch)     (0x0D0u + 4u * (ch))
 #define MSA_MOT2_B_OFFSET(ch)     (0x0E0u + 4u * (ch))
+#define MSA_BLACK_S01_OFFSET      0x0F0u
+#define MSA_BLACK_S23_OFFSET      0x0F4u
+#define MSA_BLACK_VS01_OFFSET     0x0F8u
+#define MSA_BLACK_VS23_OFFSET     0x0FCu
 #define MSA_DEC_SEG_A_OFFSET(i)   (0x100u + 8u * (i))
 #define MSA_DEC_SEG_B_OFFSET(i)   (0x104u + 8u * (i))
 #define MSA_ENC_SEG_A_OFFSET(i)   (0x180u + 8u * (i))
@@ -85,6 +92,8 @@
 #define MSA_CTRL_TRIPLE_MASK      0x00000020u
 #define MSA_CTRL_LFM_SHIFT        6u
 #define MSA_CTRL_LFM_MASK         0x00000040u
+#define MSA_CTRL_SPLIT_SHIFT      7u
+#define MSA_CTRL_SPLIT_MASK       0x00000080u
 #define MSA_CTRL_RESET            0x00000000u
 
 /* SHADOW */
@@ -107,6 +116,8 @@
 #define MSA_STATUS_LINEAR_MASK         0x00000020u
 #define MSA_STATUS_TRIPLE_SHIFT        6u
 #define MSA_STATUS_TRIPLE_MASK         0x00000040u
+#define MSA_STATUS_SPLIT_SHIFT         7u
+#define MSA_STATUS_SPLIT_MASK          0x00000080u
 
 /* event bits, shared by EVENT, IRQ_ENABLE and IRQ_STATUS */
 #define MSA_EV_FRAME_START        0u
@@ -210,6 +221,15 @@
 #define MSA_CLIP_GAIN_SHIFT_SHIFT 16u
 #define MSA_CLIP_GAIN_SHIFT_MASK  0x001F0000u
 #define MSA_CLIP_GAIN_RESET       0x00040001u
+
+/* CLIP2_LO, CLIP2_HI and CLIP2_GAIN: fields as CLIP_LO, CLIP_HI and CLIP_GAIN */
+#define MSA_CLIP2_LO_RESET        0x0000E000u
+#define MSA_CLIP2_HI_RESET        0x0000F000u
+#define MSA_CLIP2_GAIN_RESET      0x00040001u
+
+/* BLACK_S01, BLACK_S23, BLACK_VS01 and BLACK_VS23: fields as BLACK_LEVEL01 and BLACK_LEVEL23 */
+#define MSA_BLACK_S_RESET         0x00000000u
+#define MSA_BLACK_VS_RESET        0x00000000u
 
 /* motion noise model */
 #define MSA_MOT_A_MASK            0x00FFFFFFu
