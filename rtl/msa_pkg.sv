@@ -164,6 +164,14 @@ package msa_pkg;
     logic [3:0][31:0]             mot2_b;
     logic [23:0]                  lean_level2;
     logic [MSA_CONF_W-1:0]        lfm_min;
+    // split-pixel frames
+    logic                         split;
+    logic [3:0][MSA_LIN_W-1:0]    black_s;
+    logic [3:0][MSA_LIN_W-1:0]    black_vs;
+    logic [MSA_LIN_W-1:0]         clip2_lo;
+    logic [MSA_LIN_W-1:0]         clip2_hi;
+    logic [15:0]                  clip2_gain;
+    logic [4:0]                   clip2_shift;
   } msa_cfg_t;
 
   // register map, byte addresses
@@ -199,12 +207,19 @@ package msa_pkg;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_DMA_LIMIT = 13'h098;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_STATS_ZONE = 13'h0A0;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_PWL_NSEG = 13'h0B0;
+  localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_CLIP2_LO = 13'h0B4;
+  localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_CLIP2_HI = 13'h0B8;
+  localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_CLIP2_GAIN = 13'h0BC;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_STAGGER_VS = 13'h0C0;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_RATIO_VS = 13'h0C4;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_LEAN_LEVEL2 = 13'h0C8;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_LFM = 13'h0CC;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_MOT2_A0 = 13'h0D0;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_MOT2_B0 = 13'h0E0;
+  localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_BLACK_S01 = 13'h0F0;
+  localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_BLACK_S23 = 13'h0F4;
+  localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_BLACK_VS01 = 13'h0F8;
+  localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_BLACK_VS23 = 13'h0FC;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_DEC_SEG0 = 13'h100;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_ENC_SEG0 = 13'h180;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_REF_SEG0 = 13'h200;
@@ -303,6 +318,7 @@ package msa_pkg;
     logic out;
     logic lbuf_vshort;
     logic stage2;
+    logic motion2;
   } msa_unit_en_t;
 
   // live core state seen by msa_ctrl
@@ -313,6 +329,7 @@ package msa_pkg;
     logic ref_valid;
     logic linear;
     logic triple;
+    logic split;
   } msa_core_status_t;
 
   // head issue: one window column per clock, head row r feeds output row r - 2
