@@ -164,8 +164,8 @@ capture unless a split frame is named. ``STAGGER`` and ``STAGGER_VS`` are not us
 
 A frame discards every line of an exposure that its committed mode does not keep, without error and
 without any SRAM access. A line with exposure id 3 is never legal: it is dropped and is an order
-error, in every mode. The line that starts with the start-of-frame beat is long row 0 whatever
-``TUSER[2:1]`` says. A frame can fall back from its committed mode for itself alone (see
+error, in every mode. The line that starts with the start-of-frame beat is the exception, because it
+is long row 0 whatever ``TUSER[2:1]`` says, id 3 included. A frame can fall back from its committed mode for itself alone (see
 `Automatic fallback`_), and the lines of an exposure that a fallback gave up are order errors.
 
 Line order
@@ -974,10 +974,12 @@ runs, after any fallback, and all three are 0 while ``HEAD_ACTIVE`` is 0.
      - 1
      - 1
 
-A frame's mode is settled before the head starts it, because the head starts a frame only when its
-first row is stored and every fallback is decided before that. The three bits therefore change only
-in a clock in which ``HEAD_ACTIVE`` changes or the head moves on to the next frame, and never while
-the head runs one frame. A read returns the bits of its first access clock, as for every register.
+The head takes a frame as soon as the frame before it has ended and its start of frame has been
+committed, so a frame can reach the head before its fallback is decided. The three bits change in a
+clock in which ``HEAD_ACTIVE`` changes or the head moves on to the next frame, and, when the frame at
+the head falls back, in the clock after the line that caused the fallback starts, which is the clock
+in which its ``LINEAR`` or ``DUAL`` event is raised. They change in no other clock. A read returns the
+bits of its first access clock, as for every register.
 
 Configuration sets
 ------------------
@@ -1061,7 +1063,7 @@ Events are raised as follows. TRUNC_LINE and LONG_LINE are raised for every such
 enabled frame, also after the frame has become bad. ORDER_ERR and GAP_ERR are raised for a frame's
 first fault only. SOF_ERR is raised for every extra row and every early start of frame. OVERFLOW is
 raised when a frame that has not yet started in the pipeline is dropped. A frame committed with
-``ENABLE`` 0 raises nothing, but its start of frame still applies the early-start and drop rules to
+``ENABLE`` 0 raises FRAME_START for its commit and no other event, but its start of frame still applies the early-start and drop rules to
 the frame before it. The line that starts with the start-of-frame beat is long row 0 whatever
 ``TUSER[2:1]`` says. LINEAR and DUAL are raised in the clock after the line that caused the
 fallback starts, at most once a frame. A line that starts in the clock in which the line-gap limit expires raises no gap
@@ -1124,7 +1126,8 @@ Error injection
 
 Writing 1 to an ``ECC_INJECT`` bit arms it. The next word written to that memory has data bit 0
 inverted (single) or data bits 0 and 1 inverted (double) after its check bits are computed, and the
-bit then clears. The stagger buffer bits apply to the next word written of any exposure. For the
+bit then clears. A word holds eight codes of one line in column order, the code of the lowest column
+in data bits 11:0, so the error lands in the two low bits of that code. The stagger buffer bits apply to the next word written of any exposure. For the
 line buffers, ``LBUF_SINGLE`` and ``LBUF_DOUBLE`` apply to the next word written to any line of the
 long or short exposure. When both are armed and a long and a short word are written in one clock,
 the long word takes the double error and the short word the single one. Otherwise the long word is
@@ -1194,7 +1197,7 @@ Errors and recovery
        ``STAGGER_VS``, and in split triple frames ``RATIO_VS`` (split frames never clamp
        ``STAGGER``)
      - clamped at commit, ``CFG_ERR``
-   * - exposure id 3
+   * - exposure id 3, except on the start-of-frame line
      - line dropped, order error, frame bad
 
 A bad frame accepts no more lines until the next start of frame and frees its slots. Its statistics
@@ -1229,8 +1232,9 @@ clock running.
      - stream ports, every buffer, frame and pipeline sets, AXI master, statistics
      - ``TREADY`` and ``TVALID`` low, AXI ``VALID`` and ``READY`` low. APB accesses to STATUS and
        the statistics window end with ``PSLVERR`` and zero data, including one already waiting.
-       Other registers work. An output row in progress is cut short. After release the core waits
-       for a start of frame, which commits the pending set. The reference is invalid.
+       Other registers work. An output row in progress is cut short. The frame cut by the reset
+       raises no event and is not counted. After release the core waits for a start of frame,
+       which commits the pending set. The reference is invalid.
    * - ``presetn`` alone
      - pending set, SHADOW, EVENT, IRQ_ENABLE, ECC_INJECT, counters
      - ``PREADY`` low, so no APB transfer completes. The running frame continues on its frame and
