@@ -3,7 +3,8 @@ Meissa-ISP interface
 =========================
 
 Meissa-ISP pairs the long and short lines of a staggered HDR sensor, and in triple frames the very
-short lines as well, decodes them to linear, merges each pixel into 24-bit linear and, in the front
+short lines as well, or takes the two or three captures of each row of a split-pixel sensor, decodes
+them to linear, merges each pixel into 24-bit linear and, in the front
 variant, filters the result recursively against a reference frame in DRAM. This document specifies everything that can be seen at the ports and
 registers. It is the reference for the reference model and for every test.
 
@@ -130,7 +131,7 @@ carries a start of frame.
 Frame modes
 -----------
 
-A frame runs in one of three modes, set by its committed ``CTRL`` bits.
+A frame runs in one of five modes, set by its committed ``CTRL`` bits.
 
 .. list-table::
    :header-rows: 1
@@ -147,6 +148,19 @@ A frame runs in one of three modes, set by its committed ``CTRL`` bits.
    * - triple
      - ``LINEAR`` 0, ``TRIPLE`` 1
      - long, short, very short
+   * - split dual
+     - ``LINEAR`` 0, ``SPLIT`` 1, ``TRIPLE`` 0
+     - long, short
+   * - split triple
+     - ``LINEAR`` 0, ``SPLIT`` 1, ``TRIPLE`` 1
+     - long, short, very short
+
+Dual and triple frames are staggered: the exposures of a row are taken at different times and arrive
+several line times apart. A split frame comes from a split-pixel sensor, whose captures of a row are
+taken over the same exposure window and arrive one after the other. The long, short and very-short
+exposures of a split frame are the large photodiode at high conversion gain, the large photodiode at
+low conversion gain and the small photodiode, and every rule below for an exposure applies to its
+capture unless a split frame is named. ``STAGGER`` and ``STAGGER_VS`` are not used by split frames.
 
 A frame discards every line of an exposure that its committed mode does not keep, without error and
 without any SRAM access. A line with exposure id 3 is never legal: it is dropped and is an order
@@ -180,6 +194,18 @@ below. A line lost in a tail that holds the lines of fewer exposures (the short-
 frame, the very-short-only tail of a triple frame) can leave a legal prefix, so it is caught by the
 line-gap watchdog.
 
+The only legal order of a split frame is row by row, each row's lines in exposure order::
+
+    L0, S0, L1, S1, ..., L(H-1), S(H-1)                              (split dual)
+    L0, S0, VS0, L1, S1, VS1, ..., L(H-1), S(H-1), VS(H-1)           (split triple)
+
+Note that the split dual order is the dual order at ``STAGGER`` 1. Because every row holds the line
+of every kept exposure, a lost line of a split frame is found as an order error at the next line of
+the frame, with two exceptions. A lost S0, and in split triple a lost VS0, leads to a fallback (see
+`Automatic fallback`_), so the frame is found bad one row later, at S1 or VS1. A lost last line of
+the frame leaves a legal prefix and is found by frame completion at the next start of frame or by
+the line-gap watchdog.
+
 Line-gap watchdog
 -----------------
 
@@ -210,6 +236,13 @@ over the order error and raises the ``DUAL`` event. The frame then expects the d
 the lines received so far already follow, and any very-short line that arrives marks it bad (order
 error). Automatic linear mode wins when its condition comes first, so a triple frame fed the long
 exposure alone runs linear and raises ``LINEAR`` only.
+
+A split frame has no stagger, so its fallbacks are decided at long row 1. A split dual or split
+triple frame enters linear mode when L1 arrives before any short line of the frame, and raises
+``LINEAR``. A split triple frame runs as a split dual frame when L1 arrives after S0 and before any
+very-short line of the frame, and raises ``DUAL``. As in staggered frames, a line of an exposure that
+a fallback gave up marks the frame bad (order error), because a sensor that really sends fewer
+captures never sends one.
 
 Line length
 -----------
@@ -254,7 +287,7 @@ while ``TREADY`` is low. Front ``TDATA`` is ``{side[7:0], value[23:0]}``. Compan
    * - 5
      - MOTION
      - m is not zero, or in a triple frame m2 is not zero. A pixel flagged as flicker at either
-       stage always has MOTION set
+       stage always has MOTION set. Always 0 in split frames
    * - 6
      - BYPASS
      - front: the pixel was not temporally filtered. Companion: always 0
@@ -301,7 +334,10 @@ when there is none. Then::
 
 ``lin`` is the 16-bit linear value used everywhere below.
 
-All three exposures use the same table and black levels.
+All three exposures use the same table. Dual, triple and linear frames use ``BLACK_LEVEL`` for every
+exposure. A split frame subtracts the black level of each capture: ``BLACK_LEVEL`` from the long
+(high-gain) capture, ``BLACK_S`` from the short (low-gain) capture and ``BLACK_VS`` from the very
+short (small-photodiode) capture, each per CFA channel.
 
 Window and borders
 ------------------
@@ -323,7 +359,8 @@ CLIP_GAIN.GAIN`` and ``Sh = CLIP_GAIN.SHIFT``::
     c = min(256, ((M - T_lo) x G) >> Sh)     otherwise
 
 The pixel is clipped when c is 256. The clip weight is computed in linear mode too, so CLIPPED
-can be set there while WEIGHT and MOTION are 0.
+can be set there while WEIGHT and MOTION are 0. c uses ``CLIP_LO``, ``CLIP_HI`` and ``CLIP_GAIN`` in
+every mode.
 
 Normalized short
 ----------------
@@ -360,7 +397,8 @@ below it (zero-filled when p is below 4). ``LOG2Q4(0)`` is 0. Then::
     t = (z - MOT_OFFSET) x MOT_GAIN                  (signed)
     m = clamp(t >>> MOT_SHIFT, 0, 63)
 
-m is 0 when d is 0, when ``CTRL.MOTION`` is 0, in linear mode and for fill pixels.
+m is 0 when d is 0, when ``CTRL.MOTION`` is 0, in linear mode, in split frames and for fill
+pixels. The captures of a split frame see the same scene, so there is no motion to detect.
 
 LED flicker
 -----------
@@ -371,7 +409,8 @@ one and the confidence reaches ``LFM.MIN``::
 
     f1 = LFM and (xSn < xL) and (m >= max(LFM_MIN, 1))
 
-f1 is 0 with ``CTRL.LFM`` 0, in linear mode and for fill pixels. The stage-2 flag f2 is defined in
+f1 is 0 with ``CTRL.LFM`` 0, in linear mode, in split frames and for fill pixels. ``CTRL.LFM``
+therefore has no effect on a split frame. The stage-2 flag f2 is defined in
 `Stage 2 (triple frames)`_.
 
 Short weight and lean
@@ -405,13 +444,15 @@ clipped neighbour alone keeps its own short value.
 Stage 2 (triple frames)
 -----------------------
 
-Stage 2 merges V1 with the very-short exposure in the same form. With R2 the committed
+Stage 2 runs in triple and split triple frames. It merges V1 with the very-short exposure in the
+same form. With R2 the committed
 ``RATIO_VS`` (unsigned 9.7, from ``RATIO`` to 0x8000), S_ij the short taps, S the centre short tap,
 VS_ij the very-short taps and VS their centre::
 
     VSn  = (VS x R2 + 64) >> 7
     M2   = max of the nine short taps
-    c2   = c computed from M2 instead of M, with the same CLIP_LO, CLIP_HI and CLIP_GAIN
+    c2   = c computed from M2 instead of M, with CLIP_LO, CLIP_HI and CLIP_GAIN in a triple
+           frame, and with CLIP2_LO, CLIP2_HI and CLIP2_GAIN in a split triple frame
     xVS  = (sum K_ij x VS_ij + 8) >> 4
     xVSn = (xVS x R2 + 64) >> 7
     d2   = abs(xVSn - xSn)
@@ -424,7 +465,9 @@ VS_ij the very-short taps and VS their centre::
 xSn is the normalized short mean of `Motion confidence`_. VSn and xVSn fit 24 bits, and v2 is kept
 to its full 41 bits. ``MOT2_A`` (unsigned 16.8) and ``MOT2_B`` are the second noise model, per
 channel, in long units, and ``MOT_PARAM`` is shared by both stages. m2 and f2 are 0 when d2 is 0
-(m2), when ``CTRL.MOTION`` is 0 (m2 and so f2), outside triple frames and for fill pixels. Then::
+(m2), when ``CTRL.MOTION`` is 0 (m2 and so f2), outside triple frames, in split triple frames and
+for fill pixels. The low-gain capture of a split frame clips at the large photodiode's full well,
+below its largest code, so c2 has thresholds of its own there. Then::
 
     w2   = 0                                 if w1 = 0
     w2   = 256                               else if c2 = 256
@@ -441,15 +484,20 @@ not. A clipped short pixel never contributes (w2 = 256 where w1 is not 0), and n
 clipped long pixel. The stage-2 floor raises only the very-short input and only where the centre
 short value is itself clipped, so a stage whose weight is 0 passes V1 unchanged.
 
+In a split frame m, m2, f1 and f2 are 0, so the formulas above reduce to w1 = c and, in split
+triple, w2 = 0 where w1 is 0 and c2 elsewhere. Sn' = Sn and VSn' = VSn. RATIO is the ratio of the
+high gain to the low gain and ``RATIO_VS`` the ratio of the high gain to the small photodiode, both
+in long units as in staggered frames.
+
 Side byte weight
 ----------------
 
-In a triple frame the side byte reports the combined weight of the short and very-short
-exposures::
+In a triple or split triple frame the side byte reports the combined weight of the short and
+very-short exposures::
 
     wc = 256 - (((256 - w1) x (256 - w2)) >> 8)
 
-In dual frames wc is w, and in linear mode 0.
+In dual and split dual frames wc is w, and in linear mode 0.
 
 Temporal filter (front)
 -----------------------
@@ -520,21 +568,33 @@ Software keeps ``W2 >= E2^2`` wherever the ratios allow it. At R' = 16 and R2' =
 the default clip registers give W2 = 65,536 = E2^2, so the second transition falls by at most
 2 LSB.
 
+A split frame follows the same two bounds with the split thresholds. E is the step of Sn in long
+LSB at the high-gain clip level (E = R' x q_s, with R' the real high to low gain ratio and q_s the
+decode step of the low-gain capture there), and ``W_c = CLIP_HI - CLIP_LO`` as before. c2 ramps over
+low-gain values from ``CLIP2_LO`` to ``CLIP2_HI``, so ``W2 = R' x (CLIP2_HI - CLIP2_LO)`` in long
+units, and E2 = R2' x q_vs with R2' the real high-gain to small-photodiode ratio and q_vs the decode
+step of the small photodiode at the low-gain clip level. The transitions are disjoint when ``R' x
+CLIP2_LO >= CLIP_HI``, which a low-gain full well above the high-gain clip level in long units gives,
+and then each transition keeps its own bound. Otherwise the output can fall by both bounds at once.
+Because the captures are simultaneous, the bounds hold for a moving scene too.
+
 Statistics
 ----------
 
 Each exposure has a 256-bin histogram of ``LOG2Q4(lin)`` of the centre pixel of every output pixel.
-The short exposure is counted in dual and triple frames and the very-short exposure in triple frames
-only (after any fallback). The frame is divided into an 8 x 8 grid of zones of
+The short exposure is counted in every mode but linear and the very-short exposure in triple and
+split triple frames only (after any fallback). The frame is divided into an 8 x 8 grid of zones of
 ``STATS_ZONE.WIDTH`` by ``STATS_ZONE.HEIGHT`` pixels, and pixels beyond the grid count in the last
-zone of their row or column (with a zone size of 0, every pixel is in the last zone). Each zone counts clipped long pixels and short centre pixels whose
-linear value is at or above ``CLIP_HI``. Counts are 24 bits and saturate, which no legal frame size reaches. Fill pixels are not
+zone of their row or column (with a zone size of 0, every pixel is in the last zone). Each zone counts clipped long pixels (c = 256) and short centre pixels whose
+linear value is at or above ``CLIP_HI``, or in split frames at or above ``CLIP2_HI``, the threshold
+at which the low-gain capture's clip weight is full. Counts are 24 bits and saturate, which no legal frame size reaches. Fill pixels are not
 counted, and neither are short pixels in linear mode. With ``STATS_EN`` 0 nothing is counted and
 the banks do not swap. The very-short histogram of a bank is valid only when the bank's frame was
-good and ran as a triple frame (``VS_VALID`` in the statistics window). Outside triple frames its
-update path is stopped and makes no SRAM access, so its bins are not cleared, and a read of a
+good and ran as a triple or split triple frame (``VS_VALID`` in the statistics window). Outside
+those frames its update path is stopped and makes no SRAM access, so its bins are not cleared, and a read of a
 very-short bin of a bank whose ``VS_VALID`` is 0 returns zero without reading the SRAM. The finished
-bank of a triple frame stays readable through the next frame whatever that frame's mode.
+bank of a triple or split triple frame stays readable through the next frame whatever that frame's
+mode.
 
 Reference frame
 ---------------
@@ -656,7 +716,7 @@ time. Reset values apply on ``presetn``.
      - CTRL
      - pending
      - [0] ENABLE (0), [1] LINEAR (0), [2] TNR_EN (0), [3] STATS_EN (0), [4] MOTION (0),
-       [5] TRIPLE (0), [6] LFM (0)
+       [5] TRIPLE (0), [6] LFM (0), [7] SPLIT (0)
    * - 0x008
      - SHADOW
      - RW live
@@ -665,7 +725,7 @@ time. Reset values apply on ``presetn``.
      - STATUS
      - RO live, core
      - [0] INPUT_ACTIVE, [1] HEAD_ACTIVE, [2] BLANKING, [3] STOPPED, [4] REF_VALID, [5] LINEAR,
-       [6] TRIPLE
+       [6] TRIPLE, [7] SPLIT, see `Status`_
    * - 0x010
      - EVENT
      - W1C
@@ -779,6 +839,18 @@ time. Reset values apply on ``presetn``.
      - PWL_NSEG
      - pending
      - [4:0] DEC (1), [12:8] ENC (1), [20:16] REF (1)
+   * - 0x0B4
+     - CLIP2_LO
+     - pending
+     - [15:0] T_lo of c2 in split frames (0xE000)
+   * - 0x0B8
+     - CLIP2_HI
+     - pending
+     - [15:0] T_hi of c2 in split frames (0xF000)
+   * - 0x0BC
+     - CLIP2_GAIN
+     - pending
+     - [15:0] GAIN (1), [20:16] SHIFT (4), of c2 in split frames
    * - 0x0C0
      - STAGGER_VS
      - pending
@@ -803,6 +875,22 @@ time. Reset values apply on ``presetn``.
      - MOT2_B0..3
      - pending
      - [31:0] (0)
+   * - 0x0F0
+     - BLACK_S01
+     - pending
+     - low-gain capture in split frames: [15:0] channel 0 (0), [31:16] channel 1 (0)
+   * - 0x0F4
+     - BLACK_S23
+     - pending
+     - [15:0] channel 2 (0), [31:16] channel 3 (0)
+   * - 0x0F8
+     - BLACK_VS01
+     - pending
+     - small-photodiode capture in split frames: [15:0] channel 0 (0), [31:16] channel 1 (0)
+   * - 0x0FC
+     - BLACK_VS23
+     - pending
+     - [15:0] channel 2 (0), [31:16] channel 3 (0)
    * - 0x100 + 8i
      - DEC_SEG_i_A
      - pending
@@ -852,6 +940,45 @@ A read returns the value that the register holds in its first access clock, so a
 increment in that clock or later is not seen. A write takes effect at the end of the clock in which
 the transfer completes, and its value is held from the next clock.
 
+Status
+------
+
+``LINEAR``, ``TRIPLE`` and ``SPLIT`` give the mode in which the frame at the head of the pipeline
+runs, after any fallback, and all three are 0 while ``HEAD_ACTIVE`` is 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - ``LINEAR``
+     - ``TRIPLE``
+     - ``SPLIT``
+   * - linear
+     - 1
+     - 0
+     - 0
+   * - dual
+     - 0
+     - 0
+     - 0
+   * - triple
+     - 0
+     - 1
+     - 0
+   * - split dual
+     - 0
+     - 0
+     - 1
+   * - split triple
+     - 0
+     - 1
+     - 1
+
+A frame's mode is settled before the head starts it, because the head starts a frame only when its
+first row is stored and every fallback is decided before that. The three bits therefore change only
+in a clock in which ``HEAD_ACTIVE`` changes or the head moves on to the next frame, and never while
+the head runs one frame. A read returns the bits of its first access clock, as for every register.
+
 Configuration sets
 ------------------
 
@@ -873,7 +1000,14 @@ values above. ``RATIO_VS`` below the clamped ``RATIO`` becomes ``RATIO``, and ab
 clamped ``HEIGHT`` and ``STAGGER``. When that limit is below 1 (``STAGGER`` of 32, or of
 ``HEIGHT - 1``), no triple order fits, and the frame is committed as a dual frame: its ``TRIPLE``
 bit in the frame set is 0, and ``STAGGER_VS`` counts as clamped. These clamps do not apply to dual
-and linear frames, which ignore ``STAGGER_VS`` and ``RATIO_VS``. Each clamp raises ``CFG_ERR``. The pending registers read back
+and linear frames, which ignore ``STAGGER_VS`` and ``RATIO_VS``.
+
+A frame committed as a split frame (``SPLIT`` 1, ``LINEAR`` 0) uses neither ``STAGGER`` nor
+``STAGGER_VS``, so neither is clamped for it and neither raises ``CFG_ERR``, whatever its value. A
+split triple frame clamps ``RATIO_VS`` to the clamped ``RATIO`` to 0x8000 as a triple frame does,
+and a split dual frame ignores it. ``CLIP2_LO``, ``CLIP2_HI``, ``CLIP2_GAIN``, ``BLACK_S`` and
+``BLACK_VS`` take every value and are never clamped, like ``CLIP_LO``, ``CLIP_HI``, ``CLIP_GAIN`` and
+``BLACK_LEVEL``. Each clamp raises ``CFG_ERR``. The pending registers read back
 what software wrote.
 
 An APB write is part of a commit when it completes in a clock before the commit. A write that
@@ -1013,10 +1147,10 @@ Statistics window
    * - 0x1800 + 4z
      - zone z clipped long count, z = 8 x zone row + zone column
    * - 0x1900 + 4z
-     - zone z short count at or above ``CLIP_HI``
+     - zone z short count at or above ``CLIP_HI`` (``CLIP2_HI`` in split frames)
    * - 0x1A00
      - [0] VALID: the bank's frame was good. [1] VS_VALID: VALID, and the frame ran as a triple
-       frame
+       or split triple frame
    * - 0x1C00 + 4b
      - very-short histogram bin b, zero when VS_VALID is 0
 
@@ -1056,8 +1190,9 @@ Errors and recovery
    * - AXI read or write error response
      - BYPASS from the next pixel issued to the end of the frame, no new reads, event. A write
        error also invalidates the reference
-   * - ratio, width, height or stagger out of range, and in triple frames ``RATIO_VS`` or
-       ``STAGGER_VS``
+   * - ratio, width, height or stagger out of range, in triple frames ``RATIO_VS`` or
+       ``STAGGER_VS``, and in split triple frames ``RATIO_VS`` (split frames never clamp
+       ``STAGGER``)
      - clamped at commit, ``CFG_ERR``
    * - exposure id 3
      - line dropped, order error, frame bad
@@ -1152,7 +1287,9 @@ Every data register loads only when its stage holds valid data. Each unit has it
 enabled only when the active mode uses the unit and the unit holds data. Dual frames stop the
 very-short line buffer plane with its decoders, stage 2 (its motion detector and merge) and the
 update path of the very-short histogram. Linear frames stop all of these and also the short line
-buffer plane and the stage-1 motion detector. A frame that does not use the temporal filter stops
+buffer plane and the stage-1 motion detector. Split frames stop both motion detectors, and split
+dual frames also stop the very-short plane with its decoders, stage 2 and the update path of the
+very-short histogram. A frame that does not use the temporal filter stops
 it and the reference DMA, and ``STATS_EN`` 0 stops the statistics. A frame that falls back
 (`Automatic fallback`_) stops the units of the mode it runs in. Blanking runs from
 frame end to the next start of frame. In blanking every SRAM sleeps and is not accessed, and only
