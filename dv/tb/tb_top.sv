@@ -538,6 +538,7 @@ module tb;
   `include "tb_top_stress.svh"
   `include "tb_top_triple.svh"
   `include "tb_top_triple_err.svh"
+  `include "tb_top_triple_err2.svh"
 
   initial begin
     string name;

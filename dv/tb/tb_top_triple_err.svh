@@ -803,7 +803,7 @@ task automatic run_triple_err_test(string name);
     "triple_reset_core": fork test_triple_reset_core(0); join
     "triple_reset_core_beat": fork test_triple_reset_core(1); join
     "triple_reset_apb": fork test_triple_reset_apb(); join
-    default: tb_error($sformatf("no test named %s", name));
+    default: run_triple_err2_test(name);
   endcase
 endtask
 
@@ -814,6 +814,6 @@ function automatic bit is_triple_err_test(string name);
     "triple_clamp", "triple_clamp_dual", "triple_vs_hist", "triple_gap_kept_dual", "triple_gap_kept_linear",
     "triple_ecc_lbuf", "triple_ecc_stagger", "triple_reset_core", "triple_reset_core_beat", "triple_reset_apb":
       return 1;
-    default: return 0;
+    default: return is_triple_err2_test(name);
   endcase
 endfunction
