@@ -75,6 +75,43 @@ the double-precision model of ``dv/scripts/msa_double.py``.
        caught and clipped by the short and missed by the very short: the output equals L in
        every frame
      - ``top_*_triple_lfm_duty``
+   * - ``aresetn`` alone in the long-only head, the interleaved middle, the short and very-short
+       tail, the very-short-only tail and the blanking of a triple frame: STATUS ends with PSLVERR
+       and other registers work while it is asserted, and in the first clock after the release a
+       STATUS read completes without error with REF_VALID 0 and the next start of frame is taken.
+       The cut frame is exact up to the cut, and the next frame is exact. A release into a line of
+       the cut frame takes that beat, discards the rest with SOF_ERR and FRAME_BAD, and the next
+       frame is exact
+     - ``top_*_triple_reset_core_points``
+   * - ``presetn`` alone at the same points: a read issued in the reset completes after the release,
+       a CTRL read and a beat of the running frame fall in the first clock after it, the running
+       frame is exact, and the counters, EVENT, ECC_INJECT (armed before the frame in the head case),
+       CTRL and STAGGER_VS read their reset values. The next commit takes ENABLE 0 and drops its
+       frame. A start of frame in the reset keeps the previous frame set, and one in the first clock
+       after the release commits the reset values
+     - ``top_*_triple_reset_apb_points``
+   * - a double error in the very-short line buffer plane (very-short row 0) and in the stagger slot
+       of very-short row 10: every pixel whose taps read the word carries ERROR and the value
+       computed from the uncorrected code, every other pixel and the next frame are exact, and the
+       ECC counters count the word
+     - ``top_*_triple_ecc_vs_values``
+   * - a start-of-frame beat with exposure id 3, in a triple and a dual frame: the line is long row
+       0, the frame is exact without an order error, and the next frame is exact
+     - ``top_*_triple_id3_sof``
+   * - STATUS read in every clock from 15 clocks before a commit until the committed frame is at
+       the output, from dual to triple, triple to dual, triple to triple, triple to a frame clamped
+       to dual, triple to forced linear with TRIPLE set, and to triple frames that fall back to dual
+       and to linear: LINEAR, TRIPLE and SPLIT are 0 while HEAD_ACTIVE is 0, give the leading
+       frame's mode before the commit and the trailing frame's mode after any fallback while the
+       head runs it, and change only where HEAD_ACTIVE changes or the head moves on to the next
+       frame. The clock of every change is printed
+     - ``top_*_triple_status_commit``
+
+The value of a pixel flagged by a double error is computed with data bits 0 and 1 of the word taken
+as the two low bits of the code of the word's first pixel, as in the pixel order of
+``s_axis_tdata``, because the interface does not give the layout of a memory word. The head cannot
+take a frame before the previous frame has ended at the output, so the STATUS test holds the mode
+bits to the trailing frame alone in a run of HEAD_ACTIVE that starts after that end.
 
 The interior of an LED disc is the set of pixels whose nine same-colour taps all lie on the disc.
 The LED check takes the long exposure's decoded centre as the true radiance, because it is the
