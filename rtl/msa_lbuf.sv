@@ -12,7 +12,7 @@ module msa_lbuf
     input msa_cfg_t   cfg_pipe,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       issue_valid,
-    // lint_off: framing is taken from the row and column, so the issue flags are left unread
+    // lint_off: framing is taken from the row and column, so the row end flag is left unread
     /* verilator lint_off UNUSEDSIGNAL */
     input msa_issue_t issue,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -234,6 +234,28 @@ module msa_lbuf
     else if (sleep) vshort_frame_q <= 1'b0;
   end
 
+  // Black level of each plane, taken at the first issue of a frame that runs the plane and held
+  // to its end. Registering the select keeps it off the decoders, whose last stage is critical.
+  logic                                  split_frame;
+  logic [3:0][MSA_LIN_W-1:0]             black_short_q;
+  logic [3:0][MSA_LIN_W-1:0]             black_vshort_q;
+  logic [PLANES-1:0][3:0][MSA_LIN_W-1:0] plane_black;
+
+  assign split_frame = cfg_pipe.split & ~cfg_pipe.linear_force;
+
+  always_ff @(posedge clk) begin
+    if (issue_active[SHORT] && issue.frame_start) begin
+      black_short_q <= split_frame ? cfg_pipe.black_s : cfg_pipe.black_level;
+    end
+    if (issue_active[VSHORT] && issue.frame_start) begin
+      black_vshort_q <= split_frame ? cfg_pipe.black_vs : cfg_pipe.black_level;
+    end
+  end
+
+  assign plane_black[LONG]   = cfg_pipe.black_level;
+  assign plane_black[SHORT]  = black_short_q;
+  assign plane_black[VSHORT] = black_vshort_q;
+
   // exposure planes
   logic [PLANES-1:0] plane_clk;
   logic [PLANES-1:0] plane_sleep;
@@ -289,7 +311,7 @@ module msa_lbuf
         .channel       (position_q[DECODE].meta.channel),
         .pwl_table     (cfg_pipe.dec),
         .nseg          (cfg_pipe.dec_nseg),
-        .black_level   (cfg_pipe.black_level),
+        .black_level   (plane_black[exposure]),
         .stage5_valid  (active[exposure][DECODE+1]),
         .stage6_valid  (active[exposure][DECODE+2]),
         .load_taps     (active[exposure][TAPS]),
@@ -426,6 +448,20 @@ module msa_lbuf
   a_short_idle_in_linear :
   assert property (@(posedge clk) disable iff (!rst_n)
     issue_valid && issue.linear |-> !issue_active[SHORT]);
+
+  a_frame_start_at_origin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_valid |-> issue.frame_start == (row == '0 && col == '0));
+
+  a_short_black_of_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    active[SHORT][DECODE] |->
+    black_short_q == (split_frame ? cfg_pipe.black_s : cfg_pipe.black_level));
+
+  a_vshort_black_of_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    active[VSHORT][DECODE] |->
+    black_vshort_q == (split_frame ? cfg_pipe.black_vs : cfg_pipe.black_level));
 `endif
 
 endmodule
