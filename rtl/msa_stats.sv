@@ -102,11 +102,13 @@ module msa_stats
   logic                                         counted;
 
   // stage a: flags and zone
+  logic                                         split_frame;
+  msa_lin_t                                     short_limit;
   logic                                         a_valid;
   logic                                         a_bank;
   logic                                         a_short_on;
   logic                                         a_clipped;
-  logic                                         a_short_high;
+  msa_lin_t                                     a_short_limit;
   zone_t                                        a_zone;
   msa_lin_t                                     a_long_px;
   msa_lin_t                                     a_short_px;
@@ -267,6 +269,9 @@ module msa_stats
 
   // stage a
   assign counted = in_valid & cfg_pipe.stats_en & ~sat.meta.fill;
+  // the low-gain capture of a split frame clips at its own threshold
+  assign split_frame = cfg_pipe.split & ~cfg_pipe.linear_force;
+  assign short_limit = split_frame ? cfg_pipe.clip2_hi : cfg_pipe.clip_hi;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -278,14 +283,14 @@ module msa_stats
 
   always_ff @(posedge clk) begin
     if (counted) begin
-      a_bank       <= running_q;
-      a_short_on   <= ~sat.meta.linear;
-      a_clipped    <= sat.clipped;
-      a_short_high <= short_px >= cfg_pipe.clip_hi;
-      a_zone       <= {row_zone, col_zone};
-      a_long_px    <= sat.long_px;
-      a_short_px   <= short_px;
-      a_vshort_on  <= sat.meta.triple;
+      a_bank        <= running_q;
+      a_short_on    <= ~sat.meta.linear;
+      a_clipped     <= sat.clipped;
+      a_short_limit <= short_limit;
+      a_zone        <= {row_zone, col_zone};
+      a_long_px     <= sat.long_px;
+      a_short_px    <= short_px;
+      a_vshort_on   <= sat.meta.triple;
     end
   end
 
@@ -309,7 +314,7 @@ module msa_stats
       b_bank       <= a_bank;
       b_short_on   <= a_short_on;
       b_clipped    <= a_clipped;
-      b_short_high <= a_short_high;
+      b_short_high <= a_short_px >= a_short_limit;
       b_zone       <= a_zone;
       b_long_bin   <= bin_t'(msa_log2q4(48'(a_long_px)));
       b_short_bin  <= bin_t'(msa_log2q4(48'(a_short_px)));
@@ -573,6 +578,11 @@ module msa_stats
   assert property (@(posedge clk) disable iff (!rst_n)
     counted && sat.meta.triple |-> !$isunknown(sat.vshort_px))
   else $error("msa_stats: unknown very-short pixel");
+
+  a_short_limit_of_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    a_valid |-> a_short_limit == (split_frame ? cfg_pipe.clip2_hi : cfg_pipe.clip_hi))
+  else $error("msa_stats: short zone threshold differs from the frame's mode");
 
   a_known_response :
   assert property (@(posedge clk) disable iff (!rst_n) stats_rsp.ready |-> !$isunknown(stats_rsp))
