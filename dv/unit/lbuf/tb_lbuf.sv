@@ -33,6 +33,7 @@ module tb_lbuf;
   int unsigned gap_percent = 30;
   int unsigned linear_percent = 0;
   int unsigned triple_percent = 0;
+  int unsigned split_percent = 0;
   int unsigned poison_percent = 0;
   int unsigned fill_percent = 10;
   int unsigned reset_percent = 0;
@@ -127,12 +128,19 @@ module tb_lbuf;
 
   always @(posedge u_dut.clk_short) short_clock_edges++;
 
+  // Split frames run, dual then triple, taps of the short and very-short planes whose value
+  // differs from a decode with BLACK_LEVEL, and taps clamped to zero by their own black level.
+  int unsigned split_frames[2] = '{0, 0};
+  int unsigned split_black_taps[EXPOSURES] = '{0, 0, 0};
+  int unsigned split_clamped_taps = 0;
+
   // the frame as the model sees it
   int unsigned        width;
   int unsigned        height;
   logic        [ 1:0] phase;
   bit                 linear;
   bit                 triple;
+  bit                 split;
   msa_code_t          code                [EXPOSURES][  MAX_H] [           MAX_W];
   bit                 poisoned            [EXPOSURES][  MAX_H] [MAX_W/WORD_CODES];
   bit                 fill                [  MAX_H+2][MAX_W+2];
@@ -184,11 +192,23 @@ module tb_lbuf;
     return ((row * 5 + col * 3) % 7) < 3;
   endfunction
 
-  function automatic msa_lin_t model_lin(msa_code_t value, int unsigned channel);
+  // A split frame subtracts the black level of each capture, any other frame BLACK_LEVEL. LINEAR
+  // wins over SPLIT.
+  function automatic msa_lin_t model_black(int unsigned exposure, int unsigned channel);
+    bit split_frame;
+    split_frame = cfg_pipe.split && !cfg_pipe.linear_force;
+    if (split_frame && exposure == SHORT) return cfg_pipe.black_s[channel];
+    if (split_frame && exposure == VSHORT) return cfg_pipe.black_vs[channel];
+    return cfg_pipe.black_level[channel];
+  endfunction
+
+  function automatic msa_lin_t model_lin(msa_code_t value, int unsigned channel,
+                                         int unsigned exposure);
     int unsigned count;
     int segment;
     longint unsigned diff;
     longint unsigned decoded;
+    msa_lin_t black;
     count   = cfg_pipe.dec_nseg == 0 ? 1 : (cfg_pipe.dec_nseg > 16 ? 16 : cfg_pipe.dec_nseg);
     segment = 0;
     for (int index = int'(count) - 1; index >= 0; index--) begin
@@ -200,8 +220,8 @@ module tb_lbuf;
     diff = value >= cfg_pipe.dec[segment].start_code ? value - cfg_pipe.dec[segment].start_code : 0;
     decoded = cfg_pipe.dec[segment].start_value + (diff << cfg_pipe.dec[segment].shift);
     if (decoded > 65535) decoded = 65535;
-    if (decoded > cfg_pipe.black_level[channel])
-      return msa_lin_t'(decoded - cfg_pipe.black_level[channel]);
+    black = model_black(exposure, channel);
+    if (decoded > black) return msa_lin_t'(decoded - black);
     return '0;
   endfunction
 
@@ -243,7 +263,13 @@ module tb_lbuf;
             tap_err = 1'b1;
             if (source_col % WORD_CODES == 0) tap_code ^= 12'h003;
           end
-          tap_lin = model_lin(tap_code, channel);
+          tap_lin = model_lin(tap_code, channel, exposure);
+          if (split && (exposure == SHORT && !linear || exposure == VSHORT && triple)) begin
+            msa_lin_t staggered_lin;
+            staggered_lin = model_lin(tap_code, channel, LONG);
+            if (tap_lin != staggered_lin) split_black_taps[exposure]++;
+            if (tap_lin == '0 && staggered_lin != '0) split_clamped_taps++;
+          end
           if (exposure == LONG) begin
             expected.taps_long[i][j] = tap_lin;
             expected.meta.err |= tap_err;
@@ -383,6 +409,31 @@ module tb_lbuf;
     end
   endtask
 
+  // A split frame takes black levels of 0, above any decoded value or at random per capture and
+  // channel. Staggered frames carry such levels too, to show that they are ignored there. A split
+  // frame with LINEAR forced is linear, and a split triple frame may have fallen back to dual.
+  function automatic msa_lin_t split_black();
+    case (side_range(0, 3))
+      0: return '0;
+      1: return '1;
+      2: return MSA_LIN_W'(side_range(0, 65535));
+      default: return MSA_LIN_W'(side_range(0, 255));
+    endcase
+  endfunction
+
+  task automatic split_config();
+    bit forced_linear;
+    cfg_pipe.split = side_range(0, 99) < split_percent;
+    forced_linear = linear && cfg_pipe.split && side_range(0, 1) == 0;
+    cfg_pipe.linear_force = forced_linear;
+    cfg_pipe.triple = triple || (cfg_pipe.split && !linear && side_range(0, 3) == 0);
+    split = cfg_pipe.split && !forced_linear;
+    for (int channel = 0; channel < 4; channel++) begin
+      cfg_pipe.black_s[channel]  = split_black();
+      cfg_pipe.black_vs[channel] = split_black();
+    end
+  endtask
+
   task automatic new_frame(int unsigned frame);
     // every width and height of the range comes up in turn, then at random
     if (wide) width = frame % 2 == 0 ? MAX_W : WORD_CODES * $urandom_range(1, MAX_W / WORD_CODES);
@@ -398,6 +449,8 @@ module tb_lbuf;
     cfg_pipe.cfa_phase = phase;
     cfg_pipe.stagger = 6'd1;
     random_table();
+    split = 1'b0;
+    if (split_percent != 0) split_config();
 
     for (int exposure = 0; exposure < 2; exposure++) begin
       for (int row = 0; row < MAX_H; row++) begin
@@ -608,6 +661,7 @@ module tb_lbuf;
     vshort_edges_before = vshort_clock_edges;
     vs_acks_before = vs_single_acks + vs_double_acks;
     if (triple) triple_frames++;
+    if (split && !linear) split_frames[triple]++;
 
     drive_frame();
     if (reset_frame) begin
@@ -708,6 +762,7 @@ module tb_lbuf;
     void'($value$plusargs("gap_percent=%d", gap_percent));
     void'($value$plusargs("linear_percent=%d", linear_percent));
     void'($value$plusargs("triple_percent=%d", triple_percent));
+    void'($value$plusargs("split_percent=%d", split_percent));
     void'($value$plusargs("inject_vs=%s", inject_vs_mode));
     void'($value$plusargs("poison_percent=%d", poison_percent));
     void'($value$plusargs("fill_percent=%d", fill_percent));
@@ -715,7 +770,9 @@ module tb_lbuf;
     void'($value$plusargs("reset_percent=%d", reset_percent));
     void'($value$plusargs("abort_percent=%d", abort_percent));
     wide = $test$plusargs("wide");
-    if (triple_percent != 0 || inject_vs_mode != "none") side_state = $urandom | 32'h1;
+    if (triple_percent != 0 || inject_vs_mode != "none" || split_percent != 0) begin
+      side_state = $urandom | 32'h1;
+    end
     $display("frames %0d gaps %0d%% linear %0d%% triple %0d%% poison %0d%% inject %s, %s", frames,
              gap_percent, linear_percent, triple_percent, poison_percent, inject_mode,
              inject_vs_mode);
@@ -742,6 +799,22 @@ module tb_lbuf;
     if (triple_percent != 0 && triple_frames == 0) begin
       errors++;
       $error("no triple frame run");
+    end
+    if (split_percent != 0) begin
+      if (split_frames[0] == 0 || triple_percent != 0 && split_frames[1] == 0) begin
+        errors++;
+        $error("split frames run: %0d dual, %0d triple", split_frames[0], split_frames[1]);
+      end
+      if (split_black_taps[SHORT] == 0 || split_clamped_taps == 0 ||
+          triple_percent != 0 && split_black_taps[VSHORT] == 0) begin
+        errors++;
+        $error("split black levels not exercised: %0d short taps, %0d very-short, %0d clamped",
+               split_black_taps[SHORT], split_black_taps[VSHORT], split_clamped_taps);
+      end
+      $display(
+          "%0d split dual and %0d split triple frames, %0d short and %0d very-short taps on their own black level, %0d clamped",
+          split_frames[0], split_frames[1], split_black_taps[SHORT], split_black_taps[VSHORT],
+          split_clamped_taps);
     end
     if (vshort_awake_errors != 0) begin
       errors++;
