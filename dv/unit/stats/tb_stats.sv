@@ -81,6 +81,7 @@ module tb_stats;
   int unsigned sleep_probe;
   int unsigned bad_at_done_percent;
   int unsigned triple_percent;
+  int unsigned split_percent;
 
   // model state
   int unsigned running_hist        [EXPOSURES][ BINS];
@@ -96,6 +97,11 @@ module tb_stats;
   int unsigned vshort_reads_counted;
   int unsigned vshort_quiet_frames;
   int unsigned previous_last_pixel_cycle;
+  // split frames run, dual then triple, and short pixels whose zone count differs between the
+  // CLIP2_HI and CLIP_HI thresholds
+  int unsigned split_frames        [    2];
+  int unsigned split_limit_pixels;
+  int unsigned split_vshort_counted;
 
   int unsigned cycle;
   int unsigned errors;
@@ -336,6 +342,8 @@ module tb_stats;
     bit          flat;
     bit          linear;
     bit          triple;
+    bit          split;
+    msa_lin_t    short_limit;
     int unsigned vshort_before;
     bit          vshort_sampled;
     bit          enabled;
@@ -371,6 +379,7 @@ module tb_stats;
     bad_at_done = $urandom_range(1, 100) <= bad_at_done_percent;
     bad_row = $urandom_range(0, height - 1);
     bad_col = $urandom_range(0, width - 1);
+    split = 1'b0;
 
     cfg.stats_en = enabled;
     cfg.clip_hi = spread_value();
@@ -388,10 +397,31 @@ module tb_stats;
     flat_clipped = $urandom_range(0, 1);
     saturate_bin = log2q4(flat_long);
 
+    // A split frame counts short pixels at or above CLIP2_HI. LINEAR wins over SPLIT, and a split
+    // triple frame that fell back to dual carries pixels that are not triple.
+    cfg.split = 1'b0;
+    cfg.linear_force = 1'b0;
+    cfg.triple = triple;
+    if (split_percent != 0) begin
+      cfg.split = $urandom_range(1, 100) <= split_percent;
+      cfg.linear_force = linear && $urandom_range(0, 1);
+      cfg.triple = triple || cfg.split && !linear && $urandom_range(0, 3) == 0;
+      cfg.clip2_hi = spread_value();
+      if ($urandom_range(0, 3) == 0) cfg.clip2_hi = cfg.clip_hi;
+      if (flat && $urandom_range(0, 1)) flat_short = $urandom_range(0, 1) ? cfg.clip2_hi : cfg.clip_hi;
+      split = cfg.split && !cfg.linear_force;
+      if (split && !linear) split_frames[triple]++;
+    end
+    short_limit = split ? cfg.clip2_hi : cfg.clip_hi;
+
     $display(
         "frame %0d: %0dx%0d zones %0dx%0d stats_en %0b flat %0b linear %0b triple %0b bad %0b early %0b blank %0b",
         number, width, height, cfg.zone_width, cfg.zone_height, enabled, flat, linear, triple, bad,
         early_done, blank);
+    if (split_percent != 0) begin
+      $display("frame %0d: split %0b linear_force %0b committed triple %0b clip_hi %0d clip2_hi %0d",
+               number, cfg.split, cfg.linear_force, cfg.triple, cfg.clip_hi, cfg.clip2_hi);
+    end
     // the previous frame's last updates can still be in flight without blanking
     vshort_sampled = 1'b0;
 
@@ -440,6 +470,15 @@ module tb_stats;
           sat.long_px = spread_value();
           short_px = $urandom_range(0, 3) == 0 ? cfg.clip_hi : spread_value();
           sat.clipped = $urandom_range(0, 3) == 0;
+          // values at and next to both thresholds
+          if (split_percent != 0) begin
+            case ($urandom_range(0, 5))
+              0: short_px = cfg.clip2_hi;
+              1: short_px = cfg.clip2_hi - msa_lin_t'(cfg.clip2_hi != 0);
+              2: short_px = cfg.clip_hi - msa_lin_t'(cfg.clip_hi != 0);
+              default: ;
+            endcase
+          end
         end
         sat.short_norm = $urandom();
 
@@ -453,13 +492,16 @@ module tb_stats;
           if (sat.clipped) running_zone[LONG][zone] = bump(running_zone[LONG][zone]);
           if (!linear) begin
             running_hist[SHORT][log2q4(short_px)] = bump(running_hist[SHORT][log2q4(short_px)]);
-            if (short_px >= cfg.clip_hi)
+            if (short_px >= short_limit)
               running_zone[SHORT][zone] = bump(running_zone[SHORT][zone]);
+            if (split && (short_px >= cfg.clip2_hi) != (short_px >= cfg.clip_hi))
+              split_limit_pixels++;
           end
           if (triple) begin
             running_hist[VSHORT][log2q4(sat.vshort_px)] =
                 bump(running_hist[VSHORT][log2q4(sat.vshort_px)]);
             running_triple = 1'b1;
+            if (split) split_vshort_counted++;
           end
           run_length = (bin == last_bin) ? run_length + 1 : 1;
           last_bin   = bin;
@@ -646,6 +688,7 @@ module tb_stats;
     if (!$value$plusargs("sleep_probe=%d", sleep_probe)) sleep_probe = 0;
     if (!$value$plusargs("bad_at_done_percent=%d", bad_at_done_percent)) bad_at_done_percent = 10;
     if (!$value$plusargs("triple_percent=%d", triple_percent)) triple_percent = 0;
+    if (!$value$plusargs("split_percent=%d", split_percent)) split_percent = 0;
 
     cycle = 0;
     errors = 0;
@@ -669,6 +712,9 @@ module tb_stats;
     vshort_reads_counted = 0;
     vshort_quiet_frames = 0;
     previous_last_pixel_cycle = 0;
+    split_frames = '{0, 0};
+    split_limit_pixels = 0;
+    split_vshort_counted = 0;
 
     cfg = '0;
     cfg.enable = 1'b1;
@@ -736,6 +782,23 @@ module tb_stats;
     if (ram_sleep_accesses() != 0) begin
       $error("%0d RAM accesses while sleep was high", ram_sleep_accesses());
       errors++;
+    end
+    if (split_percent != 0) begin
+      if (split_frames[0] == 0 || triple_percent != 0 && split_frames[1] == 0) begin
+        $error("split frames run: %0d dual, %0d triple", split_frames[0], split_frames[1]);
+        errors++;
+      end
+      if (split_limit_pixels == 0) begin
+        $error("no short pixel of a split frame between CLIP_HI and CLIP2_HI");
+        errors++;
+      end
+      if (triple_percent != 0 && split_vshort_counted == 0) begin
+        $error("no very-short pixel of a split triple frame counted");
+        errors++;
+      end
+      $display(
+          "split frames %0d dual and %0d triple, %0d short pixels between the thresholds, %0d very-short pixels counted",
+          split_frames[0], split_frames[1], split_limit_pixels, split_vshort_counted);
     end
 
     $display(
