@@ -1,5 +1,6 @@
 module msa_blend2
   import msa_pkg::*;
+  import msa_arith_pkg::*;
 (
     input  logic         clk,
     // lint_off: the assertions read the reset in disable iff
@@ -34,15 +35,6 @@ module msa_blend2
   localparam int unsigned TOP_W = MSA_OUT_W - (HALF_W - WEIGHT_FRAC_W);
   localparam int unsigned COMBINED_W = 2 * MSA_WEIGHT_W;
   localparam int unsigned SIDE_WEIGHT_W = 4;
-  localparam int unsigned BYTE_W = 8;
-  localparam int unsigned NIBBLE_W = 4;
-  localparam int unsigned RATIO_W = 16;
-  localparam int unsigned RATIO_FRAC_W = 7;
-  localparam int unsigned CLIP_BYTES = MSA_LIN_W / BYTE_W;
-  localparam int unsigned RATIO_NIBBLES = RATIO_W / NIBBLE_W;
-  localparam int unsigned PIECE_W = BYTE_W + NIBBLE_W;
-  localparam int unsigned ROW_W = BYTE_W + RATIO_W;
-  localparam int unsigned PRODUCT_W = MSA_LIN_W + RATIO_W;
   localparam msa_weight_t FULL_WEIGHT = msa_weight_t'(256);
   localparam logic [HALF_SUM_W-1:0] ROUND_HALF = HALF_SUM_W'(128);
 
@@ -51,64 +43,61 @@ module msa_blend2
   typedef logic [HALF_SUM_W-1:0] half_sum_t;
   typedef logic [TOP_W-1:0] top_t;
   typedef logic [COMBINED_W-1:0] combined_t;
-  typedef logic [PIECE_W-1:0] piece_t;
-  typedef logic [ROW_W-1:0] row_t;
-  typedef logic [PRODUCT_W-1:0] product_t;
 
-  logic          [      LATENCY-1:0]                    valid_q;
-  logic          [PRIME_LATENCY-1:0]                    prime_q;
+  logic            [      LATENCY-1:0] valid_q;
+  logic            [PRIME_LATENCY-1:0] prime_q;
 
   // short floor F2 of the frame, loaded ahead of the first pixel
-  piece_t        [   CLIP_BYTES-1:0][RATIO_NIBBLES-1:0] floor_pieces;
-  row_t          [   CLIP_BYTES-1:0]                    floor_rows;
-  msa_out_t                                             floor_q;
+  msa_pieces_t                         floor_pieces;
+  msa_piece_rows_t                     floor_rows;
+  msa_out_t                            floor_q;
 
   // stage 1: lean direction and operand
-  logic                                                 s1_lean_up;
-  msa_weight_t                                          s1_lean_operand;
-  msa_conf_t                                            s1_confidence;
-  msa_weight_t                                          s1_clip_weight;
-  logic                                                 s1_clipped;
-  logic                                                 s1_floor;
-  logic                                                 s1_stage1_zero;
-  msa_weight_t                                          s1_weight1;
-  msa_out_t                                             s1_vshort_norm;
-  msa_merged_t                                          s1_stage1;
+  logic                                s1_lean_up;
+  msa_weight_t                         s1_lean_operand;
+  msa_conf_t                           s1_confidence;
+  msa_weight_t                         s1_clip_weight;
+  logic                                s1_clipped;
+  logic                                s1_floor;
+  logic                                s1_stage1_zero;
+  msa_weight_t                         s1_weight1;
+  msa_out_t                            s1_vshort_norm;
+  msa_merged_t                         s1_stage1;
 
   // stage 2: lean product, floored very short
-  logic                                                 s2_lean_up;
-  lean_product_t                                        s2_lean_product;
-  msa_weight_t                                          s2_clip_weight;
-  logic                                                 s2_clipped;
-  logic                                                 s2_motion;
-  logic                                                 s2_stage1_zero;
-  msa_weight_t                                          s2_weight1;
-  msa_out_t                                             s2_vshort_norm;
-  msa_merged_t                                          s2_stage1;
+  logic                                s2_lean_up;
+  lean_product_t                       s2_lean_product;
+  msa_weight_t                         s2_clip_weight;
+  logic                                s2_clipped;
+  logic                                s2_motion;
+  logic                                s2_stage1_zero;
+  msa_weight_t                         s2_weight1;
+  msa_out_t                            s2_vshort_norm;
+  msa_merged_t                         s2_stage1;
 
   // stage 3: weights
-  msa_weight_t                                          s3_weight_vshort;
-  msa_weight_t                                          s3_weight_stage1;
-  msa_weight_t                                          s3_rest1;
-  logic                                                 s3_motion;
-  msa_out_t                                             s3_vshort_norm;
-  msa_merged_t                                          s3_stage1;
+  msa_weight_t                         s3_weight_vshort;
+  msa_weight_t                         s3_weight_stage1;
+  msa_weight_t                         s3_rest1;
+  logic                                s3_motion;
+  msa_out_t                            s3_vshort_norm;
+  msa_merged_t                         s3_stage1;
 
   // stage 4: weight times each half of the values, product of the remaining weights
-  half_product_t                                        s4_stage1_low;
-  half_product_t                                        s4_stage1_high;
-  half_product_t                                        s4_vshort_low;
-  half_product_t                                        s4_vshort_high;
-  combined_t                                            s4_rest_product;
-  logic                                                 s4_motion;
-  logic          [              7:0]                    s4_side;
-  msa_meta_t                                            s4_meta;
+  half_product_t                       s4_stage1_low;
+  half_product_t                       s4_stage1_high;
+  half_product_t                       s4_vshort_low;
+  half_product_t                       s4_vshort_high;
+  combined_t                           s4_rest_product;
+  logic                                s4_motion;
+  logic            [              7:0] s4_side;
+  msa_meta_t                           s4_meta;
 
   // stage 5: half sums, side byte
-  half_sum_t                                            s5_low_sum;
-  half_sum_t                                            s5_high_sum;
-  logic          [              7:0]                    s5_side;
-  msa_meta_t                                            s5_meta;
+  half_sum_t                           s5_low_sum;
+  half_sum_t                           s5_high_sum;
+  logic            [              7:0] s5_side;
+  msa_meta_t                           s5_meta;
 
   // valid pipes
   always_ff @(posedge clk or negedge rst_n) begin
@@ -128,36 +117,15 @@ module msa_blend2
   // The pipeline set is stable while pixels are in flight, so the floor computed from the first
   // window of the frame holds for every pixel that reaches this unit.
   always_ff @(posedge clk) begin
-    if (prime) begin
-      for (int row = 0; row < CLIP_BYTES; row++) begin
-        for (int column = 0; column < RATIO_NIBBLES; column++) begin
-          floor_pieces[row][column] <= cfg_pipe.clip_hi[row*BYTE_W+:BYTE_W] *
-              cfg_pipe.ratio[column*NIBBLE_W+:NIBBLE_W];
-        end
-      end
-    end
-  end
-
-  row_t [CLIP_BYTES-1:0] floor_sums;
-
-  always_comb begin
-    for (int row = 0; row < CLIP_BYTES; row++) begin
-      floor_sums[row] = (row == 0) ? row_t'(1 << (RATIO_FRAC_W - 1)) : '0;
-      for (int column = 0; column < RATIO_NIBBLES; column++) begin
-        floor_sums[row] = floor_sums[row] + (row_t'(floor_pieces[row][column]) << (column * NIBBLE_W));
-      end
-    end
+    if (prime) floor_pieces <= multiply_pieces(cfg_pipe.clip_hi, cfg_pipe.ratio);
   end
 
   always_ff @(posedge clk) begin
-    if (prime_q[0]) floor_rows <= floor_sums;
+    if (prime_q[0]) floor_rows <= sum_rows(floor_pieces, MSA_RATIO_HALF);
   end
 
   always_ff @(posedge clk) begin
-    if (prime_q[1]) begin
-      floor_q <= msa_out_t'((product_t'(floor_rows[0]) + (product_t'(floor_rows[1]) << BYTE_W)) >>
-                            RATIO_FRAC_W);
-    end
+    if (prime_q[1]) floor_q <= join_ratio_rows(floor_rows);
   end
 
   // stage 1
@@ -247,7 +215,7 @@ module msa_blend2
 
   // stage 5
   msa_weight_t combined;
-  logic [7:0]  side;
+  logic [7:0] side;
 
   always_comb begin
     combined = FULL_WEIGHT - msa_weight_t'(s4_rest_product >> WEIGHT_FRAC_W);
@@ -296,8 +264,9 @@ module msa_blend2
   else $error("msa_blend2: input weight above 256");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid |-> floor_q == msa_out_t'((PRODUCT_W'(cfg_pipe.clip_hi) * PRODUCT_W'(cfg_pipe.ratio) +
-                                        product_t'(1 << (RATIO_FRAC_W - 1))) >> RATIO_FRAC_W))
+    in_valid |-> floor_q == msa_out_t'((msa_product_t'(cfg_pipe.clip_hi) *
+                                        msa_product_t'(cfg_pipe.ratio) +
+                                        msa_product_t'(MSA_RATIO_HALF)) >> MSA_RATIO_FRAC_W))
   else $error("msa_blend2: short floor not loaded before the first pixel");
 
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,4 +1,5 @@
 rtl/msa_pkg.sv
+rtl/msa_arith_pkg.sv
 rtl/msa_ecc_pkg.sv
 rtl/msa_lbuf_pkg.sv
 rtl/msa_secded_enc.sv

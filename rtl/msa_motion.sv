@@ -1,5 +1,6 @@
 module msa_motion
   import msa_pkg::*;
+  import msa_arith_pkg::*;
 (
     input  logic        clk,
     // lint_off: the assertions read the reset in disable iff
@@ -21,20 +22,12 @@ module msa_motion
 
   localparam int unsigned LATENCY = 13;
 
-  localparam int unsigned TAPS = 3;
-  localparam int unsigned ROW_SUM_W = MSA_LIN_W + 2;
-  localparam int unsigned KERNEL_SUM_W = MSA_LIN_W + 4;
-  localparam int unsigned KERNEL_SHIFT = 4;
   localparam int unsigned BYTE_W = 8;
   localparam int unsigned NIBBLE_W = 4;
   localparam int unsigned PIECE_W = BYTE_W + NIBBLE_W;
   localparam int unsigned RATIO_W = 16;
-  localparam int unsigned RATIO_FRAC_W = 7;
   localparam int unsigned MEAN_BYTES = MSA_LIN_W / BYTE_W;
   localparam int unsigned SCALE_PIECES = MEAN_BYTES * BYTE_W / NIBBLE_W;
-  localparam int unsigned RATIO_NIBBLES = RATIO_W / NIBBLE_W;
-  localparam int unsigned NORM_ROW_W = BYTE_W + RATIO_W;
-  localparam int unsigned NORM_PRODUCT_W = MSA_LIN_W + RATIO_W;
   localparam int unsigned DIFF_W = MSA_OUT_W;
   localparam int unsigned MOT_A_W = 24;
   localparam int unsigned MOT_A_FRAC_W = 8;
@@ -54,11 +47,7 @@ module msa_motion
   localparam logic [RATIO_W-1:0] RATIO_MIN = 16'h0080;
   localparam logic [RATIO_W-1:0] RATIO_MAX = 16'h8000;
 
-  typedef logic [ROW_SUM_W-1:0] row_sum_t;
-  typedef logic [KERNEL_SUM_W-1:0] kernel_sum_t;
   typedef logic [PIECE_W-1:0] piece_t;
-  typedef logic [NORM_ROW_W-1:0] norm_row_t;
-  typedef logic [NORM_PRODUCT_W-1:0] norm_product_t;
   typedef logic [DIFF_W-1:0] diff_t;
   typedef logic [MOT_A_W-1:0] mot_a_t;
   typedef logic [SCALE_ROW_W-1:0] scale_row_t;
@@ -69,53 +58,40 @@ module msa_motion
   typedef logic [LOG_DIFF_W-1:0] log_diff_t;
   typedef logic [LOG_NOISE_W-1:0] log_noise_t;
 
-  // a + 2b + c along one row of taps
-  function automatic row_sum_t weigh_row(input msa_lin_t [TAPS-1:0] taps);
-    return row_sum_t'(taps[0]) + (row_sum_t'(taps[1]) << 1) + row_sum_t'(taps[2]);
-  endfunction
-
-  // rows weighted the same way, then rounded to the mean
-  function automatic msa_lin_t weigh_rows(input row_sum_t [TAPS-1:0] rows);
-    kernel_sum_t sum;
-    sum = kernel_sum_t'(rows[0]) + (kernel_sum_t'(rows[1]) << 1) + kernel_sum_t'(rows[2]) +
-        kernel_sum_t'(1 << (KERNEL_SHIFT - 1));
-    return msa_lin_t'(sum >> KERNEL_SHIFT);
-  endfunction
-
-  logic          [     LATENCY-1:0]                    valid_q;
+  logic            [        LATENCY-1:0]                   valid_q;
 
   // local copies of the pipeline set
-  logic          [     RATIO_W-1:0]                    ratio_q;
-  logic signed   [    OFFSET_W-1:0]                    offset_q;
-  logic          [      GAIN_W-1:0]                    gain_q;
-  logic          [     SHIFT_W-1:0]                    shift_q;
-  logic                                                motion_en_q;
-  logic                                                lfm_q;
-  msa_conf_t                                           lfm_min_q;
+  logic            [        RATIO_W-1:0]                   ratio_q;
+  logic signed     [       OFFSET_W-1:0]                   offset_q;
+  logic            [         GAIN_W-1:0]                   gain_q;
+  logic            [        SHIFT_W-1:0]                   shift_q;
+  logic                                                    motion_en_q;
+  logic                                                    lfm_q;
+  msa_conf_t                                               lfm_min_q;
 
   // stage 1: row sums, noise slope of the channel
-  row_sum_t      [        TAPS-1:0]                    s1_rows_long;
-  row_sum_t      [        TAPS-1:0]                    s1_rows_short;
-  mot_a_t                                              s1_mot_a;
-  msa_meta_t                                           s1_meta;
+  msa_row_sum_t    [MSA_KERNEL_TAPS-1:0]                   s1_rows_long;
+  msa_row_sum_t    [MSA_KERNEL_TAPS-1:0]                   s1_rows_short;
+  mot_a_t                                                  s1_mot_a;
+  msa_meta_t                                               s1_meta;
 
   // stage 2: local means
-  msa_lin_t                                            s2_mean_long;
-  msa_lin_t                                            s2_mean_short;
-  mot_a_t                                              s2_mot_a;
-  msa_meta_t                                           s2_meta;
+  msa_lin_t                                                s2_mean_long;
+  msa_lin_t                                                s2_mean_short;
+  mot_a_t                                                  s2_mot_a;
+  msa_meta_t                                               s2_meta;
 
   // stage 3: short mean times ratio and long mean times slope, in byte times nibble pieces
-  piece_t        [  MEAN_BYTES-1:0][RATIO_NIBBLES-1:0] s3_norm_pieces;
+  msa_pieces_t                                         s3_norm_pieces;
   piece_t        [ MOT_A_BYTES-1:0][ SCALE_PIECES-1:0] s3_scale_pieces;
   msa_lin_t                                            s3_mean_long;
   msa_meta_t                                           s3_meta;
 
   // stage 4: pieces summed by rows
-  norm_row_t     [  MEAN_BYTES-1:0]                    s4_norm_rows;
-  scale_row_t    [ MOT_A_BYTES-1:0]                    s4_scale_rows;
-  msa_lin_t                                            s4_mean_long;
-  msa_meta_t                                           s4_meta;
+  msa_piece_rows_t                                         s4_norm_rows;
+  scale_row_t      [    MOT_A_BYTES-1:0]                   s4_scale_rows;
+  msa_lin_t                                                s4_mean_long;
+  msa_meta_t                                               s4_meta;
 
   // stage 5: normalized short mean, lower slope rows joined
   diff_t                                               s5_mean_norm;
@@ -137,26 +113,26 @@ module msa_motion
   msa_meta_t                                           s6_meta;
 
   // stage 7: absolute difference and noise variance
-  diff_t                                               s7_diff;
-  logic                                                s7_diff_zero;
-  noise_t                                              s7_noise;
-  msa_lin_t                                            s7_mean_long;
-  msa_meta_t                                           s7_meta;
-  logic                                                s7_below;
+  diff_t                                                   s7_diff;
+  logic                                                    s7_diff_zero;
+  noise_t                                                  s7_noise;
+  msa_lin_t                                                s7_mean_long;
+  msa_meta_t                                               s7_meta;
+  logic                                                    s7_below;
 
   // stages 8 and 9: logarithms, in the two detectors
-  log_diff_t                                           log_diff;
-  log_noise_t                                          log_noise;
-  logic                                                log_diff_valid;
-  logic                                                log_noise_valid;
-  logic                                                s8_diff_zero;
-  msa_lin_t                                            s8_mean_long;
-  msa_meta_t                                           s8_meta;
-  logic                                                s8_below;
-  logic                                                s9_diff_zero;
-  msa_lin_t                                            s9_mean_long;
-  msa_meta_t                                           s9_meta;
-  logic                                                s9_below;
+  log_diff_t                                               log_diff;
+  log_noise_t                                              log_noise;
+  logic                                                    log_diff_valid;
+  logic                                                    log_noise_valid;
+  logic                                                    s8_diff_zero;
+  msa_lin_t                                                s8_mean_long;
+  msa_meta_t                                               s8_meta;
+  logic                                                    s8_below;
+  logic                                                    s9_diff_zero;
+  msa_lin_t                                                s9_mean_long;
+  msa_meta_t                                               s9_meta;
+  logic                                                    s9_below;
 
   // valid pipe
   always_ff @(posedge clk or negedge rst_n) begin
@@ -171,8 +147,8 @@ module msa_motion
   assign busy = |valid_q;
 
   // stages 10 to 13
-  // They are placed ahead of the local copies so that the enable of that block stays at line 206,
-  // where planted fault M20 finds it by number because stage 1 has the same text.
+  // They stand ahead of the local copies, whose enable planted fault M20 finds by its line number
+  // (stage 1 has the same text), so a change above that line must move the row of M20 as well.
   msa_motion_conf #(
       .LOG_DIFF_W (LOG_DIFF_W),
       .LOG_NOISE_W(LOG_NOISE_W),
@@ -217,7 +193,7 @@ module msa_motion
   // stage 1
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      for (int row = 0; row < TAPS; row++) begin
+      for (int row = 0; row < MSA_KERNEL_TAPS; row++) begin
         s1_rows_long[row]  <= weigh_row(win.taps_long[row]);
         s1_rows_short[row] <= weigh_row(win.taps_short[row]);
       end
@@ -242,12 +218,7 @@ module msa_motion
   // come from the ratio and the slope, which reach fewer multipliers than a nibble of a mean would.
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      for (int row = 0; row < MEAN_BYTES; row++) begin
-        for (int column = 0; column < RATIO_NIBBLES; column++) begin
-          s3_norm_pieces[row][column] <= s2_mean_short[row*BYTE_W+:BYTE_W] *
-              ratio_q[column*NIBBLE_W+:NIBBLE_W];
-        end
-      end
+      s3_norm_pieces <= multiply_pieces(s2_mean_short, ratio_q);
       for (int row = 0; row < MOT_A_BYTES; row++) begin
         for (int column = 0; column < SCALE_PIECES; column++) begin
           s3_scale_pieces[row][column] <= s2_mean_long[(column/2)*BYTE_W+:BYTE_W] *
@@ -260,17 +231,9 @@ module msa_motion
   end
 
   // stage 4
-  norm_row_t  [ MEAN_BYTES-1:0] norm_rows;
   scale_row_t [MOT_A_BYTES-1:0] scale_rows;
 
   always_comb begin
-    for (int row = 0; row < MEAN_BYTES; row++) begin
-      norm_rows[row] = (row == 0) ? norm_row_t'(1 << (RATIO_FRAC_W - 1)) : '0;
-      for (int column = 0; column < RATIO_NIBBLES; column++) begin
-        norm_rows[row] = norm_rows[row] +
-            (norm_row_t'(s3_norm_pieces[row][column]) << (column * NIBBLE_W));
-      end
-    end
     for (int row = 0; row < MOT_A_BYTES; row++) begin
       scale_rows[row] = '0;
       for (int column = 0; column < SCALE_PIECES; column++) begin
@@ -282,7 +245,7 @@ module msa_motion
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      s4_norm_rows <= norm_rows;
+      s4_norm_rows <= sum_rows(s3_norm_pieces, MSA_RATIO_HALF);
       s4_scale_rows <= scale_rows;
       s4_mean_long <= s3_mean_long;
       s4_meta <= s3_meta;
@@ -291,14 +254,9 @@ module msa_motion
 
   // stage 5
   // The ratio is clamped to 256 at commit, so the rounded short mean fits in 24 bits.
-  norm_product_t norm_rounded;
-
-  assign norm_rounded = norm_product_t'(s4_norm_rows[0]) +
-      (norm_product_t'(s4_norm_rows[1]) << BYTE_W);
-
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      s5_mean_norm <= diff_t'(norm_rounded >> RATIO_FRAC_W);
+      s5_mean_norm <= join_ratio_rows(s4_norm_rows);
       s5_scale_pair <= scale_pair_t'(s4_scale_rows[0]) + (scale_pair_t'(s4_scale_rows[1]) << BYTE_W);
       s5_scale_top <= s4_scale_rows[2];
       s5_mot_b <= cfg_pipe.mot_b[s4_meta.channel];

@@ -1,5 +1,6 @@
 module msa_motion2
   import msa_pkg::*;
+  import msa_arith_pkg::*;
 (
     input  logic         clk,
     // lint_off: the assertions read the reset in disable iff
@@ -21,19 +22,7 @@ module msa_motion2
 
   localparam int unsigned LATENCY = 15;
 
-  localparam int unsigned TAPS = 3;
-  localparam int unsigned ROW_SUM_W = MSA_LIN_W + 2;
-  localparam int unsigned KERNEL_SUM_W = MSA_LIN_W + 4;
-  localparam int unsigned KERNEL_SHIFT = 4;
-  localparam int unsigned BYTE_W = 8;
-  localparam int unsigned NIBBLE_W = 4;
-  localparam int unsigned PIECE_W = BYTE_W + NIBBLE_W;
   localparam int unsigned RATIO_W = 16;
-  localparam int unsigned RATIO_FRAC_W = 7;
-  localparam int unsigned MEAN_BYTES = MSA_LIN_W / BYTE_W;
-  localparam int unsigned RATIO_NIBBLES = RATIO_W / NIBBLE_W;
-  localparam int unsigned NORM_ROW_W = BYTE_W + RATIO_W;
-  localparam int unsigned NORM_PRODUCT_W = MSA_LIN_W + RATIO_W;
   localparam int unsigned DIFF_W = MSA_OUT_W;
   localparam int unsigned HALF_W = 12;
   localparam int unsigned HALF_PRODUCT_W = 2 * HALF_W;
@@ -53,13 +42,6 @@ module msa_motion2
   localparam logic [RATIO_W-1:0] RATIO_MIN = 16'h0080;
   localparam logic [RATIO_W-1:0] RATIO_MAX = 16'h8000;
 
-  typedef logic [ROW_SUM_W-1:0] row_sum_t;
-  typedef logic [KERNEL_SUM_W-1:0] kernel_sum_t;
-  typedef logic [PIECE_W-1:0] piece_t;
-  typedef piece_t [MEAN_BYTES-1:0][RATIO_NIBBLES-1:0] pieces_t;
-  typedef logic [NORM_ROW_W-1:0] norm_row_t;
-  typedef norm_row_t [MEAN_BYTES-1:0] norm_rows_t;
-  typedef logic [NORM_PRODUCT_W-1:0] norm_product_t;
   typedef logic [DIFF_W-1:0] diff_t;
   typedef logic [HALF_PRODUCT_W-1:0] half_product_t;
   typedef logic [CROSS_W-1:0] cross_t;
@@ -69,83 +51,44 @@ module msa_motion2
   typedef logic [LOG_DIFF_W-1:0] log_diff_t;
   typedef logic [LOG_NOISE_W-1:0] log_noise_t;
 
-  function automatic row_sum_t weigh_row(input msa_lin_t [TAPS-1:0] taps);
-    return row_sum_t'(taps[0]) + (row_sum_t'(taps[1]) << 1) + row_sum_t'(taps[2]);
-  endfunction
-
-  function automatic msa_lin_t weigh_rows(input row_sum_t [TAPS-1:0] rows);
-    kernel_sum_t sum;
-    sum = kernel_sum_t'(rows[0]) + (kernel_sum_t'(rows[1]) << 1) + kernel_sum_t'(rows[2]) +
-        kernel_sum_t'(1 << (KERNEL_SHIFT - 1));
-    return msa_lin_t'(sum >> KERNEL_SHIFT);
-  endfunction
-
-  // mean times ratio as byte times nibble pieces, as in the stage-1 detector
-  function automatic pieces_t multiply_pieces(input msa_lin_t mean, input logic [RATIO_W-1:0] ratio);
-    pieces_t pieces;
-    for (int row = 0; row < MEAN_BYTES; row++) begin
-      for (int column = 0; column < RATIO_NIBBLES; column++) begin
-        pieces[row][column] = mean[row*BYTE_W+:BYTE_W] * ratio[column*NIBBLE_W+:NIBBLE_W];
-      end
-    end
-    return pieces;
-  endfunction
-
-  function automatic norm_rows_t sum_rows(input pieces_t pieces);
-    norm_rows_t rows;
-    for (int row = 0; row < MEAN_BYTES; row++) begin
-      rows[row] = (row == 0) ? norm_row_t'(1 << (RATIO_FRAC_W - 1)) : '0;
-      for (int column = 0; column < RATIO_NIBBLES; column++) begin
-        rows[row] = rows[row] + (norm_row_t'(pieces[row][column]) << (column * NIBBLE_W));
-      end
-    end
-    return rows;
-  endfunction
-
-  function automatic diff_t join_rows(input norm_rows_t rows);
-    norm_product_t rounded;
-    rounded = norm_product_t'(rows[0]) + (norm_product_t'(rows[1]) << BYTE_W);
-    return diff_t'(rounded >> RATIO_FRAC_W);
-  endfunction
-
-  logic          [   LATENCY-1:0] valid_q;
+  logic            [        LATENCY-1:0] valid_q;
 
   // local copies of the pipeline set
-  logic          [   RATIO_W-1:0] ratio_q;
-  logic          [   RATIO_W-1:0] ratio_vs_q;
-  logic signed   [  OFFSET_W-1:0] offset_q;
-  logic          [    GAIN_W-1:0] gain_q;
-  logic          [   SHIFT_W-1:0] shift_q;
-  logic                           motion_en_q;
-  logic                           lfm_q;
-  msa_conf_t                      lfm_min_q;
+  logic            [        RATIO_W-1:0] ratio_q;
+  logic            [        RATIO_W-1:0] ratio_vs_q;
+  logic signed     [       OFFSET_W-1:0] offset_q;
+  logic            [         GAIN_W-1:0] gain_q;
+  logic            [        SHIFT_W-1:0] shift_q;
+  logic                                  motion_en_q;
+  logic                                  lfm_q;
+  msa_conf_t                             lfm_min_q;
 
   // stage 1: row sums
-  row_sum_t      [      TAPS-1:0] s1_rows_short;
-  row_sum_t      [      TAPS-1:0] s1_rows_vshort;
-  msa_meta_t                      s1_meta;
+  msa_row_sum_t    [MSA_KERNEL_TAPS-1:0] s1_rows_short;
+  msa_row_sum_t    [MSA_KERNEL_TAPS-1:0] s1_rows_vshort;
+  msa_meta_t                             s1_meta;
 
   // stage 2: local means
-  msa_lin_t                       s2_mean_short;
-  msa_lin_t                       s2_mean_vshort;
-  msa_meta_t                      s2_meta;
+  msa_lin_t                              s2_mean_short;
+  msa_lin_t                              s2_mean_vshort;
+  msa_meta_t                             s2_meta;
 
   // stage 3: means times their ratios in pieces
-  pieces_t                        s3_short_pieces;
-  pieces_t                        s3_vshort_pieces;
-  msa_meta_t                      s3_meta;
+  msa_pieces_t                           s3_short_pieces;
+  msa_pieces_t                           s3_vshort_pieces;
+  msa_meta_t                             s3_meta;
 
   // stage 4: pieces summed by rows
-  norm_rows_t                     s4_short_rows;
-  norm_rows_t                     s4_vshort_rows;
-  msa_meta_t                      s4_meta;
+  msa_piece_rows_t                       s4_short_rows;
+  msa_piece_rows_t                       s4_vshort_rows;
+  msa_meta_t                             s4_meta;
 
   // stage 5: normalized means, noise model of the channel
-  diff_t                          s5_mean_short;
-  diff_t                          s5_mean_vshort;
-  logic          [          23:0] s5_mot_a;
-  logic          [   MOT_B_W-1:0] s5_mot_b;
-  msa_meta_t                      s5_meta;
+  diff_t                                 s5_mean_short;
+  diff_t                                 s5_mean_vshort;
+  logic            [               23:0] s5_mot_a;
+  logic            [        MOT_B_W-1:0] s5_mot_b;
+  msa_meta_t                             s5_meta;
 
   // stage 6: differences, slope times short mean in four half products
   diff_t                          s6_diff_up;
@@ -161,45 +104,45 @@ module msa_motion2
   msa_meta_t                      s6_meta;
 
   // stage 7: absolute difference, cross sum, MOT2_B added to the outer products
-  diff_t                          s7_diff;
-  logic                           s7_diff_zero;
-  logic                           s7_below;
-  cross_t                         s7_cross;
-  low_t                           s7_low;
-  cross_t                         s7_high;
-  diff_t                          s7_mean_short;
-  msa_meta_t                      s7_meta;
+  diff_t                                 s7_diff;
+  logic                                  s7_diff_zero;
+  logic                                  s7_below;
+  cross_t                                s7_cross;
+  low_t                                  s7_low;
+  cross_t                                s7_high;
+  diff_t                                 s7_mean_short;
+  msa_meta_t                             s7_meta;
 
   // stage 8: cross sum added to both halves
-  diff_t                          s8_diff;
-  logic                           s8_diff_zero;
-  logic                           s8_below;
-  low_t                           s8_low;
-  noise_top_t                     s8_high;
-  diff_t                          s8_mean_short;
-  msa_meta_t                      s8_meta;
+  diff_t                                 s8_diff;
+  logic                                  s8_diff_zero;
+  logic                                  s8_below;
+  low_t                                  s8_low;
+  noise_top_t                            s8_high;
+  diff_t                                 s8_mean_short;
+  msa_meta_t                             s8_meta;
 
   // stage 9: noise variance
-  diff_t                          s9_diff;
-  logic                           s9_diff_zero;
-  logic                           s9_below;
-  noise_t                         s9_noise;
-  diff_t                          s9_mean_short;
-  msa_meta_t                      s9_meta;
+  diff_t                                 s9_diff;
+  logic                                  s9_diff_zero;
+  logic                                  s9_below;
+  noise_t                                s9_noise;
+  diff_t                                 s9_mean_short;
+  msa_meta_t                             s9_meta;
 
   // stages 10 and 11: logarithms
-  log_diff_t                      log_diff;
-  log_noise_t                     log_noise;
-  logic                           log_diff_valid;
-  logic                           log_noise_valid;
-  logic                           s10_diff_zero;
-  logic                           s10_below;
-  diff_t                          s10_mean_short;
-  msa_meta_t                      s10_meta;
-  logic                           s11_diff_zero;
-  logic                           s11_below;
-  diff_t                          s11_mean_short;
-  msa_meta_t                      s11_meta;
+  log_diff_t                             log_diff;
+  log_noise_t                            log_noise;
+  logic                                  log_diff_valid;
+  logic                                  log_noise_valid;
+  logic                                  s10_diff_zero;
+  logic                                  s10_below;
+  diff_t                                 s10_mean_short;
+  msa_meta_t                             s10_meta;
+  logic                                  s11_diff_zero;
+  logic                                  s11_below;
+  diff_t                                 s11_mean_short;
+  msa_meta_t                             s11_meta;
 
   // valid pipe
   always_ff @(posedge clk or negedge rst_n) begin
@@ -230,7 +173,7 @@ module msa_motion2
   // stage 1
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      for (int row = 0; row < TAPS; row++) begin
+      for (int row = 0; row < MSA_KERNEL_TAPS; row++) begin
         s1_rows_short[row]  <= weigh_row(win.taps_short[row]);
         s1_rows_vshort[row] <= weigh_row(win.taps_vshort[row]);
       end
@@ -259,8 +202,8 @@ module msa_motion2
   // stage 4
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      s4_short_rows <= sum_rows(s3_short_pieces);
-      s4_vshort_rows <= sum_rows(s3_vshort_pieces);
+      s4_short_rows <= sum_rows(s3_short_pieces, MSA_RATIO_HALF);
+      s4_vshort_rows <= sum_rows(s3_vshort_pieces, MSA_RATIO_HALF);
       s4_meta <= s3_meta;
     end
   end
@@ -269,8 +212,8 @@ module msa_motion2
   // Both ratios are clamped to 256 at commit, so the rounded means fit in 24 bits.
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      s5_mean_short <= join_rows(s4_short_rows);
-      s5_mean_vshort <= join_rows(s4_vshort_rows);
+      s5_mean_short <= join_ratio_rows(s4_short_rows);
+      s5_mean_vshort <= join_ratio_rows(s4_vshort_rows);
       s5_mot_a <= cfg_pipe.mot2_a[s4_meta.channel];
       s5_mot_b <= cfg_pipe.mot2_b[s4_meta.channel];
       s5_meta <= s4_meta;

@@ -1,5 +1,6 @@
 module msa_sat
   import msa_pkg::*;
+  import msa_arith_pkg::*;
 (
     input  logic        clk,
     // lint_off: the assertions read the reset in disable iff
@@ -20,26 +21,11 @@ module msa_sat
   localparam int unsigned LATENCY = 7;
 
   localparam int unsigned RATIO_W = 16;
-  localparam int unsigned RATIO_FRAC_W = 7;
   localparam int unsigned GAIN_W = 16;
   localparam int unsigned SHIFT_W = 5;
-  localparam int unsigned BYTE_W = 8;
-  localparam int unsigned NIBBLE_W = 4;
-  localparam int unsigned BYTES = MSA_LIN_W / BYTE_W;
-  localparam int unsigned NIBBLES = RATIO_W / NIBBLE_W;
-  localparam int unsigned PIECE_W = BYTE_W + NIBBLE_W;
-  localparam int unsigned ROW_W = BYTE_W + RATIO_W;
-  localparam int unsigned PRODUCT_W = MSA_LIN_W + RATIO_W;
   localparam int unsigned TAP_ROWS = 3;
   localparam int unsigned CENTRE = 1;
   localparam msa_weight_t FULL_WEIGHT = msa_weight_t'(256);
-  localparam logic [ROW_W-1:0] NORM_HALF = ROW_W'(1 << (RATIO_FRAC_W - 1));
-
-  typedef logic [PIECE_W-1:0] piece_t;
-  typedef piece_t [BYTES-1:0][NIBBLES-1:0] pieces_t;
-  typedef logic [ROW_W-1:0] row_t;
-  typedef row_t [BYTES-1:0] rows_t;
-  typedef logic [PRODUCT_W-1:0] product_t;
 
   // all three compares side by side, so that the maximum takes one compare and one choice
   function automatic msa_lin_t max_of_three(input msa_lin_t a, input msa_lin_t b,
@@ -55,139 +41,112 @@ module msa_sat
     else return c;
   endfunction
 
-  // Both 16 x 16 products are taken as byte times nibble pieces, summed by rows of one byte and
-  // then joined, one step a stage, so that no carry chain in a stage is longer than 24 bits.
-  function automatic pieces_t multiply_pieces(input msa_lin_t value, input logic [15:0] factor);
-    pieces_t pieces;
-    for (int row = 0; row < BYTES; row++) begin
-      for (int column = 0; column < NIBBLES; column++) begin
-        pieces[row][column] = value[row*BYTE_W+:BYTE_W] * factor[column*NIBBLE_W+:NIBBLE_W];
-      end
-    end
-    return pieces;
-  endfunction
-
-  function automatic rows_t sum_rows(input pieces_t pieces, input row_t round);
-    rows_t rows;
-    for (int row = 0; row < BYTES; row++) begin
-      rows[row] = (row == 0) ? round : '0;
-      for (int column = 0; column < NIBBLES; column++) begin
-        rows[row] = rows[row] + (row_t'(pieces[row][column]) << (column * NIBBLE_W));
-      end
-    end
-    return rows;
-  endfunction
-
-  function automatic product_t join_rows(input rows_t rows);
-    return product_t'(rows[0]) + (product_t'(rows[1]) << BYTE_W);
-  endfunction
-
-  logic      [ LATENCY-1:0] valid_q;
+  logic            [ LATENCY-1:0] valid_q;
 
   // local copies of the pipeline set
-  logic      [ RATIO_W-1:0] ratio_q;
-  msa_lin_t                 clip_lo_q;
-  msa_lin_t                 clip_hi_q;
-  logic      [  GAIN_W-1:0] clip_gain_q;
-  logic      [ SHIFT_W-1:0] clip_shift_q;
-  logic      [ RATIO_W-1:0] ratio_vs_q;
-  logic                     lfm_q;
+  logic            [ RATIO_W-1:0] ratio_q;
+  msa_lin_t                       clip_lo_q;
+  msa_lin_t                       clip_hi_q;
+  logic            [  GAIN_W-1:0] clip_gain_q;
+  logic            [ SHIFT_W-1:0] clip_shift_q;
+  logic            [ RATIO_W-1:0] ratio_vs_q;
+  logic                           lfm_q;
 
   // stage 1: row maxima
-  msa_lin_t  [TAP_ROWS-1:0] s1_row_max;
-  msa_lin_t                 s1_long;
-  msa_lin_t                 s1_short;
-  msa_meta_t                s1_meta;
-  logic                     s1_long_at_clip;
+  msa_lin_t        [TAP_ROWS-1:0] s1_row_max;
+  msa_lin_t                       s1_long;
+  msa_lin_t                       s1_short;
+  msa_meta_t                      s1_meta;
+  logic                           s1_long_at_clip;
 
   // stage 2: window maximum, short times ratio in pieces
-  msa_lin_t                 s2_window_max;
-  pieces_t                  s2_norm_pieces;
-  msa_lin_t                 s2_long;
-  msa_lin_t                 s2_short;
-  msa_meta_t                s2_meta;
-  logic                     s2_long_at_clip;
+  msa_lin_t                       s2_window_max;
+  msa_pieces_t                    s2_norm_pieces;
+  msa_lin_t                       s2_long;
+  msa_lin_t                       s2_short;
+  msa_meta_t                      s2_meta;
+  logic                           s2_long_at_clip;
 
   // stage 3: thresholds, norm rows
-  logic                     s3_at_high;
-  logic                     s3_at_low;
-  msa_lin_t                 s3_excess;
-  rows_t                    s3_norm_rows;
-  msa_lin_t                 s3_long;
-  msa_lin_t                 s3_short;
-  msa_meta_t                s3_meta;
-  logic                     s3_long_at_clip;
+  logic                           s3_at_high;
+  logic                           s3_at_low;
+  msa_lin_t                       s3_excess;
+  msa_piece_rows_t                s3_norm_rows;
+  msa_lin_t                       s3_long;
+  msa_lin_t                       s3_short;
+  msa_meta_t                      s3_meta;
+  logic                           s3_long_at_clip;
 
   // stage 4: ramp pieces, normalized short
-  logic                     s4_at_high;
-  logic                     s4_at_low;
-  pieces_t                  s4_ramp_pieces;
-  msa_out_t                 s4_short_norm;
-  msa_lin_t                 s4_long;
-  msa_lin_t                 s4_short;
-  msa_meta_t                s4_meta;
-  logic                     s4_long_at_clip;
+  logic                           s4_at_high;
+  logic                           s4_at_low;
+  msa_pieces_t                    s4_ramp_pieces;
+  msa_out_t                       s4_short_norm;
+  msa_lin_t                       s4_long;
+  msa_lin_t                       s4_short;
+  msa_meta_t                      s4_meta;
+  logic                           s4_long_at_clip;
 
   // stage 5: ramp rows
-  logic                     s5_at_high;
-  logic                     s5_at_low;
-  rows_t                    s5_ramp_rows;
-  msa_out_t                 s5_short_norm;
-  msa_lin_t                 s5_long;
-  msa_lin_t                 s5_short;
-  msa_meta_t                s5_meta;
-  logic                     s5_long_at_clip;
+  logic                           s5_at_high;
+  logic                           s5_at_low;
+  msa_piece_rows_t                s5_ramp_rows;
+  msa_out_t                       s5_short_norm;
+  msa_lin_t                       s5_long;
+  msa_lin_t                       s5_short;
+  msa_meta_t                      s5_meta;
+  logic                           s5_long_at_clip;
 
   // stage 6: ramp product
-  logic                     s6_at_high;
-  logic                     s6_at_low;
-  product_t                 s6_ramp_product;
-  msa_out_t                 s6_short_norm;
-  msa_lin_t                 s6_long;
-  msa_lin_t                 s6_short;
-  msa_meta_t                s6_meta;
-  logic                     s6_long_at_clip;
+  logic                           s6_at_high;
+  logic                           s6_at_low;
+  msa_product_t                   s6_ramp_product;
+  msa_out_t                       s6_short_norm;
+  msa_lin_t                       s6_long;
+  msa_lin_t                       s6_short;
+  msa_meta_t                      s6_meta;
+  logic                           s6_long_at_clip;
 
   // stage 2 of the merge, loaded for triple pixels only: short clip map and very short times
   // RATIO_VS, in the same steps as above
-  msa_lin_t  [TAP_ROWS-1:0] t1_row_max;
-  msa_lin_t                 t1_vshort;
-  logic                     t1_short_at_clip;
-  msa_lin_t                 t2_window_max;
-  pieces_t                  t2_norm_pieces;
-  msa_lin_t                 t2_vshort;
-  logic                     t2_short_at_clip;
-  logic                     t3_at_high;
-  logic                     t3_at_low;
-  msa_lin_t                 t3_excess;
-  rows_t                    t3_norm_rows;
-  msa_lin_t                 t3_vshort;
-  logic                     t3_short_at_clip;
-  logic                     t4_at_high;
-  logic                     t4_at_low;
-  pieces_t                  t4_ramp_pieces;
-  msa_out_t                 t4_vshort_norm;
-  msa_lin_t                 t4_vshort;
-  logic                     t4_short_at_clip;
-  logic                     t5_at_high;
-  logic                     t5_at_low;
-  rows_t                    t5_ramp_rows;
-  msa_out_t                 t5_vshort_norm;
-  msa_lin_t                 t5_vshort;
-  logic                     t5_short_at_clip;
-  logic                     t6_at_high;
-  logic                     t6_at_low;
-  product_t                 t6_ramp_product;
-  msa_out_t                 t6_vshort_norm;
-  msa_lin_t                 t6_vshort;
-  logic                     t6_short_at_clip;
+  msa_lin_t        [TAP_ROWS-1:0] t1_row_max;
+  msa_lin_t                       t1_vshort;
+  logic                           t1_short_at_clip;
+  msa_lin_t                       t2_window_max;
+  msa_pieces_t                    t2_norm_pieces;
+  msa_lin_t                       t2_vshort;
+  logic                           t2_short_at_clip;
+  logic                           t3_at_high;
+  logic                           t3_at_low;
+  msa_lin_t                       t3_excess;
+  msa_piece_rows_t                t3_norm_rows;
+  msa_lin_t                       t3_vshort;
+  logic                           t3_short_at_clip;
+  logic                           t4_at_high;
+  logic                           t4_at_low;
+  msa_pieces_t                    t4_ramp_pieces;
+  msa_out_t                       t4_vshort_norm;
+  msa_lin_t                       t4_vshort;
+  logic                           t4_short_at_clip;
+  logic                           t5_at_high;
+  logic                           t5_at_low;
+  msa_piece_rows_t                t5_ramp_rows;
+  msa_out_t                       t5_vshort_norm;
+  msa_lin_t                       t5_vshort;
+  logic                           t5_short_at_clip;
+  logic                           t6_at_high;
+  logic                           t6_at_low;
+  msa_product_t                   t6_ramp_product;
+  msa_out_t                       t6_vshort_norm;
+  msa_lin_t                       t6_vshort;
+  logic                           t6_short_at_clip;
 
   // clip weight from the thresholds and the shifted ramp
   function automatic msa_weight_t limit_ramp(input logic at_high, input logic at_low,
-                                             input product_t ramp_shifted);
+                                             input msa_product_t ramp_shifted);
     if (at_high) return FULL_WEIGHT;
     else if (at_low) return '0;
-    else if (ramp_shifted >= PRODUCT_W'(FULL_WEIGHT)) return FULL_WEIGHT;
+    else if (ramp_shifted >= MSA_PRODUCT_W'(FULL_WEIGHT)) return FULL_WEIGHT;
     else return msa_weight_t'(ramp_shifted);
   endfunction
 
@@ -251,7 +210,7 @@ module msa_sat
       s3_at_high <= (s2_window_max >= clip_hi_q);
       s3_at_low <= (s2_window_max <= clip_lo_q);
       s3_excess <= s2_window_max - clip_lo_q;
-      s3_norm_rows <= sum_rows(s2_norm_pieces, NORM_HALF);
+      s3_norm_rows <= sum_rows(s2_norm_pieces, MSA_RATIO_HALF);
       s3_long <= s2_long;
       s3_short <= s2_short;
       s3_meta <= s2_meta;
@@ -265,7 +224,7 @@ module msa_sat
       s4_at_high <= s3_at_high;
       s4_at_low <= s3_at_low;
       s4_ramp_pieces <= multiply_pieces(s3_excess, clip_gain_q);
-      s4_short_norm <= msa_out_t'(join_rows(s3_norm_rows) >> RATIO_FRAC_W);
+      s4_short_norm <= join_ratio_rows(s3_norm_rows);
       s4_long <= s3_long;
       s4_short <= s3_short;
       s4_meta <= s3_meta;
@@ -332,7 +291,7 @@ module msa_sat
       t3_at_high <= (t2_window_max >= clip_hi_q);
       t3_at_low <= (t2_window_max <= clip_lo_q);
       t3_excess <= t2_window_max - clip_lo_q;
-      t3_norm_rows <= sum_rows(t2_norm_pieces, NORM_HALF);
+      t3_norm_rows <= sum_rows(t2_norm_pieces, MSA_RATIO_HALF);
       t3_vshort <= t2_vshort;
       t3_short_at_clip <= t2_short_at_clip;
     end
@@ -343,7 +302,7 @@ module msa_sat
       t4_at_high <= t3_at_high;
       t4_at_low <= t3_at_low;
       t4_ramp_pieces <= multiply_pieces(t3_excess, clip_gain_q);
-      t4_vshort_norm <= msa_out_t'(join_rows(t3_norm_rows) >> RATIO_FRAC_W);
+      t4_vshort_norm <= join_ratio_rows(t3_norm_rows);
       t4_vshort <= t3_vshort;
       t4_short_at_clip <= t3_short_at_clip;
     end

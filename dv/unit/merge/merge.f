@@ -1,4 +1,5 @@
 rtl/msa_pkg.sv
+rtl/msa_arith_pkg.sv
 rtl/msa_clk_gate.sv
 rtl/msa_log2q4.sv
 rtl/msa_motion_conf.sv
