@@ -132,12 +132,28 @@ module msa_motion_conf
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(enable))
   else $error("msa_motion_conf: stage enables unknown");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    enable[3] && (s3_meta.linear || s3_meta.fill || !motion_en) |=> confidence == '0)
+  // The output checks start from registered antecedents, which the reset clears, because the
+  // detector's clock is gated off while it is empty, a core reset can fall between two of its
+  // edges, and a simulator that samples disable iff only at the clock would keep an attempt from
+  // before the reset.
+  logic loaded_q;
+  logic loaded_without_motion_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_q                <= 1'b0;
+      loaded_without_motion_q <= 1'b0;
+    end else begin
+      loaded_q                <= enable[3];
+      loaded_without_motion_q <= enable[3] && (s3_meta.linear || s3_meta.fill || !motion_en);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) loaded_without_motion_q |-> confidence == '0)
   else $error("msa_motion_conf: confidence set for a pixel without motion detection");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    enable[3] |=> !flicker || ((confidence != '0) && (confidence >= lfm_min)))
+    loaded_q |-> !flicker || ((confidence != '0) && (confidence >= lfm_min)))
   else $error("msa_motion_conf: flicker flag below the flicker threshold");
 `endif
 
