@@ -6,18 +6,12 @@ module msa_ctrl
     parameter logic [31:0] ID_VALUE  = MSA_ID_FRONT
 ) (
     input  logic                   clk,
-    // lint_off: the assertions read the resets in disable iff
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                   apb_rst_n,
     input  logic                   apb_rst_early_n,
     input  logic                   core_rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic                   core_rst_early_n,
     input  logic                   qch_rst_n,
-    // lint_off: PPROT is not decoded, every register is open to every master
-    /* verilator lint_off UNUSEDSIGNAL */
     input  apb_req_t               apb_req_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output apb_rsp_t               apb_rsp_o,
     output msa_cfg_t               cfg_pending,
     output msa_cfg_t               cfg_frame,
@@ -43,73 +37,15 @@ module msa_ctrl
     output logic                   commit_disabled
 );
 
-  localparam int unsigned DATA_W = MSA_APB_DATA_W;
-  localparam int unsigned ADDR_W = MSA_APB_ADDR_W;
-  localparam int unsigned STRB_W = DATA_W / 8;
   localparam int unsigned CLAMP_W = 3;
-  localparam int unsigned INJECT_W = $bits(msa_inject_t);
 
-  // address regions: 16 segments of two words, 16 counter words, four channel words
-  localparam int unsigned TABLE_LSB = 7;
-  localparam int unsigned COUNTER_LSB = 6;
-  localparam int unsigned COUNTER_SLOTS = 16;
-  localparam int unsigned CHANNEL_LSB = 4;
-
-  // register fields
-  localparam int unsigned CTRL_ENABLE = 0;
-  localparam int unsigned CTRL_LINEAR = 1;
-  localparam int unsigned CTRL_TNR_EN = 2;
-  localparam int unsigned CTRL_STATS_EN = 3;
-  localparam int unsigned CTRL_MOTION = 4;
-  localparam int unsigned CTRL_TRIPLE = 5;
-  localparam int unsigned CTRL_LFM = 6;
-  localparam int unsigned SHADOW_HOLD = 0;
-  localparam int unsigned STATUS_INPUT_ACTIVE = 0;
-  localparam int unsigned STATUS_HEAD_ACTIVE = 1;
-  localparam int unsigned STATUS_BLANKING = 2;
-  localparam int unsigned STATUS_STOPPED = 3;
-  localparam int unsigned STATUS_REF_VALID = 4;
-  localparam int unsigned STATUS_LINEAR = 5;
-  localparam int unsigned STATUS_TRIPLE = 6;
-  localparam int unsigned STATUS_W = 7;
-  localparam int unsigned INJECT_STG_SINGLE = 0;
-  localparam int unsigned INJECT_STG_DOUBLE = 1;
-  localparam int unsigned INJECT_LBUF_SINGLE = 2;
-  localparam int unsigned INJECT_LBUF_DOUBLE = 3;
-  localparam int unsigned INJECT_LBUF_VS_SINGLE = 4;
-  localparam int unsigned INJECT_LBUF_VS_DOUBLE = 5;
-  localparam int unsigned CFA_PATTERN = 0;
-  localparam int unsigned CFA_PHASE_LSB = 1;
-  localparam int unsigned HIGH_HALF_LSB = 16;
-  localparam int unsigned GAIN_SHIFT_LSB = 16;
-  localparam int unsigned PARAM_GAIN_LSB = 16;
-  localparam int unsigned PARAM_SHIFT_LSB = 24;
-  localparam int unsigned WR_MAX_LSB = 8;
-  localparam int unsigned ENC_NSEG_LSB = 8;
-  localparam int unsigned REF_NSEG_LSB = 16;
-  localparam int unsigned SEG_SHIFT_LSB = 16;
-  localparam int unsigned ALIGN_W = 8;
-
-  // frame limits applied at commit
-  localparam logic [15:0] RATIO_MIN = 16'h0080;
-  localparam logic [15:0] RATIO_MAX = 16'h8000;
-  localparam logic [MSA_COL_W-1:0] WIDTH_MIN = MSA_COL_W'(MSA_MIN_WIDTH);
-  localparam logic [MSA_COL_W-1:0] WIDTH_MAX = MSA_COL_W'(MSA_MAX_WIDTH);
-  localparam logic [MSA_ROW_W-1:0] HEIGHT_MIN = MSA_ROW_W'(MSA_MIN_HEIGHT);
-  localparam logic [MSA_ROW_W-1:0] HEIGHT_MAX = MSA_ROW_W'(MSA_MAX_HEIGHT);
-  localparam logic [5:0] STAGGER_MIN = 6'd1;
-  localparam logic [5:0] STAGGER_MAX = 6'(MSA_MAX_STAGGER);
-  localparam logic [3:0] STAGGER_VS_MIN = 4'd1;
-  localparam logic [3:0] STAGGER_VS_MAX = 4'(MSA_MAX_STAGGER_VS);
-  localparam logic [MSA_ROW_W-1:0] DELAY_MAX = MSA_ROW_W'(MSA_MAX_DELAY);
-  localparam int unsigned WIDTH_ALIGN_W = 3;
-
+  // register reset values, also loaded into the frame and pipeline sets by a core reset
   function automatic msa_cfg_t reset_config();
     msa_cfg_t value;
     value             = '0;
-    value.width       = WIDTH_MAX;
+    value.width       = MSA_COL_W'(MSA_MAX_WIDTH);
     value.height      = MSA_ROW_W'(2160);
-    value.stagger     = STAGGER_MAX;
+    value.stagger     = 6'(MSA_MAX_STAGGER);
     value.ratio       = 16'h0800;
     value.clip_lo     = 16'hE000;
     value.clip_hi     = 16'hF000;
@@ -123,8 +59,8 @@ module msa_ctrl
     value.wr_max      = 4'd8;
     value.zone_width  = MSA_COL_W'(480);
     value.zone_height = MSA_ROW_W'(270);
-    value.stagger_vs  = STAGGER_VS_MAX;
-    value.ratio_vs    = RATIO_MAX;
+    value.stagger_vs  = 4'(MSA_MAX_STAGGER_VS);
+    value.ratio_vs    = 16'h8000;
     value.lean_level2 = 24'h80_0000;
     value.lfm_min     = MSA_CONF_W'(16);
     value.dec_nseg    = MSA_SEG_W'(1);
@@ -140,651 +76,63 @@ module msa_ctrl
 
   localparam msa_cfg_t CFG_RESET = reset_config();
 
-  typedef logic [DATA_W-1:0] word_t;
+  msa_cfg_t               pending;
+  logic                   shadow_hold;
+  logic     [CLAMP_W-1:0] commit_clamps;
+  logic                   q_deny_event;
 
-  typedef struct packed {
-    logic aligned;
-    logic in_window;
-    logic dec;
-    logic enc;
-    logic refc;
-    logic mot_a;
-    logic mot_b;
-    logic mot2_a;
-    logic mot2_b;
-    logic counter;
-  } decode_t;
-
-  function automatic decode_t decode_address(input logic [ADDR_W-1:0] address);
-    decode_t result;
-    result.aligned = address[1:0] == 2'b00;
-    result.in_window = address >= MSA_REG_STATS_BASE;
-    result.dec = address[ADDR_W-1:TABLE_LSB] == MSA_REG_DEC_SEG0[ADDR_W-1:TABLE_LSB];
-    result.enc = address[ADDR_W-1:TABLE_LSB] == MSA_REG_ENC_SEG0[ADDR_W-1:TABLE_LSB];
-    result.refc = address[ADDR_W-1:TABLE_LSB] == MSA_REG_REF_SEG0[ADDR_W-1:TABLE_LSB];
-    result.mot_a = address[ADDR_W-1:CHANNEL_LSB] == MSA_REG_MOT_A0[ADDR_W-1:CHANNEL_LSB];
-    result.mot_b = address[ADDR_W-1:CHANNEL_LSB] == MSA_REG_MOT_B0[ADDR_W-1:CHANNEL_LSB];
-    result.mot2_a = address[ADDR_W-1:CHANNEL_LSB] == MSA_REG_MOT2_A0[ADDR_W-1:CHANNEL_LSB];
-    result.mot2_b = address[ADDR_W-1:CHANNEL_LSB] == MSA_REG_MOT2_B0[ADDR_W-1:CHANNEL_LSB];
-    result.counter = address[ADDR_W-1:COUNTER_LSB] == MSA_REG_CNT0[ADDR_W-1:COUNTER_LSB] &&
-        32'(address[COUNTER_LSB-1:2]) < MSA_NUM_COUNTERS;
-    return result;
-  endfunction
-
-  logic                                              psel;
-  logic                                              access;
-  logic                                              pwrite;
-  logic        [          ADDR_W-1:0]                addr;
-  logic                                              setup;
-  word_t                                             pwdata;
-  logic        [          STRB_W-1:0]                pstrb;
-  word_t                                             byte_mask;
-  logic                                              aligned;
-  logic                                              in_window;
-  logic                                              dec_region;
-  logic                                              enc_region;
-  logic                                              ref_region;
-  logic                                              counter_region;
-  logic                                              mot_a_region;
-  logic                                              mot_b_region;
-  logic                                              mot2_a_region;
-  logic                                              mot2_b_region;
-  decode_t                                           decode_q;
-  logic        [                 3:0]                seg;
-  logic        [                 3:0]                counter_index;
-  logic        [                 1:0]                channel;
-  logic                                              seg_high;
-  logic                                              reg_hit;
-  word_t                                             reg_data;
-  word_t                                             write_value;
-  logic        [  MSA_NUM_EVENTS-1:0]                write_ones;
-  logic                                              core_down;
-  logic                                              window_read;
-  logic                                              window_abort;
-  logic                                              respond;
-  logic                                              error;
-  logic                                              write_fire;
-  logic                                              write_q;
-  word_t                                             merged_value;
-  logic        [  MSA_NUM_EVENTS-1:0]                merged_ones;
-  word_t                                             read_data;
-  logic                                              pready_q;
-  logic                                              pslverr_q;
-  word_t                                             prdata_q;
-
-  msa_cfg_t                                          pending_q;
-  msa_cfg_t                                          frame_q;
-  msa_cfg_t                                          pipe_q;
-  msa_cfg_t                                          clamped;
-  logic        [         CLAMP_W-1:0]                clamp_count;
-  logic        [         CLAMP_W-1:0]                commit_clamps_q;
-  logic                                              frame_load;
-  logic                                              key_same;
-  logic                                              ref_key_same_q;
-  logic                                              commit_disabled_q;
-  logic                                              shadow_hold_q;
-  logic        [        INJECT_W-1:0]                inject_q;
-  logic        [        INJECT_W-1:0]                inject_set;
-  logic        [        INJECT_W-1:0]                inject_done;
-  msa_inject_t                                       ack;
-
-  logic        [  MSA_NUM_EVENTS-1:0]                event_status;
-  logic        [  MSA_NUM_EVENTS-1:0]                event_clear;
-  logic        [  MSA_NUM_EVENTS-1:0]                irq_enable;
-  logic                                              irq_enable_load;
-  logic        [MSA_NUM_COUNTERS-1:0]                counter_clear;
-  logic        [MSA_NUM_COUNTERS-1:0][MSA_CNT_W-1:0] counters;
-  logic                                              q_deny_event;
-  logic        [   COUNTER_SLOTS-1:0][MSA_CNT_W-1:0] counter_words;
-  logic        [        STATUS_W-1:0]                status_bits;
-  logic                                              linear_pipe;
-  logic                                              triple_pipe;
-  logic                                              tnr_pipe;
-  logic                                              tnr_frame;
-
-  // apb request
-  assign psel   = apb_req_i.psel;
-  assign setup  = apb_req_i.psel & ~apb_req_i.penable;
-  assign access = apb_req_i.psel & apb_req_i.penable;
-  assign pwrite = apb_req_i.pwrite;
-  assign pwdata = apb_req_i.pwdata;
-  assign pstrb  = apb_req_i.pstrb;
-
-  // The address and its decode are taken in the setup phase, so the access phase works from
-  // registers. Every setup phase loads them before an access reads them, so they need no reset.
-  always_ff @(posedge clk) begin
-    if (setup) begin
-      addr     <= apb_req_i.paddr;
-      decode_q <= decode_address(apb_req_i.paddr);
-    end
-  end
-
-  for (genvar lane = 0; lane < STRB_W; lane++) begin : g_byte_mask
-    assign byte_mask[lane*8+:8] = {8{pstrb[lane]}};
-  end
-
-  // address decode
-  assign aligned = decode_q.aligned;
-  assign in_window = decode_q.in_window;
-  assign dec_region = decode_q.dec;
-  assign enc_region = decode_q.enc;
-  assign ref_region = decode_q.refc;
-  assign mot_a_region = decode_q.mot_a;
-  assign mot_b_region = decode_q.mot_b;
-  assign mot2_a_region = decode_q.mot2_a;
-  assign mot2_b_region = decode_q.mot2_b;
-  assign counter_region = decode_q.counter;
-  assign counter_index = addr[COUNTER_LSB-1:2];
-  assign seg = addr[TABLE_LSB-1:3];
-  assign seg_high = addr[2];
-  assign channel = addr[CHANNEL_LSB-1:2];
-
-  // the unused last counter slot reads as zero
-  assign counter_words = {MSA_CNT_W'(0), counters};
-
-  // register read image
-  always_comb begin
-    reg_hit  = aligned;
-    reg_data = '0;
-    if (dec_region) begin
-      if (seg_high) begin
-        reg_data[MSA_LIN_W-1:0] = pending_q.dec[seg].start_value;
-      end else begin
-        reg_data[MSA_CODE_W-1:0]                                 = pending_q.dec[seg].start_code;
-        reg_data[SEG_SHIFT_LSB+:$bits(pending_q.dec[seg].shift)] = pending_q.dec[seg].shift;
-      end
-    end else if (enc_region) begin
-      if (seg_high) begin
-        reg_data[MSA_OUT_W-1:0] = pending_q.enc[seg].start_value;
-      end else begin
-        reg_data[MSA_CODE_W-1:0]                                 = pending_q.enc[seg].start_code;
-        reg_data[SEG_SHIFT_LSB+:$bits(pending_q.enc[seg].shift)] = pending_q.enc[seg].shift;
-      end
-    end else if (ref_region) begin
-      if (seg_high) begin
-        reg_data[MSA_REF_LIN_W-1:0] = pending_q.refc[seg].start_value;
-      end else begin
-        reg_data[MSA_REF_CODE_W-1:0]                              = pending_q.refc[seg].start_code;
-        reg_data[SEG_SHIFT_LSB+:$bits(pending_q.refc[seg].shift)] = pending_q.refc[seg].shift;
-      end
-    end else if (mot_a_region) begin
-      reg_data[23:0] = pending_q.mot_a[channel];
-    end else if (mot_b_region) begin
-      reg_data = pending_q.mot_b[channel];
-    end else if (mot2_a_region) begin
-      reg_data[23:0] = pending_q.mot2_a[channel];
-    end else if (mot2_b_region) begin
-      reg_data = pending_q.mot2_b[channel];
-    end else if (counter_region) begin
-      reg_data[MSA_CNT_W-1:0] = counter_words[counter_index];
-    end else begin
-      case (addr)
-        MSA_REG_ID: reg_data = ID_VALUE;
-        MSA_REG_CTRL: begin
-          reg_data[CTRL_ENABLE]   = pending_q.enable;
-          reg_data[CTRL_LINEAR]   = pending_q.linear_force;
-          reg_data[CTRL_TNR_EN]   = pending_q.tnr_en;
-          reg_data[CTRL_STATS_EN] = pending_q.stats_en;
-          reg_data[CTRL_MOTION]   = pending_q.motion_en;
-          reg_data[CTRL_TRIPLE]   = pending_q.triple;
-          reg_data[CTRL_LFM]      = pending_q.lfm;
-        end
-        MSA_REG_SHADOW: reg_data[SHADOW_HOLD] = shadow_hold_q;
-        MSA_REG_STATUS: reg_data[STATUS_W-1:0] = status_bits;
-        MSA_REG_EVENT: reg_data[MSA_NUM_EVENTS-1:0] = event_status;
-        MSA_REG_IRQ_ENABLE: reg_data[MSA_NUM_EVENTS-1:0] = irq_enable;
-        MSA_REG_IRQ_STATUS: reg_data[MSA_NUM_EVENTS-1:0] = event_status & irq_enable;
-        MSA_REG_ECC_INJECT: reg_data[INJECT_W-1:0] = inject_q;
-        MSA_REG_WIDTH: reg_data[MSA_COL_W-1:0] = pending_q.width;
-        MSA_REG_HEIGHT: reg_data[MSA_ROW_W-1:0] = pending_q.height;
-        MSA_REG_STAGGER: reg_data[5:0] = pending_q.stagger;
-        MSA_REG_LINE_GAP_MAX: reg_data[19:0] = pending_q.line_gap_max;
-        MSA_REG_CFA: begin
-          reg_data[CFA_PATTERN]      = pending_q.cfa_pattern;
-          reg_data[CFA_PHASE_LSB+:2] = pending_q.cfa_phase;
-        end
-        MSA_REG_RATIO: reg_data[15:0] = pending_q.ratio;
-        MSA_REG_BLACK_LEVEL01: reg_data = {pending_q.black_level[1], pending_q.black_level[0]};
-        MSA_REG_BLACK_LEVEL23: reg_data = {pending_q.black_level[3], pending_q.black_level[2]};
-        MSA_REG_CLIP_LO: reg_data[MSA_LIN_W-1:0] = pending_q.clip_lo;
-        MSA_REG_CLIP_HI: reg_data[MSA_LIN_W-1:0] = pending_q.clip_hi;
-        MSA_REG_CLIP_GAIN: begin
-          reg_data[15:0]              = pending_q.clip_gain;
-          reg_data[GAIN_SHIFT_LSB+:5] = pending_q.clip_shift;
-        end
-        MSA_REG_MOT_PARAM: begin
-          reg_data[11:0]               = pending_q.mot_gain.offset;
-          reg_data[PARAM_GAIN_LSB+:8]  = pending_q.mot_gain.gain;
-          reg_data[PARAM_SHIFT_LSB+:4] = pending_q.mot_gain.shift;
-        end
-        MSA_REG_LEAN_LEVEL: reg_data[MSA_LIN_W-1:0] = pending_q.lean_level;
-        MSA_REG_TNR_A: reg_data[23:0] = pending_q.tnr_a;
-        MSA_REG_TNR_B: reg_data = pending_q.tnr_b;
-        MSA_REG_TNR_PARAM: begin
-          reg_data[11:0]               = pending_q.tnr_gain.offset;
-          reg_data[PARAM_GAIN_LSB+:8]  = pending_q.tnr_gain.gain;
-          reg_data[PARAM_SHIFT_LSB+:4] = pending_q.tnr_gain.shift;
-        end
-        MSA_REG_TNR_K: begin
-          reg_data[MSA_WEIGHT_W-1:0]            = pending_q.k_min;
-          reg_data[HIGH_HALF_LSB+:MSA_WEIGHT_W] = pending_q.k_max;
-        end
-        MSA_REG_REF_BASE: reg_data[DATA_W-1:ALIGN_W] = pending_q.ref_base[MSA_AXI_ADDR_W-1:ALIGN_W];
-        MSA_REG_REF_STRIDE: reg_data[23:ALIGN_W] = pending_q.ref_stride[23:ALIGN_W];
-        MSA_REG_DMA_LIMIT: begin
-          reg_data[3:0]           = pending_q.la_max;
-          reg_data[WR_MAX_LSB+:4] = pending_q.wr_max;
-        end
-        MSA_REG_STATS_ZONE: begin
-          reg_data[MSA_COL_W-1:0]            = pending_q.zone_width;
-          reg_data[HIGH_HALF_LSB+:MSA_ROW_W] = pending_q.zone_height;
-        end
-        MSA_REG_PWL_NSEG: begin
-          reg_data[MSA_SEG_W-1:0]           = pending_q.dec_nseg;
-          reg_data[ENC_NSEG_LSB+:MSA_SEG_W] = pending_q.enc_nseg;
-          reg_data[REF_NSEG_LSB+:MSA_SEG_W] = pending_q.ref_nseg;
-        end
-        MSA_REG_STAGGER_VS: reg_data[3:0] = pending_q.stagger_vs;
-        MSA_REG_RATIO_VS: reg_data[15:0] = pending_q.ratio_vs;
-        MSA_REG_LEAN_LEVEL2: reg_data[23:0] = pending_q.lean_level2;
-        MSA_REG_LFM: reg_data[MSA_CONF_W-1:0] = pending_q.lfm_min;
-        default: reg_hit = 1'b0;
-      endcase
-    end
-  end
-
-  // transfer control
-  // The early copies of the resets are low whenever the resets are, and one clock sooner, so no
-  // transfer completes in the clock that a reset reaches the registers.
-  assign core_down = ~core_rst_early_n;
-  assign window_read = access & in_window & ~pwrite & aligned;
-  assign window_abort = core_down | status.blanking;
-
-  // A transfer is sampled in its first access clock, or a window read in the clock that the
-  // statistics unit answers, and completes in the next clock from the response registers, so no
-  // path runs from an APB input to an APB output. A waiting window read ends with an error as
-  // soon as the core enters reset or blanking, so the statistics unit can never hold the bus.
-  assign respond = access & ~pready_q & apb_rst_early_n & ~stopped &
-      (~window_read | window_abort | stats_rsp.ready);
-
-  always_comb begin
-    if (in_window) begin
-      error = pwrite | ~aligned | window_abort | stats_rsp.error;
-    end else begin
-      error = ~reg_hit | (addr == MSA_REG_STATUS & core_down);
-    end
-  end
-
-  always_comb begin
-    read_data = '0;
-    if (!pwrite && !error) begin
-      read_data = in_window ? stats_rsp.data : reg_data;
-    end
-  end
-
-  // apb response
-  always_ff @(posedge clk or negedge apb_rst_n) begin
-    if (!apb_rst_n) begin
-      pready_q  <= 1'b0;
-      pslverr_q <= 1'b0;
-    end else begin
-      pready_q  <= respond;
-      pslverr_q <= respond & error;
-    end
-  end
-
-  always_ff @(posedge clk or negedge apb_rst_n) begin
-    if (!apb_rst_n) begin
-      prdata_q <= '0;
-    end else if (respond) begin
-      prdata_q <= read_data;
-    end
-  end
-
-  // The early copy of the register reset is itself a register, so masking PREADY with it keeps
-  // the port registered and holds back a transfer in the clock before the reset.
-  always_comb begin
-    apb_rsp_o         = '0;
-    apb_rsp_o.pready  = pready_q & apb_rst_early_n;
-    apb_rsp_o.pslverr = pslverr_q;
-    apb_rsp_o.prdata  = prdata_q;
-  end
-
-  assign stats_req.valid = window_read & ~pready_q & ~window_abort & apb_rst_early_n & ~stopped;
-  assign stats_req.addr = addr;
-
-  // register writes
-  // A write is sampled with its response in the first access clock and takes effect in the
-  // clock that the transfer completes. The enables come from registers, so PSEL and the decode
-  // stay out of the pending set's load path. The value is merged from the register in the
-  // sampling clock, which only a completing APB write could change.
-  assign merged_value = (reg_data & ~byte_mask) | (pwdata & byte_mask);
-  assign merged_ones = pwdata[MSA_NUM_EVENTS-1:0] & byte_mask[MSA_NUM_EVENTS-1:0];
-
-  always_ff @(posedge clk or negedge apb_rst_n) begin
-    if (!apb_rst_n) begin
-      write_q <= 1'b0;
-    end else begin
-      write_q <= respond & pwrite & ~in_window & aligned;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (respond && pwrite) begin
-      write_value <= merged_value;
-      write_ones  <= merged_ones;
-    end
-  end
-
-  assign write_fire = write_q & apb_rst_early_n;
-
-  always_ff @(posedge clk or negedge apb_rst_n) begin
-    if (!apb_rst_n) begin
-      pending_q <= CFG_RESET;
-    end else if (write_fire) begin
-      if (dec_region) begin
-        if (seg_high) begin
-          pending_q.dec[seg].start_value <= write_value[MSA_LIN_W-1:0];
-        end else begin
-          pending_q.dec[seg].start_code <= write_value[MSA_CODE_W-1:0];
-          pending_q.dec[seg].shift      <= write_value[SEG_SHIFT_LSB+:4];
-        end
-      end else if (enc_region) begin
-        if (seg_high) begin
-          pending_q.enc[seg].start_value <= write_value[MSA_OUT_W-1:0];
-        end else begin
-          pending_q.enc[seg].start_code <= write_value[MSA_CODE_W-1:0];
-          pending_q.enc[seg].shift      <= write_value[SEG_SHIFT_LSB+:5];
-        end
-      end else if (ref_region) begin
-        if (seg_high) begin
-          pending_q.refc[seg].start_value <= write_value[MSA_REF_LIN_W-1:0];
-        end else begin
-          pending_q.refc[seg].start_code <= write_value[MSA_REF_CODE_W-1:0];
-          pending_q.refc[seg].shift      <= write_value[SEG_SHIFT_LSB+:5];
-        end
-      end else if (mot_a_region) begin
-        pending_q.mot_a[channel] <= write_value[23:0];
-      end else if (mot_b_region) begin
-        pending_q.mot_b[channel] <= write_value;
-      end else if (mot2_a_region) begin
-        pending_q.mot2_a[channel] <= write_value[23:0];
-      end else if (mot2_b_region) begin
-        pending_q.mot2_b[channel] <= write_value;
-      end else begin
-        case (addr)
-          MSA_REG_CTRL: begin
-            pending_q.enable       <= write_value[CTRL_ENABLE];
-            pending_q.linear_force <= write_value[CTRL_LINEAR];
-            pending_q.tnr_en       <= write_value[CTRL_TNR_EN];
-            pending_q.stats_en     <= write_value[CTRL_STATS_EN];
-            pending_q.motion_en    <= write_value[CTRL_MOTION];
-            pending_q.triple       <= write_value[CTRL_TRIPLE];
-            pending_q.lfm          <= write_value[CTRL_LFM];
-          end
-          MSA_REG_WIDTH: pending_q.width <= write_value[MSA_COL_W-1:0];
-          MSA_REG_HEIGHT: pending_q.height <= write_value[MSA_ROW_W-1:0];
-          MSA_REG_STAGGER: pending_q.stagger <= write_value[5:0];
-          MSA_REG_LINE_GAP_MAX: pending_q.line_gap_max <= write_value[19:0];
-          MSA_REG_CFA: begin
-            pending_q.cfa_pattern <= msa_cfa_pattern_e'(write_value[CFA_PATTERN]);
-            pending_q.cfa_phase   <= write_value[CFA_PHASE_LSB+:2];
-          end
-          MSA_REG_RATIO: pending_q.ratio <= write_value[15:0];
-          MSA_REG_BLACK_LEVEL01: begin
-            pending_q.black_level[0] <= write_value[MSA_LIN_W-1:0];
-            pending_q.black_level[1] <= write_value[HIGH_HALF_LSB+:MSA_LIN_W];
-          end
-          MSA_REG_BLACK_LEVEL23: begin
-            pending_q.black_level[2] <= write_value[MSA_LIN_W-1:0];
-            pending_q.black_level[3] <= write_value[HIGH_HALF_LSB+:MSA_LIN_W];
-          end
-          MSA_REG_CLIP_LO: pending_q.clip_lo <= write_value[MSA_LIN_W-1:0];
-          MSA_REG_CLIP_HI: pending_q.clip_hi <= write_value[MSA_LIN_W-1:0];
-          MSA_REG_CLIP_GAIN: begin
-            pending_q.clip_gain  <= write_value[15:0];
-            pending_q.clip_shift <= write_value[GAIN_SHIFT_LSB+:5];
-          end
-          MSA_REG_MOT_PARAM: begin
-            pending_q.mot_gain.offset <= write_value[11:0];
-            pending_q.mot_gain.gain   <= write_value[PARAM_GAIN_LSB+:8];
-            pending_q.mot_gain.shift  <= write_value[PARAM_SHIFT_LSB+:4];
-          end
-          MSA_REG_LEAN_LEVEL: pending_q.lean_level <= write_value[MSA_LIN_W-1:0];
-          MSA_REG_TNR_A: pending_q.tnr_a <= write_value[23:0];
-          MSA_REG_TNR_B: pending_q.tnr_b <= write_value;
-          MSA_REG_TNR_PARAM: begin
-            pending_q.tnr_gain.offset <= write_value[11:0];
-            pending_q.tnr_gain.gain   <= write_value[PARAM_GAIN_LSB+:8];
-            pending_q.tnr_gain.shift  <= write_value[PARAM_SHIFT_LSB+:4];
-          end
-          MSA_REG_TNR_K: begin
-            pending_q.k_min <= write_value[MSA_WEIGHT_W-1:0];
-            pending_q.k_max <= write_value[HIGH_HALF_LSB+:MSA_WEIGHT_W];
-          end
-          MSA_REG_REF_BASE: pending_q.ref_base <= {write_value[DATA_W-1:ALIGN_W], ALIGN_W'(0)};
-          MSA_REG_REF_STRIDE: pending_q.ref_stride <= {write_value[23:ALIGN_W], ALIGN_W'(0)};
-          MSA_REG_DMA_LIMIT: begin
-            pending_q.la_max <= write_value[3:0];
-            pending_q.wr_max <= write_value[WR_MAX_LSB+:4];
-          end
-          MSA_REG_STATS_ZONE: begin
-            pending_q.zone_width  <= write_value[MSA_COL_W-1:0];
-            pending_q.zone_height <= write_value[HIGH_HALF_LSB+:MSA_ROW_W];
-          end
-          MSA_REG_PWL_NSEG: begin
-            pending_q.dec_nseg <= write_value[MSA_SEG_W-1:0];
-            pending_q.enc_nseg <= write_value[ENC_NSEG_LSB+:MSA_SEG_W];
-            pending_q.ref_nseg <= write_value[REF_NSEG_LSB+:MSA_SEG_W];
-          end
-          MSA_REG_STAGGER_VS: pending_q.stagger_vs <= write_value[3:0];
-          MSA_REG_RATIO_VS: pending_q.ratio_vs <= write_value[15:0];
-          MSA_REG_LEAN_LEVEL2: pending_q.lean_level2 <= write_value[23:0];
-          MSA_REG_LFM: pending_q.lfm_min <= write_value[MSA_CONF_W-1:0];
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  // live registers
-  always_ff @(posedge clk or negedge apb_rst_n) begin
-    if (!apb_rst_n) begin
-      shadow_hold_q <= 1'b0;
-    end else if (write_fire && addr == MSA_REG_SHADOW) begin
-      shadow_hold_q <= write_value[SHADOW_HOLD];
-    end
-  end
-
-  assign event_clear = (write_fire && addr == MSA_REG_EVENT) ? write_ones : '0;
-  assign irq_enable_load = write_fire && addr == MSA_REG_IRQ_ENABLE;
-
-  for (genvar index = 0; index < MSA_NUM_COUNTERS; index++) begin : g_counter_clear
-    assign counter_clear[index] = write_fire & counter_region & (32'(counter_index) == index);
-  end
-
-  // ecc injection, an arm in the clock of an acknowledge stays armed
-  assign ack = core_rst_early_n ? msa_inject_t'(inject_ack) : '0;
-
-  always_comb begin
-    inject_done                     = '0;
-    inject_done[INJECT_STG_SINGLE]  = ack.stg_single;
-    inject_done[INJECT_STG_DOUBLE]  = ack.stg_double;
-    inject_done[INJECT_LBUF_SINGLE] = ack.lbuf_single;
-    inject_done[INJECT_LBUF_DOUBLE] = ack.lbuf_double;
-    inject_done[INJECT_LBUF_VS_SINGLE] = ack.lbuf_vs_single;
-    inject_done[INJECT_LBUF_VS_DOUBLE] = ack.lbuf_vs_double;
-  end
-
-  assign inject_set = (write_fire && addr == MSA_REG_ECC_INJECT) ? write_ones[INJECT_W-1:0] : '0;
-
-  always_ff @(posedge clk or negedge apb_rst_n) begin
-    if (!apb_rst_n) begin
-      inject_q <= '0;
-    end else if (|{inject_set, inject_done}) begin
-      inject_q <= (inject_q & ~inject_done) | inject_set;
-    end
-  end
-
-  always_comb begin
-    inject             = '0;
-    inject.stg_single  = inject_q[INJECT_STG_SINGLE];
-    inject.stg_double  = inject_q[INJECT_STG_DOUBLE];
-    inject.lbuf_single = inject_q[INJECT_LBUF_SINGLE];
-    inject.lbuf_double = inject_q[INJECT_LBUF_DOUBLE];
-    inject.lbuf_vs_single = inject_q[INJECT_LBUF_VS_SINGLE];
-    inject.lbuf_vs_double = inject_q[INJECT_LBUF_VS_DOUBLE];
-  end
-
-  // events, counters and interrupt
-  msa_ctrl_event u_event (
+  // registers, events and counters
+  msa_ctrl_regs #(
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .ID_VALUE (ID_VALUE),
+      .CFG_RESET(CFG_RESET)
+  ) u_regs (
       .clk             (clk),
-      .rst_n           (apb_rst_n),
-      .capture_en      (core_rst_early_n),
+      .apb_rst_n       (apb_rst_n),
+      .apb_rst_early_n (apb_rst_early_n),
+      .core_rst_early_n(core_rst_early_n),
+      .apb_req_i       (apb_req_i),
+      .apb_rsp_o       (apb_rsp_o),
+      .pending         (pending),
+      .shadow_hold     (shadow_hold),
+      .commit          (commit),
+      .commit_clamps   (commit_clamps),
       .events          (events),
-      .frame_start     (commit),
-      .clamp_count     (commit_clamps_q),
+      .status          (status),
+      .inject          (inject),
+      .inject_ack      (inject_ack),
+      .stopped         (stopped),
       .q_deny          (q_deny_event),
-      .event_clear     (event_clear),
-      .irq_enable_load (irq_enable_load),
-      .irq_enable_value(write_value[MSA_NUM_EVENTS-1:0]),
-      .counter_clear   (counter_clear),
-      .event_status    (event_status),
-      .irq_enable      (irq_enable),
-      .counters        (counters),
+      .stats_req       (stats_req),
+      .stats_rsp       (stats_rsp),
       .irq             (irq)
   );
 
-  // commit clamps
-  always_comb begin
-    logic [MSA_ROW_W-1:0] stagger_limit;
-    logic [5:0] stagger_range;
-    logic [MSA_ROW_W-1:0] delay_limit;
-    logic [MSA_ROW_W-1:0] stagger_vs_limit;
-    logic [3:0] stagger_vs_range;
-    logic triple_commit;
-    logic no_triple_fit;
-    logic ratio_vs_clamp;
-    logic stagger_vs_clamp;
+  assign cfg_pending = pending;
 
-    clamped = pending_q;
-
-    if (pending_q.ratio < RATIO_MIN) clamped.ratio = RATIO_MIN;
-    else if (pending_q.ratio > RATIO_MAX) clamped.ratio = RATIO_MAX;
-
-    if (pending_q.width < WIDTH_MIN) clamped.width = WIDTH_MIN;
-    else if (pending_q.width > WIDTH_MAX) clamped.width = WIDTH_MAX;
-    else clamped.width = {pending_q.width[MSA_COL_W-1:WIDTH_ALIGN_W], WIDTH_ALIGN_W'(0)};
-
-    if (pending_q.height < HEIGHT_MIN) clamped.height = HEIGHT_MIN;
-    else if (pending_q.height > HEIGHT_MAX) clamped.height = HEIGHT_MAX;
-
-    if (pending_q.stagger < STAGGER_MIN) stagger_range = STAGGER_MIN;
-    else if (pending_q.stagger > STAGGER_MAX) stagger_range = STAGGER_MAX;
-    else stagger_range = pending_q.stagger;
-
-    stagger_limit = clamped.height - MSA_ROW_W'(1);
-    if (MSA_ROW_W'(stagger_range) > stagger_limit) clamped.stagger = stagger_limit[5:0];
-    else clamped.stagger = stagger_range;
-
-    // triple frames
-    // STAGGER_VS is limited so that STAGGER + STAGGER_VS fits both 32 and the height. When no
-    // value fits, the frame is committed as a dual frame and STAGGER_VS counts as clamped.
-    triple_commit = pending_q.triple & ~pending_q.linear_force;
-    clamped.triple = triple_commit;
-
-    if (pending_q.ratio_vs < clamped.ratio) clamped.ratio_vs = clamped.ratio;
-    else if (pending_q.ratio_vs > RATIO_MAX) clamped.ratio_vs = RATIO_MAX;
-
-    if (pending_q.stagger_vs < STAGGER_VS_MIN) stagger_vs_range = STAGGER_VS_MIN;
-    else if (pending_q.stagger_vs > STAGGER_VS_MAX) stagger_vs_range = STAGGER_VS_MAX;
-    else stagger_vs_range = pending_q.stagger_vs;
-
-    delay_limit = (stagger_limit < DELAY_MAX) ? stagger_limit : DELAY_MAX;
-    stagger_vs_limit = delay_limit - MSA_ROW_W'(clamped.stagger);
-    no_triple_fit = stagger_vs_limit == '0;
-    if (no_triple_fit) begin
-      clamped.triple = 1'b0;
-      clamped.stagger_vs = stagger_vs_range;
-    end else if (MSA_ROW_W'(stagger_vs_range) > stagger_vs_limit) begin
-      clamped.stagger_vs = stagger_vs_limit[3:0];
-    end else begin
-      clamped.stagger_vs = stagger_vs_range;
-    end
-
-    if (!triple_commit) begin
-      clamped.ratio_vs   = pending_q.ratio_vs;
-      clamped.stagger_vs = pending_q.stagger_vs;
-    end
-
-    ratio_vs_clamp = triple_commit & (clamped.ratio_vs != pending_q.ratio_vs);
-    stagger_vs_clamp = triple_commit & (no_triple_fit | (clamped.stagger_vs != pending_q.stagger_vs));
-
-    clamp_count = CLAMP_W'(clamped.ratio != pending_q.ratio) +
-        CLAMP_W'(clamped.width != pending_q.width) +
-        CLAMP_W'(clamped.height != pending_q.height) +
-        CLAMP_W'(clamped.stagger != pending_q.stagger) +
-        CLAMP_W'(ratio_vs_clamp) + CLAMP_W'(stagger_vs_clamp);
-  end
-
-  // configuration sets
-  // The commit is blocked from the clock before the register reset asserts until its release,
-  // because the pending set may be caught half reset in the first of those clocks.
-  assign frame_load = commit & apb_rst_early_n & ~shadow_hold_q;
-
-  // CFG_ERR and its count follow the commit by one clock, which keeps the compare out of the
-  // counter adder's cycle.
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      commit_clamps_q <= '0;
-    end else if (frame_load || commit_clamps_q != '0) begin
-      commit_clamps_q <= frame_load ? clamp_count : '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      frame_q <= CFG_RESET;
-    end else if (frame_load) begin
-      frame_q <= clamped;
-    end
-  end
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      pipe_q <= CFG_RESET;
-    end else if (pipe_load) begin
-      pipe_q <= frame_q;
-    end
-  end
-
-  assign cfg_pending = pending_q;
-  assign cfg_frame   = frame_q;
-  assign cfg_pipe    = pipe_q;
-
-  // reference key and disabled commits
-  assign key_same = frame_q.width == pipe_q.width && frame_q.height == pipe_q.height &&
-      frame_q.ref_base == pipe_q.ref_base && frame_q.ref_stride == pipe_q.ref_stride &&
-      frame_q.ref_nseg == pipe_q.ref_nseg && frame_q.refc == pipe_q.refc;
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      ref_key_same_q <= 1'b0;
-    end else if (pipe_load) begin
-      ref_key_same_q <= key_same;
-    end
-  end
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      commit_disabled_q <= 1'b0;
-    end else begin
-      commit_disabled_q <= frame_load & ~pending_q.enable;
-    end
-  end
-
-  assign ref_key_same    = ref_key_same_q;
-  assign commit_disabled = commit_disabled_q;
+  // commit, configuration sets and run enables
+  msa_ctrl_commit #(
+      .CFG_RESET(CFG_RESET)
+  ) u_commit (
+      .clk             (clk),
+      .core_rst_n      (core_rst_n),
+      .core_rst_early_n(core_rst_early_n),
+      .apb_rst_early_n (apb_rst_early_n),
+      .pending         (pending),
+      .shadow_hold     (shadow_hold),
+      .commit          (commit),
+      .pipe_load       (pipe_load),
+      .head_linear     (status.linear),
+      .stopped         (stopped),
+      .stats_request   (stats_req.valid),
+      .cfg_frame       (cfg_frame),
+      .cfg_pipe        (cfg_pipe),
+      .commit_clamps   (commit_clamps),
+      .ref_key_same    (ref_key_same),
+      .commit_disabled (commit_disabled),
+      .run_en          (run_en)
+  );
 
   // q-channel
   msa_ctrl_qch u_qch (
@@ -792,7 +140,7 @@ module msa_ctrl
       .rst_n       (qch_rst_n),
       .qreqn       (qreqn),
       .quiescent   (quiescent),
-      .apb_busy    (psel),
+      .apb_busy    (apb_req_i.psel),
       .stream_valid(s_axis_tvalid),
       .stopped     (stopped),
       .qacceptn    (qacceptn),
@@ -801,121 +149,13 @@ module msa_ctrl
       .deny_event  (q_deny_event)
   );
 
-  // status
-  always_comb begin
-    status_bits                      = '0;
-    status_bits[STATUS_INPUT_ACTIVE] = status.input_active;
-    status_bits[STATUS_HEAD_ACTIVE]  = status.head_active;
-    status_bits[STATUS_BLANKING]     = status.blanking;
-    status_bits[STATUS_STOPPED]      = stopped;
-    status_bits[STATUS_REF_VALID]    = status.ref_valid;
-    status_bits[STATUS_LINEAR]       = status.linear;
-    status_bits[STATUS_TRIPLE]       = status.triple;
-  end
-
-  // unit run enables
-  // The stagger unit takes lines of the frame set while its head drains the pipeline set, so it
-  // runs when either is enabled. The reference DMA prefetches for the frame set, and the
-  // statistics unit also runs for a window read.
-  assign linear_pipe = pipe_q.linear_force | status.linear;
-  assign triple_pipe = pipe_q.triple & ~linear_pipe;
-  assign tnr_pipe = pipe_q.enable & pipe_q.tnr_en;
-  assign tnr_frame = frame_q.enable & frame_q.tnr_en;
-
-  always_comb begin
-    run_en = '0;
-    run_en.rx = core_rst_early_n & ~stopped;
-    run_en.stagger = ~stopped & (frame_q.enable | pipe_q.enable);
-    run_en.lbuf_long = ~stopped & pipe_q.enable;
-    run_en.lbuf_short = ~stopped & pipe_q.enable & ~linear_pipe;
-    run_en.merge = ~stopped & pipe_q.enable;
-    run_en.motion = ~stopped & pipe_q.enable & ~linear_pipe;
-    run_en.tnr = ~stopped & tnr_pipe;
-    run_en.refdma = ~stopped & (tnr_pipe | tnr_frame);
-    run_en.stats = ~stopped & ((pipe_q.enable & pipe_q.stats_en) | stats_req.valid);
-    run_en.out = ~stopped & pipe_q.enable;
-    run_en.lbuf_vshort = ~stopped & pipe_q.enable & triple_pipe;
-    run_en.stage2 = ~stopped & pipe_q.enable & triple_pipe;
-  end
-
   // assertions
-  // Antecedents also carry the sampled reset, because disable iff sees the reset after the edge
-  // that releases it.
   // verilog_format: off
-  a_apb_setup_to_access :
-  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
-      apb_rst_n && psel && !apb_req_i.penable |=> psel && apb_req_i.penable);
-
-  a_apb_address_held :
-  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
-      setup |=> $stable(apb_req_i.paddr) && $stable(pwrite));
-
-  a_apb_stable_in_access :
-  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
-      apb_rst_n && access && !apb_rsp_o.pready
-      |=> access && $stable({apb_req_i.paddr, pwrite, pwdata, pstrb}));
-
-  a_response_in_access :
-  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1) pready_q |-> access);
-
-  a_response_one_clock :
-  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1) pready_q |=> !pready_q);
-
-  a_response_not_stopped :
-  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1) pready_q |-> !stopped);
-
-  a_pslverr_with_pready :
-  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1) pslverr_q |-> pready_q);
-
-  a_pready_low_in_reset :
-  assert property (@(posedge clk) !apb_rst_n |-> !apb_rsp_o.pready);
-
-  a_pready_low_stopped :
-  assert property (@(posedge clk) stopped |-> !apb_rsp_o.pready);
-
   a_apb_early_covers_reset :
   assert property (@(posedge clk) !apb_rst_n |-> !apb_rst_early_n);
 
   a_core_early_covers_reset :
   assert property (@(posedge clk) !core_rst_n |-> !core_rst_early_n);
-
-  a_no_commit_in_reset :
-  assert property (@(posedge clk) !apb_rst_early_n |-> !frame_load);
-
-  a_stats_req_in_access :
-  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
-      stats_req.valid |-> window_read && !pready_q && !status.blanking && !core_down);
-
-  a_stats_req_held :
-  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
-      apb_rst_n && stats_req.valid && !stats_rsp.ready
-      |=> stats_req.valid || window_abort || stopped || !apb_rst_early_n);
-
-  a_commit_clamped :
-  assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
-      core_rst_n && frame_load
-      |=> frame_q.ratio inside {[RATIO_MIN : RATIO_MAX]}
-          && frame_q.width inside {[WIDTH_MIN : WIDTH_MAX]}
-          && frame_q.width[WIDTH_ALIGN_W-1:0] == '0
-          && frame_q.height >= HEIGHT_MIN
-          && frame_q.stagger >= STAGGER_MIN
-          && MSA_ROW_W'(frame_q.stagger) < frame_q.height
-          && (!frame_q.triple || (frame_q.ratio_vs inside {[frame_q.ratio : RATIO_MAX]}
-              && frame_q.stagger_vs inside {[STAGGER_VS_MIN : STAGGER_VS_MAX]}
-              && MSA_ROW_W'(frame_q.stagger) + MSA_ROW_W'(frame_q.stagger_vs) <= DELAY_MAX
-              && MSA_ROW_W'(frame_q.stagger) + MSA_ROW_W'(frame_q.stagger_vs) < frame_q.height)));
-
-  a_commit_disabled_frame :
-  assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
-      commit_disabled |-> !frame_q.enable);
-
-  a_ref_key_held :
-  assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
-      core_rst_n && !pipe_load |=> $stable(ref_key_same));
-
-  a_inject_held :
-  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
-      apb_rst_n && inject_done == '0 |=> (inject_q & $past(inject_q)) == $past(inject_q));
   // verilog_format: on
 
 endmodule

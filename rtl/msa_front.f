@@ -14,6 +14,8 @@ rtl/msa_pwl_dec.sv
 rtl/msa_pwl_enc.sv
 rtl/msa_ctrl_event.sv
 rtl/msa_ctrl_qch.sv
+rtl/msa_ctrl_regs.sv
+rtl/msa_ctrl_commit.sv
 rtl/msa_ctrl.sv
 rtl/msa_rx.sv
 rtl/msa_stagger_port.sv

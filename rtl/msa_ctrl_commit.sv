@@ -1,0 +1,243 @@
+module msa_ctrl_commit
+  import msa_pkg::*;
+#(
+    parameter  msa_cfg_t    CFG_RESET,
+    localparam int unsigned CLAMP_W   = 3
+) (
+    input  logic                       clk,
+    // lint_off: the assertions read the reset in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                       core_rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                       core_rst_early_n,
+    input  logic                       apb_rst_early_n,
+    input  msa_cfg_t                   pending,
+    input  logic                       shadow_hold,
+    input  logic                       commit,
+    input  logic                       pipe_load,
+    input  logic                       head_linear,
+    input  logic                       stopped,
+    input  logic                       stats_request,
+    output msa_cfg_t                   cfg_frame,
+    output msa_cfg_t                   cfg_pipe,
+    output logic         [CLAMP_W-1:0] commit_clamps,
+    output logic                       ref_key_same,
+    output logic                       commit_disabled,
+    output msa_unit_en_t               run_en
+);
+
+  // frame limits applied at commit
+  localparam logic [15:0] RATIO_MIN = 16'h0080;
+  localparam logic [15:0] RATIO_MAX = 16'h8000;
+  localparam logic [MSA_COL_W-1:0] WIDTH_MIN = MSA_COL_W'(MSA_MIN_WIDTH);
+  localparam logic [MSA_COL_W-1:0] WIDTH_MAX = MSA_COL_W'(MSA_MAX_WIDTH);
+  localparam logic [MSA_ROW_W-1:0] HEIGHT_MIN = MSA_ROW_W'(MSA_MIN_HEIGHT);
+  localparam logic [MSA_ROW_W-1:0] HEIGHT_MAX = MSA_ROW_W'(MSA_MAX_HEIGHT);
+  localparam logic [5:0] STAGGER_MIN = 6'd1;
+  localparam logic [5:0] STAGGER_MAX = 6'(MSA_MAX_STAGGER);
+  localparam logic [3:0] STAGGER_VS_MIN = 4'd1;
+  localparam logic [3:0] STAGGER_VS_MAX = 4'(MSA_MAX_STAGGER_VS);
+  localparam logic [MSA_ROW_W-1:0] DELAY_MAX = MSA_ROW_W'(MSA_MAX_DELAY);
+  localparam int unsigned WIDTH_ALIGN_W = 3;
+
+  msa_cfg_t               frame_q;
+  msa_cfg_t               pipe_q;
+  msa_cfg_t               clamped;
+  logic     [CLAMP_W-1:0] clamp_count;
+  logic     [CLAMP_W-1:0] commit_clamps_q;
+  logic                   frame_load;
+  logic                   key_same;
+  logic                   ref_key_same_q;
+  logic                   commit_disabled_q;
+  logic                   linear_pipe;
+  logic                   triple_pipe;
+  logic                   tnr_pipe;
+  logic                   tnr_frame;
+
+  // commit clamps
+  always_comb begin
+    logic [MSA_ROW_W-1:0] stagger_limit;
+    logic [5:0] stagger_range;
+    logic [MSA_ROW_W-1:0] delay_limit;
+    logic [MSA_ROW_W-1:0] stagger_vs_limit;
+    logic [3:0] stagger_vs_range;
+    logic triple_commit;
+    logic no_triple_fit;
+    logic ratio_vs_clamp;
+    logic stagger_vs_clamp;
+
+    clamped = pending;
+
+    if (pending.ratio < RATIO_MIN) clamped.ratio = RATIO_MIN;
+    else if (pending.ratio > RATIO_MAX) clamped.ratio = RATIO_MAX;
+
+    if (pending.width < WIDTH_MIN) clamped.width = WIDTH_MIN;
+    else if (pending.width > WIDTH_MAX) clamped.width = WIDTH_MAX;
+    else clamped.width = {pending.width[MSA_COL_W-1:WIDTH_ALIGN_W], WIDTH_ALIGN_W'(0)};
+
+    if (pending.height < HEIGHT_MIN) clamped.height = HEIGHT_MIN;
+    else if (pending.height > HEIGHT_MAX) clamped.height = HEIGHT_MAX;
+
+    if (pending.stagger < STAGGER_MIN) stagger_range = STAGGER_MIN;
+    else if (pending.stagger > STAGGER_MAX) stagger_range = STAGGER_MAX;
+    else stagger_range = pending.stagger;
+
+    stagger_limit = clamped.height - MSA_ROW_W'(1);
+    if (MSA_ROW_W'(stagger_range) > stagger_limit) clamped.stagger = stagger_limit[5:0];
+    else clamped.stagger = stagger_range;
+
+    // triple frames
+    // STAGGER_VS is limited so that STAGGER + STAGGER_VS fits both 32 and the height. When no
+    // value fits, the frame is committed as a dual frame and STAGGER_VS counts as clamped.
+    triple_commit  = pending.triple & ~pending.linear_force;
+    clamped.triple = triple_commit;
+
+    if (pending.ratio_vs < clamped.ratio) clamped.ratio_vs = clamped.ratio;
+    else if (pending.ratio_vs > RATIO_MAX) clamped.ratio_vs = RATIO_MAX;
+
+    if (pending.stagger_vs < STAGGER_VS_MIN) stagger_vs_range = STAGGER_VS_MIN;
+    else if (pending.stagger_vs > STAGGER_VS_MAX) stagger_vs_range = STAGGER_VS_MAX;
+    else stagger_vs_range = pending.stagger_vs;
+
+    delay_limit = (stagger_limit < DELAY_MAX) ? stagger_limit : DELAY_MAX;
+    stagger_vs_limit = delay_limit - MSA_ROW_W'(clamped.stagger);
+    no_triple_fit = stagger_vs_limit == '0;
+    if (no_triple_fit) begin
+      clamped.triple = 1'b0;
+      clamped.stagger_vs = stagger_vs_range;
+    end else if (MSA_ROW_W'(stagger_vs_range) > stagger_vs_limit) begin
+      clamped.stagger_vs = stagger_vs_limit[3:0];
+    end else begin
+      clamped.stagger_vs = stagger_vs_range;
+    end
+
+    if (!triple_commit) begin
+      clamped.ratio_vs   = pending.ratio_vs;
+      clamped.stagger_vs = pending.stagger_vs;
+    end
+
+    ratio_vs_clamp = triple_commit & (clamped.ratio_vs != pending.ratio_vs);
+    stagger_vs_clamp = triple_commit & (no_triple_fit | (clamped.stagger_vs != pending.stagger_vs));
+
+    clamp_count = CLAMP_W'(clamped.ratio != pending.ratio) +
+        CLAMP_W'(clamped.width != pending.width) +
+        CLAMP_W'(clamped.height != pending.height) +
+        CLAMP_W'(clamped.stagger != pending.stagger) +
+        CLAMP_W'(ratio_vs_clamp) + CLAMP_W'(stagger_vs_clamp);
+  end
+
+  // configuration sets
+  // The commit is blocked from the clock before the register reset asserts until its release,
+  // because the pending set may be caught half reset in the first of those clocks.
+  assign frame_load = commit & apb_rst_early_n & ~shadow_hold;
+
+  // CFG_ERR and its count follow the commit by one clock, which keeps the compare out of the
+  // counter adder's cycle.
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      commit_clamps_q <= '0;
+    end else if (frame_load || commit_clamps_q != '0) begin
+      commit_clamps_q <= frame_load ? clamp_count : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      frame_q <= CFG_RESET;
+    end else if (frame_load) begin
+      frame_q <= clamped;
+    end
+  end
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      pipe_q <= CFG_RESET;
+    end else if (pipe_load) begin
+      pipe_q <= frame_q;
+    end
+  end
+
+  assign cfg_frame = frame_q;
+  assign cfg_pipe = pipe_q;
+  assign commit_clamps = commit_clamps_q;
+
+  // reference key and disabled commits
+  assign key_same = frame_q.width == pipe_q.width && frame_q.height == pipe_q.height &&
+      frame_q.ref_base == pipe_q.ref_base && frame_q.ref_stride == pipe_q.ref_stride &&
+      frame_q.ref_nseg == pipe_q.ref_nseg && frame_q.refc == pipe_q.refc;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ref_key_same_q <= 1'b0;
+    end else if (pipe_load) begin
+      ref_key_same_q <= key_same;
+    end
+  end
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      commit_disabled_q <= 1'b0;
+    end else begin
+      commit_disabled_q <= frame_load & ~pending.enable;
+    end
+  end
+
+  assign ref_key_same    = ref_key_same_q;
+  assign commit_disabled = commit_disabled_q;
+
+  // unit run enables
+  // The stagger unit takes lines of the frame set while its head drains the pipeline set, so it
+  // runs when either is enabled. The reference DMA prefetches for the frame set, and the
+  // statistics unit also runs for a window read.
+  assign linear_pipe = pipe_q.linear_force | head_linear;
+  assign triple_pipe = pipe_q.triple & ~linear_pipe;
+  assign tnr_pipe = pipe_q.enable & pipe_q.tnr_en;
+  assign tnr_frame = frame_q.enable & frame_q.tnr_en;
+
+  always_comb begin
+    run_en = '0;
+    run_en.rx = core_rst_early_n & ~stopped;
+    run_en.stagger = ~stopped & (frame_q.enable | pipe_q.enable);
+    run_en.lbuf_long = ~stopped & pipe_q.enable;
+    run_en.lbuf_short = ~stopped & pipe_q.enable & ~linear_pipe;
+    run_en.merge = ~stopped & pipe_q.enable;
+    run_en.motion = ~stopped & pipe_q.enable & ~linear_pipe;
+    run_en.tnr = ~stopped & tnr_pipe;
+    run_en.refdma = ~stopped & (tnr_pipe | tnr_frame);
+    run_en.stats = ~stopped & ((pipe_q.enable & pipe_q.stats_en) | stats_request);
+    run_en.out = ~stopped & pipe_q.enable;
+    run_en.lbuf_vshort = ~stopped & pipe_q.enable & triple_pipe;
+    run_en.stage2 = ~stopped & pipe_q.enable & triple_pipe;
+  end
+
+  // assertions
+  // Antecedents also carry the sampled reset, because disable iff sees the reset after the edge
+  // that releases it.
+  // verilog_format: off
+  a_no_commit_in_reset :
+  assert property (@(posedge clk) !apb_rst_early_n |-> !frame_load);
+
+  a_commit_clamped :
+  assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
+      core_rst_n && frame_load
+      |=> frame_q.ratio inside {[RATIO_MIN : RATIO_MAX]}
+          && frame_q.width inside {[WIDTH_MIN : WIDTH_MAX]}
+          && frame_q.width[WIDTH_ALIGN_W-1:0] == '0
+          && frame_q.height >= HEIGHT_MIN
+          && frame_q.stagger >= STAGGER_MIN
+          && MSA_ROW_W'(frame_q.stagger) < frame_q.height
+          && (!frame_q.triple || (frame_q.ratio_vs inside {[frame_q.ratio : RATIO_MAX]}
+              && frame_q.stagger_vs inside {[STAGGER_VS_MIN : STAGGER_VS_MAX]}
+              && MSA_ROW_W'(frame_q.stagger) + MSA_ROW_W'(frame_q.stagger_vs) <= DELAY_MAX
+              && MSA_ROW_W'(frame_q.stagger) + MSA_ROW_W'(frame_q.stagger_vs) < frame_q.height)));
+
+  a_commit_disabled_frame :
+  assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
+      commit_disabled |-> !frame_q.enable);
+
+  a_ref_key_held :
+  assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
+      core_rst_n && !pipe_load |=> $stable(ref_key_same));
+  // verilog_format: on
+
+endmodule
