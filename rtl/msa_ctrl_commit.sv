@@ -216,6 +216,7 @@ module msa_ctrl_commit
   // verilog_format: off
   a_no_commit_in_reset :
   assert property (@(posedge clk) !apb_rst_early_n |-> !frame_load);
+  // aresetn is synchronized to clk, so its reset never passes between two edges of clk
 
   a_commit_clamped :
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
@@ -234,6 +235,7 @@ module msa_ctrl_commit
   a_commit_disabled_frame :
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
       commit_disabled |-> !frame_q.enable);
+  // aresetn is synchronized to clk, so its reset never passes between two edges of clk
 
   a_ref_key_held :
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)

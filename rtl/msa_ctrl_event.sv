@@ -132,15 +132,18 @@ module msa_ctrl_event
   // Antecedents also carry the sampled reset, because disable iff sees the reset after the edge
   // that releases it.
   // verilog_format: off
+  // rst_n comes from a synchronizer on clk, so a reset never passes between two edges of clk
   a_event_set_wins :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n |=> (event_q & $past(event_set)) == $past(event_set));
+  // rst_n comes from a synchronizer on clk, so a reset never passes between two edges of clk
 
   a_irq_follows_status :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n |=> irq_q == $past(|(event_q & irq_enable_q)));
 
   for (genvar index = 0; index < MSA_NUM_COUNTERS; index++) begin : g_counter_check
+    // rst_n comes from a synchronizer on clk, so a reset never passes between two edges of clk
     a_counter_monotone :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         rst_n && !counter_clear[index] |=> counter_q[index] >= $past(counter_q[index]));

@@ -600,13 +600,16 @@ module msa_ctrl_regs
   // Antecedents also carry the sampled reset, because disable iff sees the reset after the edge
   // that releases it.
   // verilog_format: off
+  // presetn is synchronized to clk, so its reset never passes between two edges of clk
   a_apb_setup_to_access :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
       apb_rst_n && psel && !apb_req_i.penable |=> psel && apb_req_i.penable);
+  // presetn is synchronized to clk, so its reset never passes between two edges of clk
 
   a_apb_address_held :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
       setup |=> $stable(apb_req_i.paddr) && $stable(pwrite));
+  // presetn is synchronized to clk, so its reset never passes between two edges of clk
 
   a_apb_stable_in_access :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
@@ -615,6 +618,7 @@ module msa_ctrl_regs
 
   a_response_in_access :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1) pready_q |-> access);
+  // presetn is synchronized to clk, so its reset never passes between two edges of clk
 
   a_response_one_clock :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1) pready_q |=> !pready_q);
@@ -634,11 +638,13 @@ module msa_ctrl_regs
   a_stats_req_in_access :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
       stats_req.valid |-> window_read && !pready_q && !status.blanking && !core_down);
+  // both resets are synchronized to clk, so neither passes between two edges of clk
 
   a_stats_req_held :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
       apb_rst_n && stats_req.valid && !stats_rsp.ready
       |=> stats_req.valid || window_abort || stopped || !apb_rst_early_n);
+  // both resets are synchronized to clk, so neither passes between two edges of clk
 
   a_inject_held :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
