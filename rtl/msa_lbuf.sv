@@ -410,14 +410,29 @@ module msa_lbuf
   a_win_known :
   assert property (@(posedge clk) disable iff (!rst_n) win_valid |-> !$isunknown(win));
 
+  // The acknowledge checks start from registered antecedents, which the reset clears, because
+  // the gated clock can stop across a reset, and a simulator that samples disable iff only at
+  // the clock would keep an attempt from before the reset.
+  logic ack_seen_q;
+  logic ack_vs_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_seen_q    <= 1'b0;
+      ack_vs_seen_q <= 1'b0;
+    end else begin
+      ack_seen_q    <= inject_ack_single || inject_ack_double;
+      ack_vs_seen_q <= inject_ack_vs_single || inject_ack_vs_double;
+    end
+  end
+
   a_inject_acks_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-    inject_ack_single || inject_ack_double |=> !inject_ack_single && !inject_ack_double);
+    ack_seen_q |-> !inject_ack_single && !inject_ack_double);
 
   a_inject_vs_acks_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-    inject_ack_vs_single || inject_ack_vs_double |=>
-    !inject_ack_vs_single && !inject_ack_vs_double);
+    ack_vs_seen_q |-> !inject_ack_vs_single && !inject_ack_vs_double);
 
   a_short_taps_clear_in_linear :
   assert property (@(posedge clk) disable iff (!rst_n)
