@@ -332,8 +332,24 @@ module msa_refdma
   assert property (@(posedge clk) disable iff (!rst_n) frame_on_q |-> head_col <= width_last_q)
   else $error("%m: head column %0d beyond the row", head_col);
 
+  // The two checks over two clocks start from registered antecedents, which the reset clears,
+  // because the gated clock can stop across a reset, and a simulator that samples disable iff
+  // only at the clock would keep an attempt from before the reset.
+  logic filter_off_q;
+  logic done_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filter_off_q <= 1'b0;
+      done_seen_q  <= 1'b0;
+    end else begin
+      filter_off_q <= !filter_q && !frame_start;
+      done_seen_q  <= frame_done;
+    end
+  end
+
   a_filter_stays_off :
-  assert property (@(posedge clk) disable iff (!rst_n) !filter_q && !frame_start |=> !filter_q)
+  assert property (@(posedge clk) disable iff (!rst_n) filter_off_q |-> !filter_q)
   else $error("%m: filtering resumed inside a frame");
 
   a_rready_bad :
@@ -363,7 +379,7 @@ module msa_refdma
   else $error("%m: unknown frame or pixel control");
 
   a_pulses :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_done |=> !frame_done)
+  assert property (@(posedge clk) disable iff (!rst_n) done_seen_q |-> !frame_done)
   else $error("%m: frame_done longer than a clock");
 `endif
 

@@ -475,11 +475,25 @@ module msa_refdma_rd
     if (rd_grant) ent_len_q[rd_id] <= rd_row_end_q ? last_len : 4'hF;
   end
 
+  // The hold check starts from a registered antecedent, which the reset clears, because the
+  // gated clock can stop across a reset, and a simulator that samples disable iff only at the
+  // clock would keep an attempt from before the reset.
+  logic        ar_stalled_q;
+  msa_axi_ax_t ar_stalled_request_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_stalled_q         <= 1'b0;
+      ar_stalled_request_q <= '0;
+    end else begin
+      ar_stalled_q         <= ar_valid_q && !ar_ready;
+      ar_stalled_request_q <= ar_q;
+    end
+  end
+
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ar_valid_q && !ar_ready |=> ar_valid_q && $stable(
-      ar_q
-  ))
+      ar_stalled_q |-> ar_valid_q && ar_q == ar_stalled_request_q)
   else $error("%m: AR changed before it was accepted");
 
   a_ar_4k :

@@ -79,6 +79,7 @@ module msa_refdma_valid
   assert property (@(posedge clk) disable iff (!rst_n) frame_start && filters_now |-> valid_next)
   else $error("%m: frame filters without a valid reference");
 
+  // clk is the ungated aclk, which runs through a core reset, so disable iff sees every reset
   a_spoil_clears :
   assert property (@(posedge clk) disable iff (!rst_n) spoil |=> !valid_q)
   else $error("%m: reference still valid after a clearing event");

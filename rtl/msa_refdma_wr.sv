@@ -350,18 +350,36 @@ module msa_refdma_wr
       wr_grant |-> (wa_row_end_q ? last_len : 4'hF) == burst_len_q[aw_burst_q])
   else $error("%m: write burst length differs from the buffered words");
 
+  // The hold checks start from registered antecedents, which the reset clears, because the gated
+  // clock can stop across a reset, and a simulator that samples disable iff only at the clock
+  // would keep an attempt from before the reset.
+  logic        aw_stalled_q;
+  logic        w_stalled_q;
+  msa_axi_ax_t aw_stalled_request_q;
+  msa_axi_w_t  w_stalled_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_stalled_q         <= 1'b0;
+      w_stalled_q          <= 1'b0;
+      aw_stalled_request_q <= '0;
+      w_stalled_beat_q     <= '0;
+    end else begin
+      aw_stalled_q         <= aw_valid_q && !aw_ready;
+      w_stalled_q          <= w_valid_q && !w_ready;
+      aw_stalled_request_q <= aw_q;
+      w_stalled_beat_q     <= w_q;
+    end
+  end
+
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      aw_valid_q && !aw_ready |=> aw_valid_q && $stable(
-      aw_q
-  ))
+      aw_stalled_q |-> aw_valid_q && aw_q == aw_stalled_request_q)
   else $error("%m: AW changed before it was accepted");
 
   a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      w_valid_q && !w_ready |=> w_valid_q && $stable(
-      w_q
-  ))
+      w_stalled_q |-> w_valid_q && w_q == w_stalled_beat_q)
   else $error("%m: W changed before it was accepted");
 
   a_aw_4k :
