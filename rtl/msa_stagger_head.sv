@@ -553,12 +553,6 @@ module msa_stagger_head
   assert property (@(posedge clk) disable iff (!rst_n)
       !(buf_push[LONG] && buf_count_q[LONG] == buf_cnt_t'(BUF_WORDS) && !pop_word[LONG]));
 
-  a_read_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid && !rd_ready && !flush |=> rd_valid && $stable(
-      rd_addr
-  ));
-
   a_rows_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> rows_q < height_q);
 
@@ -582,10 +576,6 @@ module msa_stagger_head
   assert property (@(posedge clk) disable iff (!rst_n)
       take_filter |-> take && !go_fill && back_ref_ready);
 
-  a_end_waits_for_back_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == HEAD_END && !back_drained |=> state_q == HEAD_END);
-
   a_fill_never_filtered :
   assert property (@(posedge clk) disable iff (!rst_n)
       issue_valid && (issue.fill || issue.row < msa_row_idx_t'(2) || issue.col < msa_col_idx_t'(2))
@@ -593,6 +583,32 @@ module msa_stagger_head
 
 
 `ifndef SYNTHESIS
+  // The checks over two clocks start from registered antecedents, which the reset clears,
+  // because the gated clock can stop across a reset, and a simulator that samples disable iff
+  // only at the clock would keep an attempt from before the reset.
+  logic              read_stalled_q;
+  logic              end_waiting_q;
+  logic [ADDR_W-1:0] read_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_stalled_q <= 1'b0;
+      end_waiting_q  <= 1'b0;
+      read_addr_q    <= '0;
+    end else begin
+      read_stalled_q <= rd_valid && !rd_ready && !flush;
+      end_waiting_q  <= state_q == HEAD_END && !back_drained;
+      read_addr_q    <= rd_addr;
+    end
+  end
+
+  a_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_stalled_q |-> rd_valid && rd_addr == read_addr_q);
+
+  a_end_waits_for_back_end :
+  assert property (@(posedge clk) disable iff (!rst_n) end_waiting_q |-> state_q == HEAD_END);
+
   // row in flight
   logic              row_open_q;
   logic [SLOT_W-1:0] open_long_q;

@@ -293,11 +293,20 @@ module msa_stagger_order
   assert property (@(posedge clk) disable iff (!rst_n)
       {reached_q, linear_ok_q, dual_ok_q} == order_now && expect_q == expect_held);
 
-  a_gap_fires_once :
-  assert property (@(posedge clk) disable iff (!rst_n) gap_err |=> !gap_err);
-
-
 `ifndef SYNTHESIS
+  // The watchdog check starts from a registered antecedent, which the reset clears, because the
+  // gated clock can stop across a reset, and a simulator that samples disable iff only at the
+  // clock would keep an attempt from before the reset.
+  logic gap_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gap_seen_q <= 1'b0;
+    else gap_seen_q <= gap_err;
+  end
+
+  a_gap_fires_once :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_seen_q |-> !gap_err);
+
   // legal line sequence
   // The reference walks the line times of the order. Each line time has a very-short, a short and
   // a long slot, sent in that order, and a slot holds a line only when its row is in the frame.

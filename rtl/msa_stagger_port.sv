@@ -186,8 +186,30 @@ module msa_stagger_port
   };
 
   // assertions
+  // The checks over two clocks start from registered antecedents, which the reset clears,
+  // because the gated clock can stop across a reset, and a simulator that samples disable iff
+  // only at the clock would keep an attempt from before the reset.
+  logic              write_seen_q;
+  logic              read_stalled_q;
+  logic [ADDR_W-1:0] held_addr_q;
+  msa_exposure_e     held_exposure_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_seen_q    <= 1'b0;
+      read_stalled_q  <= 1'b0;
+      held_addr_q     <= '0;
+      held_exposure_q <= msa_exposure_e'('0);
+    end else begin
+      write_seen_q    <= wr_valid;
+      read_stalled_q  <= rd_valid && !rd_ready;
+      held_addr_q     <= rd_addr;
+      held_exposure_q <= rd_exposure;
+    end
+  end
+
   a_write_rate :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |=> !wr_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) write_seen_q |-> !wr_valid);
 
   a_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(grant_write && grant_read));
@@ -197,11 +219,7 @@ module msa_stagger_port
 
   a_read_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid && !rd_ready |=> rd_valid && $stable(
-      rd_addr
-  ) && $stable(
-      rd_exposure
-  ));
+      read_stalled_q |-> rd_valid && rd_addr == held_addr_q && rd_exposure == held_exposure_q);
 
   a_inject_one_word :
   assert property (@(posedge clk) disable iff (!rst_n) !(inject_ack_single && inject_ack_double));
