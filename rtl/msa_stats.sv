@@ -529,9 +529,30 @@ module msa_stats
     counted && !first_col |-> sat.meta.col == last_col_q + 1'b1)
   else $error("msa_stats: pixels out of raster order");
 
+  // The latency and response checks start from registered antecedents, which the reset clears,
+  // because the gated clock can stop across a reset, and a simulator that samples disable iff
+  // only at the clock would keep an attempt from before the reset. The quiet count saturates
+  // at LATENCY clocks without a counted pixel.
+  localparam int unsigned QUIET_W = $clog2(LATENCY + 1);
+
+  logic [QUIET_W-1:0] quiet_count_q;
+  logic               answered_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_count_q <= '0;
+      answered_q    <= 1'b0;
+    end else begin
+      if (counted) quiet_count_q <= '0;
+      else if (quiet_count_q != QUIET_W'(LATENCY)) quiet_count_q <= quiet_count_q + 1'b1;
+      answered_q <= stats_req.valid && stats_rsp.ready;
+    end
+  end
+
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !counted [* LATENCY] |=> !(a_valid || b_valid || (|array_pending) || (|vshort_pending)))
+    quiet_count_q == QUIET_W'(LATENCY) |->
+    !(a_valid || b_valid || (|array_pending) || (|vshort_pending)))
   else $error("msa_stats: update still in flight after LATENCY clocks");
 
   logic pending_finished;
@@ -554,7 +575,7 @@ module msa_stats
 
   a_response_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stats_req.valid && stats_rsp.ready |=> !window_done_q)
+    answered_q |-> !window_done_q)
   else $error("msa_stats: two responses to one read");
 
   a_known_inputs :
