@@ -51,6 +51,10 @@ module msa_ctrl
     value.clip_hi     = 16'hF000;
     value.clip_gain   = 16'd1;
     value.clip_shift  = 5'd4;
+    value.clip2_lo    = 16'hE000;
+    value.clip2_hi    = 16'hF000;
+    value.clip2_gain  = 16'd1;
+    value.clip2_shift = 5'd4;
     value.lean_level  = 16'h8000;
     value.k_min       = MSA_WEIGHT_W'(64);
     value.k_max       = MSA_WEIGHT_W'(256);

@@ -51,6 +51,7 @@ module msa_ctrl_commit
   logic                   commit_disabled_q;
   logic                   linear_pipe;
   logic                   triple_pipe;
+  logic                   split_pipe;
   logic                   tnr_pipe;
   logic                   tnr_frame;
 
@@ -62,6 +63,7 @@ module msa_ctrl_commit
     logic [MSA_ROW_W-1:0] stagger_vs_limit;
     logic [3:0] stagger_vs_range;
     logic triple_commit;
+    logic split_commit;
     logic no_triple_fit;
     logic ratio_vs_clamp;
     logic stagger_vs_clamp;
@@ -116,8 +118,20 @@ module msa_ctrl_commit
       clamped.stagger_vs = pending.stagger_vs;
     end
 
+    // split frames
+    // A split frame has no stagger, so STAGGER and STAGGER_VS pass through unclamped and the
+    // triple order limit does not apply.
+    split_commit  = pending.split & ~pending.linear_force;
+    clamped.split = split_commit;
+    if (split_commit) begin
+      clamped.stagger    = pending.stagger;
+      clamped.stagger_vs = pending.stagger_vs;
+      clamped.triple     = triple_commit;
+    end
+
     ratio_vs_clamp = triple_commit & (clamped.ratio_vs != pending.ratio_vs);
-    stagger_vs_clamp = triple_commit & (no_triple_fit | (clamped.stagger_vs != pending.stagger_vs));
+    stagger_vs_clamp = triple_commit & ~split_commit &
+        (no_triple_fit | (clamped.stagger_vs != pending.stagger_vs));
 
     clamp_count = CLAMP_W'(clamped.ratio != pending.ratio) +
         CLAMP_W'(clamped.width != pending.width) +
@@ -191,6 +205,7 @@ module msa_ctrl_commit
   // statistics unit also runs for a window read.
   assign linear_pipe = pipe_q.linear_force | head_linear;
   assign triple_pipe = pipe_q.triple & ~linear_pipe;
+  assign split_pipe = pipe_q.split & ~linear_pipe;
   assign tnr_pipe = pipe_q.enable & pipe_q.tnr_en;
   assign tnr_frame = frame_q.enable & frame_q.tnr_en;
 
@@ -201,7 +216,8 @@ module msa_ctrl_commit
     run_en.lbuf_long = ~stopped & pipe_q.enable;
     run_en.lbuf_short = ~stopped & pipe_q.enable & ~linear_pipe;
     run_en.merge = ~stopped & pipe_q.enable;
-    run_en.motion = ~stopped & pipe_q.enable & ~linear_pipe;
+    run_en.motion = ~stopped & pipe_q.enable & ~linear_pipe & ~split_pipe;
+    run_en.motion2 = ~stopped & pipe_q.enable & triple_pipe & ~split_pipe;
     run_en.tnr = ~stopped & tnr_pipe;
     run_en.refdma = ~stopped & (tnr_pipe | tnr_frame);
     run_en.stats = ~stopped & ((pipe_q.enable & pipe_q.stats_en) | stats_request);
@@ -225,12 +241,32 @@ module msa_ctrl_commit
           && frame_q.width inside {[WIDTH_MIN : WIDTH_MAX]}
           && frame_q.width[WIDTH_ALIGN_W-1:0] == '0
           && frame_q.height >= HEIGHT_MIN
-          && frame_q.stagger >= STAGGER_MIN
-          && MSA_ROW_W'(frame_q.stagger) < frame_q.height
-          && (!frame_q.triple || (frame_q.ratio_vs inside {[frame_q.ratio : RATIO_MAX]}
-              && frame_q.stagger_vs inside {[STAGGER_VS_MIN : STAGGER_VS_MAX]}
+          && (frame_q.split || (frame_q.stagger >= STAGGER_MIN
+              && MSA_ROW_W'(frame_q.stagger) < frame_q.height))
+          && (!frame_q.triple || frame_q.ratio_vs inside {[frame_q.ratio : RATIO_MAX]})
+          && (!frame_q.triple || frame_q.split
+              || (frame_q.stagger_vs inside {[STAGGER_VS_MIN : STAGGER_VS_MAX]}
               && MSA_ROW_W'(frame_q.stagger) + MSA_ROW_W'(frame_q.stagger_vs) <= DELAY_MAX
               && MSA_ROW_W'(frame_q.stagger) + MSA_ROW_W'(frame_q.stagger_vs) < frame_q.height)));
+
+  a_split_stagger_unclamped :
+  assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
+      core_rst_n && frame_load && pending.split && !pending.linear_force
+      |=> frame_q.split && frame_q.stagger == $past(pending.stagger)
+          && frame_q.stagger_vs == $past(pending.stagger_vs)
+          && frame_q.triple == $past(pending.triple));
+
+  a_split_never_linear :
+  assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
+      frame_q.split |-> !frame_q.linear_force);
+
+  a_split_motion_stopped :
+  assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
+      split_pipe |-> !run_en.motion && !run_en.motion2);
+
+  a_split_dual_stage2_stopped :
+  assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
+      split_pipe && !pipe_q.triple |-> !run_en.stage2 && !run_en.lbuf_vshort && !run_en.motion2);
 
   a_commit_disabled_frame :
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)

@@ -53,6 +53,7 @@ module msa_ctrl_regs
   localparam int unsigned CTRL_MOTION = 4;
   localparam int unsigned CTRL_TRIPLE = 5;
   localparam int unsigned CTRL_LFM = 6;
+  localparam int unsigned CTRL_SPLIT = 7;
   localparam int unsigned SHADOW_HOLD = 0;
   localparam int unsigned STATUS_INPUT_ACTIVE = 0;
   localparam int unsigned STATUS_HEAD_ACTIVE = 1;
@@ -61,7 +62,8 @@ module msa_ctrl_regs
   localparam int unsigned STATUS_REF_VALID = 4;
   localparam int unsigned STATUS_LINEAR = 5;
   localparam int unsigned STATUS_TRIPLE = 6;
-  localparam int unsigned STATUS_W = 7;
+  localparam int unsigned STATUS_SPLIT = 7;
+  localparam int unsigned STATUS_W = 8;
   localparam int unsigned INJECT_STG_SINGLE = 0;
   localparam int unsigned INJECT_STG_DOUBLE = 1;
   localparam int unsigned INJECT_LBUF_SINGLE = 2;
@@ -254,6 +256,7 @@ module msa_ctrl_regs
           reg_data[CTRL_MOTION]   = pending_q.motion_en;
           reg_data[CTRL_TRIPLE]   = pending_q.triple;
           reg_data[CTRL_LFM]      = pending_q.lfm;
+          reg_data[CTRL_SPLIT]    = pending_q.split;
         end
         MSA_REG_SHADOW: reg_data[SHADOW_HOLD] = shadow_hold_q;
         MSA_REG_STATUS: reg_data[STATUS_W-1:0] = status_bits;
@@ -314,6 +317,16 @@ module msa_ctrl_regs
         MSA_REG_RATIO_VS: reg_data[15:0] = pending_q.ratio_vs;
         MSA_REG_LEAN_LEVEL2: reg_data[23:0] = pending_q.lean_level2;
         MSA_REG_LFM: reg_data[MSA_CONF_W-1:0] = pending_q.lfm_min;
+        MSA_REG_CLIP2_LO: reg_data[MSA_LIN_W-1:0] = pending_q.clip2_lo;
+        MSA_REG_CLIP2_HI: reg_data[MSA_LIN_W-1:0] = pending_q.clip2_hi;
+        MSA_REG_CLIP2_GAIN: begin
+          reg_data[15:0]              = pending_q.clip2_gain;
+          reg_data[GAIN_SHIFT_LSB+:5] = pending_q.clip2_shift;
+        end
+        MSA_REG_BLACK_S01: reg_data = {pending_q.black_s[1], pending_q.black_s[0]};
+        MSA_REG_BLACK_S23: reg_data = {pending_q.black_s[3], pending_q.black_s[2]};
+        MSA_REG_BLACK_VS01: reg_data = {pending_q.black_vs[1], pending_q.black_vs[0]};
+        MSA_REG_BLACK_VS23: reg_data = {pending_q.black_vs[3], pending_q.black_vs[2]};
         default: reg_hit = 1'b0;
       endcase
     end
@@ -447,6 +460,7 @@ module msa_ctrl_regs
             pending_q.motion_en    <= write_value[CTRL_MOTION];
             pending_q.triple       <= write_value[CTRL_TRIPLE];
             pending_q.lfm          <= write_value[CTRL_LFM];
+            pending_q.split        <= write_value[CTRL_SPLIT];
           end
           MSA_REG_WIDTH: pending_q.width <= write_value[MSA_COL_W-1:0];
           MSA_REG_HEIGHT: pending_q.height <= write_value[MSA_ROW_W-1:0];
@@ -507,6 +521,28 @@ module msa_ctrl_regs
           MSA_REG_RATIO_VS: pending_q.ratio_vs <= write_value[15:0];
           MSA_REG_LEAN_LEVEL2: pending_q.lean_level2 <= write_value[23:0];
           MSA_REG_LFM: pending_q.lfm_min <= write_value[MSA_CONF_W-1:0];
+          MSA_REG_CLIP2_LO: pending_q.clip2_lo <= write_value[MSA_LIN_W-1:0];
+          MSA_REG_CLIP2_HI: pending_q.clip2_hi <= write_value[MSA_LIN_W-1:0];
+          MSA_REG_CLIP2_GAIN: begin
+            pending_q.clip2_gain  <= write_value[15:0];
+            pending_q.clip2_shift <= write_value[GAIN_SHIFT_LSB+:5];
+          end
+          MSA_REG_BLACK_S01: begin
+            pending_q.black_s[0] <= write_value[MSA_LIN_W-1:0];
+            pending_q.black_s[1] <= write_value[HIGH_HALF_LSB+:MSA_LIN_W];
+          end
+          MSA_REG_BLACK_S23: begin
+            pending_q.black_s[2] <= write_value[MSA_LIN_W-1:0];
+            pending_q.black_s[3] <= write_value[HIGH_HALF_LSB+:MSA_LIN_W];
+          end
+          MSA_REG_BLACK_VS01: begin
+            pending_q.black_vs[0] <= write_value[MSA_LIN_W-1:0];
+            pending_q.black_vs[1] <= write_value[HIGH_HALF_LSB+:MSA_LIN_W];
+          end
+          MSA_REG_BLACK_VS23: begin
+            pending_q.black_vs[2] <= write_value[MSA_LIN_W-1:0];
+            pending_q.black_vs[3] <= write_value[HIGH_HALF_LSB+:MSA_LIN_W];
+          end
           default: ;
         endcase
       end
@@ -591,6 +627,7 @@ module msa_ctrl_regs
     status_bits[STATUS_REF_VALID]    = status.ref_valid;
     status_bits[STATUS_LINEAR]       = status.linear;
     status_bits[STATUS_TRIPLE]       = status.triple;
+    status_bits[STATUS_SPLIT]        = status.split;
   end
 
   assign pending     = pending_q;
@@ -649,6 +686,14 @@ module msa_ctrl_regs
   a_inject_held :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
       apb_rst_n && inject_done == '0 |=> (inject_q & $past(inject_q)) == $past(inject_q));
+
+  a_status_split_in_head :
+  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
+      status_bits[STATUS_SPLIT] |-> status_bits[STATUS_HEAD_ACTIVE] && !status_bits[STATUS_LINEAR]);
+
+  a_ctrl_split_read_back :
+  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
+      apb_rst_n && write_fire && addr == MSA_REG_CTRL |=> pending_q.split == $past(write_value[CTRL_SPLIT]));
   // verilog_format: on
 
 endmodule
