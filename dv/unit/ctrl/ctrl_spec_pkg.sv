@@ -60,7 +60,7 @@ package ctrl_spec_pkg;
     if (addr >= 13'h300 && addr <= 13'h338) return '{KIND_COUNTER, 32'h0, 32'h0};
     case (addr)
       13'h000: info = '{KIND_ID, 32'h0, 32'h0};
-      13'h004: info = '{KIND_PENDING, 32'h0000_007F, 32'h0};
+      13'h004: info = '{KIND_PENDING, 32'h0000_00FF, 32'h0};
       13'h008: info = '{KIND_SHADOW, 32'h0000_0001, 32'h0};
       13'h00C: info = '{KIND_STATUS, 32'h0, 32'h0};
       13'h010: info = '{KIND_EVENT, EVENT_MASK, 32'h0};
@@ -89,10 +89,17 @@ package ctrl_spec_pkg;
       13'h098: info = '{KIND_PENDING, 32'h0000_0F0F, 32'h0000_0808};
       13'h0A0: info = '{KIND_PENDING, 32'h0FFF_0FFF, 32'h010E_01E0};
       13'h0B0: info = '{KIND_PENDING, 32'h001F_1F1F, 32'h0001_0101};
+      13'h0B4: info = '{KIND_PENDING, 32'h0000_FFFF, 32'h0000_E000};
+      13'h0B8: info = '{KIND_PENDING, 32'h0000_FFFF, 32'h0000_F000};
+      13'h0BC: info = '{KIND_PENDING, 32'h001F_FFFF, 32'h0004_0001};
       13'h0C0: info = '{KIND_PENDING, 32'h0000_000F, 32'd8};
       13'h0C4: info = '{KIND_PENDING, 32'h0000_FFFF, 32'h0000_8000};
       13'h0C8: info = '{KIND_PENDING, 32'h00FF_FFFF, 32'h0080_0000};
       13'h0CC: info = '{KIND_PENDING, 32'h0000_003F, 32'd16};
+      13'h0F0: info = '{KIND_PENDING, 32'hFFFF_FFFF, 32'h0};
+      13'h0F4: info = '{KIND_PENDING, 32'hFFFF_FFFF, 32'h0};
+      13'h0F8: info = '{KIND_PENDING, 32'hFFFF_FFFF, 32'h0};
+      13'h0FC: info = '{KIND_PENDING, 32'hFFFF_FFFF, 32'h0};
       default: info = '{KIND_UNMAPPED, 32'h0, 32'h0};
     endcase
     return info;
@@ -109,6 +116,17 @@ package ctrl_spec_pkg;
     c.motion_en      = image['h004/4][4];
     c.triple         = image['h004/4][5];
     c.lfm            = image['h004/4][6];
+    c.split          = image['h004/4][7];
+    c.clip2_lo       = image['h0B4/4][15:0];
+    c.clip2_hi       = image['h0B8/4][15:0];
+    c.clip2_gain     = image['h0BC/4][15:0];
+    c.clip2_shift    = image['h0BC/4][20:16];
+    for (int ch = 0; ch < 4; ch += 2) begin
+      c.black_s[ch]    = image['h0F0/4+ch/2][15:0];
+      c.black_s[ch+1]  = image['h0F0/4+ch/2][31:16];
+      c.black_vs[ch]   = image['h0F8/4+ch/2][15:0];
+      c.black_vs[ch+1] = image['h0F8/4+ch/2][31:16];
+    end
     c.stagger_vs     = image['h0C0/4][3:0];
     c.ratio_vs       = image['h0C4/4][15:0];
     c.lean_level2    = image['h0C8/4][23:0];
@@ -192,6 +210,17 @@ package ctrl_spec_pkg;
     if (height > 4094) height = 4094;
     c.height = 12'(height);
     if (c.height != raw.height) clamps++;
+    // a split commit uses neither STAGGER nor STAGGER_VS and clamps neither
+    c.split = raw.split && !raw.linear_force;
+    c.triple = raw.triple && !raw.linear_force;
+    if (c.split) begin
+      if (c.triple) begin
+        if (raw.ratio_vs < c.ratio) c.ratio_vs = c.ratio;
+        if (raw.ratio_vs > 16'h8000) c.ratio_vs = 16'h8000;
+        if (c.ratio_vs != raw.ratio_vs) clamps++;
+      end
+      return c;
+    end
     stagger = raw.stagger;
     if (stagger < 1) stagger = 1;
     if (stagger > 32) stagger = 32;
@@ -200,7 +229,6 @@ package ctrl_spec_pkg;
     if (c.stagger != raw.stagger) clamps++;
     // a triple commit: RATIO_VS from the clamped RATIO to 0x8000, STAGGER_VS from 1 to 8 and
     // then to min(32, HEIGHT - 1) - STAGGER, and a dual frame when that limit is below 1
-    c.triple = raw.triple && !raw.linear_force;
     if (c.triple) begin
       int unsigned stagger_vs;
       int unsigned limit;

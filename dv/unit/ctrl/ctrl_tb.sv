@@ -355,7 +355,8 @@ module tb;
 
   function automatic bit [31:0] status_word();
     return {
-      25'h0,
+      24'h0,
+      status.split,
       status.triple,
       status.linear,
       status.ref_valid,
@@ -437,6 +438,7 @@ module tb;
     msa_inject_t         inject_expected;
     msa_unit_en_t        run_expected;
     bit                  linear;
+    bit                  split;
 
     // checking starts one edge after both resets have been seen asserted
     if (model_armed) begin
@@ -488,7 +490,9 @@ module tb;
       run_expected.lbuf_long = !stopped && cfg_pipe.enable;
       run_expected.lbuf_short = !stopped && cfg_pipe.enable && !linear;
       run_expected.merge = !stopped && cfg_pipe.enable;
-      run_expected.motion = !stopped && cfg_pipe.enable && !linear;
+      split = cfg_pipe.split && !linear;
+      run_expected.motion = !stopped && cfg_pipe.enable && !linear && !split;
+      run_expected.motion2 = !stopped && cfg_pipe.enable && cfg_pipe.triple && !linear && !split;
       run_expected.tnr = !stopped && cfg_pipe.enable && cfg_pipe.tnr_en;
       run_expected.refdma      = !stopped && ((cfg_pipe.enable && cfg_pipe.tnr_en) ||
                                               (cfg_frame.enable && cfg_frame.tnr_en));
@@ -792,7 +796,7 @@ module tb;
     for (int bit_index = 0; bit_index < MSA_NUM_EVENTS; bit_index++) expected.push_back(bit_index);
     expected.push_back(MSA_NUM_COUNTERS);
     for (int index = 0; index < MSA_NUM_COUNTERS; index++) expected.push_back(index);
-    expected = {expected, 32'h1A00, 32'h0080, 32'h8000, 8, 3840, 3, 4094, 1, 32, 32'h7F};
+    expected = {expected, 32'h1A00, 32'h0080, 32'h8000, 8, 3840, 3, 4094, 1, 32, 32'hFF};
     expected = {expected, 32'h2, 1, 8, 32'h8000};
     expect_equal(ctrl_header_named(), expected.size(), "header constant count");
     for (int index = 0; index < expected.size() && index < ctrl_header_named(); index++) begin
@@ -868,8 +872,8 @@ module tb;
         13'h09C,
         13'h0A4,
         13'h0AC,
-        13'h0B4,
-        13'h0FC,
+        13'h0A8,
+        13'h2F8,
         13'h280,
         13'h2FC,
         13'h33C,
@@ -1293,6 +1297,260 @@ module tb;
     pulse_commit();
     pulse_pipe_load();
     hit("triple_status");
+  endtask
+
+  // split-pixel registers: reset values, read-back and byte strobes
+  task automatic test_split_registers();
+    read_expect(MSA_REG_CTRL, 32'h0, "CTRL reset");
+    read_expect(MSA_REG_CLIP2_LO, 32'h0000_E000, "CLIP2_LO reset");
+    read_expect(MSA_REG_CLIP2_HI, 32'h0000_F000, "CLIP2_HI reset");
+    read_expect(MSA_REG_CLIP2_GAIN, 32'h0004_0001, "CLIP2_GAIN reset");
+    read_expect(MSA_REG_BLACK_S01, 32'h0, "BLACK_S01 reset");
+    read_expect(MSA_REG_BLACK_S23, 32'h0, "BLACK_S23 reset");
+    read_expect(MSA_REG_BLACK_VS01, 32'h0, "BLACK_VS01 reset");
+    read_expect(MSA_REG_BLACK_VS23, 32'h0, "BLACK_VS23 reset");
+    expect_equal(cfg_frame.clip2_lo, 16'hE000, "frame set CLIP2_LO after reset");
+    expect_equal(cfg_frame.clip2_hi, 16'hF000, "frame set CLIP2_HI after reset");
+    expect_equal(cfg_frame.clip2_gain, 1, "frame set CLIP2_GAIN after reset");
+    expect_equal(cfg_frame.clip2_shift, 4, "frame set CLIP2 SHIFT after reset");
+    expect_equal(cfg_pipe.clip2_shift, 4, "pipeline set CLIP2 SHIFT after reset");
+    expect_equal(cfg_frame.split, 0, "frame set SPLIT after reset");
+    hit("split_reset_values");
+
+    apb_write(MSA_REG_CTRL, 32'hFFFF_FFFF);
+    read_expect(MSA_REG_CTRL, 32'h0000_00FF, "CTRL with SPLIT");
+    expect_equal(cfg_pending.split, 1, "pending SPLIT");
+    apb_write(MSA_REG_CTRL, 32'h0000_007F);
+    read_expect(MSA_REG_CTRL, 32'h0000_007F, "CTRL without SPLIT");
+    apb_write(MSA_REG_CLIP2_LO, 32'hFFFF_1234);
+    read_expect(MSA_REG_CLIP2_LO, 32'h0000_1234, "CLIP2_LO read-back");
+    apb_write(MSA_REG_CLIP2_HI, 32'hFFFF_ABCD);
+    read_expect(MSA_REG_CLIP2_HI, 32'h0000_ABCD, "CLIP2_HI read-back");
+    apb_write(MSA_REG_CLIP2_GAIN, 32'hFFFF_FFFF);
+    read_expect(MSA_REG_CLIP2_GAIN, 32'h001F_FFFF, "CLIP2_GAIN read-back");
+    expect_equal(cfg_pending.clip2_shift, 31, "pending CLIP2 SHIFT");
+    apb_write(MSA_REG_BLACK_S01, 32'h1111_2222);
+    apb_write(MSA_REG_BLACK_S23, 32'h3333_4444);
+    apb_write(MSA_REG_BLACK_VS01, 32'h5555_6666);
+    apb_write(MSA_REG_BLACK_VS23, 32'h7777_8888);
+    read_expect(MSA_REG_BLACK_S01, 32'h1111_2222, "BLACK_S01 read-back");
+    read_expect(MSA_REG_BLACK_S23, 32'h3333_4444, "BLACK_S23 read-back");
+    read_expect(MSA_REG_BLACK_VS01, 32'h5555_6666, "BLACK_VS01 read-back");
+    read_expect(MSA_REG_BLACK_VS23, 32'h7777_8888, "BLACK_VS23 read-back");
+    expect_equal(cfg_pending.black_s[1], 16'h1111, "pending BLACK_S channel 1");
+    expect_equal(cfg_pending.black_s[2], 16'h4444, "pending BLACK_S channel 2");
+    expect_equal(cfg_pending.black_vs[0], 16'h6666, "pending BLACK_VS channel 0");
+    expect_equal(cfg_pending.black_vs[3], 16'h7777, "pending BLACK_VS channel 3");
+    hit("split_read_back");
+
+    // byte strobes
+    for (int lane = 0; lane < 4; lane++) begin
+      apb_write(MSA_REG_BLACK_VS23, 32'h0, 4'hF);
+      apb_write(MSA_REG_BLACK_VS23, 32'h9E71_A5C3, 4'(1 << lane));
+      read_expect(MSA_REG_BLACK_VS23, 32'h9E71_A5C3 & strobe_mask(4'(1 << lane)),
+                  "BLACK_VS23 byte lane");
+      apb_write(MSA_REG_BLACK_S01, 32'h0, 4'hF);
+      apb_write(MSA_REG_BLACK_S01, 32'h1357_9BDF, 4'(1 << lane));
+      read_expect(MSA_REG_BLACK_S01, 32'h1357_9BDF & strobe_mask(4'(1 << lane)),
+                  "BLACK_S01 byte lane");
+    end
+    apb_write(MSA_REG_CLIP2_GAIN, 32'h0004_0001, 4'hF);
+    apb_write(MSA_REG_CLIP2_GAIN, 32'h0010_FFFF, 4'b0100);
+    read_expect(MSA_REG_CLIP2_GAIN, 32'h0010_0001, "CLIP2_GAIN SHIFT byte alone");
+    apb_write(MSA_REG_CLIP2_LO, 32'h0000_ABCD, 4'b0010);
+    read_expect(MSA_REG_CLIP2_LO, 32'h0000_AB34, "CLIP2_LO high byte alone");
+    apb_write(MSA_REG_CTRL, 32'h0000_0080, 4'b0010);
+    read_expect(MSA_REG_CTRL, 32'h0000_007F, "SPLIT not written without its byte");
+    apb_write(MSA_REG_CTRL, 32'h0000_0080, 4'b0001);
+    read_expect(MSA_REG_CTRL, 32'h0000_0080, "SPLIT written with its byte");
+    apb_write(MSA_REG_CLIP2_HI, 32'h0, 4'h0);
+    read_expect(MSA_REG_CLIP2_HI, 32'h0000_ABCD, "CLIP2_HI without strobes");
+    hit("split_byte_strobes");
+
+    // back to the reset values
+    apb_write(MSA_REG_CTRL, 32'h0);
+    apb_write(MSA_REG_CLIP2_LO, 32'hE000);
+    apb_write(MSA_REG_CLIP2_HI, 32'hF000);
+    apb_write(MSA_REG_CLIP2_GAIN, 32'h0004_0001);
+    apb_write(MSA_REG_BLACK_S01, 32'h0);
+    apb_write(MSA_REG_BLACK_S23, 32'h0);
+    apb_write(MSA_REG_BLACK_VS01, 32'h0);
+    apb_write(MSA_REG_BLACK_VS23, 32'h0);
+  endtask
+
+  // a split commit: expected frame-set SPLIT, TRIPLE, STAGGER, STAGGER_VS, RATIO_VS and clamps
+  task automatic split_expect(input logic [31:0] ctrl, input int height, input int stagger,
+                              input int stagger_vs, input logic [15:0] ratio,
+                              input logic [15:0] ratio_vs, input bit split_expected,
+                              input bit triple_expected, input int stagger_expected,
+                              input int stagger_vs_expected, input int ratio_vs_expected,
+                              input int clamps_expected, input string what);
+    logic [31:0] counter_before;
+    logic [31:0] data;
+    logic        error;
+    apb_write(MSA_REG_CTRL, ctrl);
+    apb_write(MSA_REG_HEIGHT, 32'(height));
+    apb_write(MSA_REG_STAGGER, 32'(stagger));
+    apb_write(MSA_REG_STAGGER_VS, 32'(stagger_vs));
+    apb_write(MSA_REG_RATIO, 32'(ratio));
+    apb_write(MSA_REG_RATIO_VS, 32'(ratio_vs));
+    apb_read(13'h300 + 13'(4 * MSA_CNT_CFG), counter_before, error);
+    apb_write(MSA_REG_EVENT, 32'h1 << MSA_EV_CFG_ERR);
+    pulse_commit();
+    idle(1);
+    expect_equal(cfg_frame.split, split_expected, {what, " SPLIT"});
+    expect_equal(cfg_frame.triple, triple_expected, {what, " TRIPLE"});
+    expect_equal(cfg_frame.stagger, stagger_expected, {what, " STAGGER"});
+    expect_equal(cfg_frame.stagger_vs, stagger_vs_expected, {what, " STAGGER_VS"});
+    expect_equal(cfg_frame.ratio_vs, ratio_vs_expected, {what, " RATIO_VS"});
+    read_expect(MSA_REG_CTRL, ctrl & 32'hFF, {what, " CTRL reads back"});
+    read_expect(MSA_REG_STAGGER, 32'(stagger) & 32'h3F, {what, " STAGGER reads back"});
+    read_expect(MSA_REG_STAGGER_VS, 32'(stagger_vs) & 32'hF, {what, " STAGGER_VS reads back"});
+    read_expect(MSA_REG_RATIO_VS, 32'(ratio_vs), {what, " RATIO_VS reads back"});
+    apb_read(MSA_REG_EVENT, data, error);
+    expect_equal(data[MSA_EV_CFG_ERR], clamps_expected > 0, {what, " CFG_ERR"});
+    read_expect(13'h300 + 13'(4 * MSA_CNT_CFG), counter_before + 32'(clamps_expected), {
+                what, " clamp counter"});
+  endtask
+
+  task automatic test_split_clamps();
+    localparam logic [31:0] SPLIT = 32'h81;
+    localparam logic [31:0] SPLIT_TRIPLE = 32'hA1;
+    localparam logic [31:0] SPLIT_LINEAR = 32'h83;
+    localparam logic [31:0] SPLIT_TRIPLE_LINEAR = 32'hA3;
+    legal_geometry();
+    // STAGGER and STAGGER_VS taken as written
+    split_expect(SPLIT, 2160, 0, 8, 'h0800, 'h8000, 1, 0, 0, 8, 'h8000, 0, "split dual STAGGER 0");
+    split_expect(SPLIT, 2160, 63, 8, 'h0800, 'h8000, 1, 0, 63, 8, 'h8000, 0,
+                 "split dual STAGGER 63");
+    split_expect(SPLIT, 2160, 32, 0, 'h0800, 'h8000, 1, 0, 32, 0, 'h8000, 0,
+                 "split dual STAGGER_VS 0");
+    split_expect(SPLIT, 2160, 32, 15, 'h0800, 'h8000, 1, 0, 32, 15, 'h8000, 0,
+                 "split dual STAGGER_VS 15");
+    split_expect(SPLIT_TRIPLE, 2160, 0, 0, 'h0800, 'h8000, 1, 1, 0, 0, 'h8000, 0,
+                 "split triple STAGGER 0 and STAGGER_VS 0");
+    split_expect(SPLIT_TRIPLE, 2160, 63, 15, 'h0800, 'h8000, 1, 1, 63, 15, 'h8000, 0,
+                 "split triple STAGGER 63 and STAGGER_VS 15");
+    split_expect(SPLIT_TRIPLE, 2160, 32, 8, 'h0800, 'h8000, 1, 1, 32, 8, 'h8000, 0,
+                 "split triple STAGGER 32 stays triple");
+    split_expect(SPLIT_TRIPLE, 3, 63, 15, 'h0800, 'h8000, 1, 1, 63, 15, 'h8000, 0,
+                 "split triple at HEIGHT 3");
+    split_expect(SPLIT_TRIPLE, 0, 0, 0, 'h0800, 'h8000, 1, 1, 0, 0, 'h8000, 1,
+                 "split triple HEIGHT 0 clamps HEIGHT alone");
+    expect_equal(cfg_frame.height, 3, "split HEIGHT clamped");
+    // RATIO_VS in split triple frames only
+    split_expect(SPLIT_TRIPLE, 2160, 32, 8, 'h0800, 'h07FF, 1, 1, 32, 8, 'h0800, 1,
+                 "split triple RATIO_VS below RATIO");
+    split_expect(SPLIT_TRIPLE, 2160, 32, 8, 'h0800, 'h0800, 1, 1, 32, 8, 'h0800, 0,
+                 "split triple RATIO_VS equal to RATIO");
+    split_expect(SPLIT_TRIPLE, 2160, 32, 8, 'h0800, 'hFFFF, 1, 1, 32, 8, 'h8000, 1,
+                 "split triple RATIO_VS 0xFFFF");
+    split_expect(SPLIT_TRIPLE, 2160, 32, 8, 'h0010, 'h0010, 1, 1, 32, 8, 'h0080, 2,
+                 "split triple RATIO_VS below the clamped RATIO");
+    expect_equal(cfg_frame.ratio, 16'h0080, "split RATIO clamped");
+    split_expect(SPLIT, 2160, 32, 8, 'h0800, 'hFFFF, 1, 0, 32, 8, 'hFFFF, 0,
+                 "split dual RATIO_VS 0xFFFF ignored");
+    split_expect(SPLIT, 2160, 32, 8, 'h0800, 'h0001, 1, 0, 32, 8, 'h0001, 0,
+                 "split dual RATIO_VS 1 ignored");
+    // every clamp a split triple frame has, in one commit
+    apb_write(MSA_REG_WIDTH, 32'd4095);
+    split_expect(SPLIT_TRIPLE, 4095, 0, 0, 'h0000, 'hFFFF, 1, 1, 0, 0, 'h8000, 4,
+                 "four clamps in a split triple frame");
+    expect_equal(cfg_frame.width, 3840, "split WIDTH clamped");
+    legal_geometry();
+    // LINEAR wins over SPLIT
+    split_expect(SPLIT_LINEAR, 2160, 63, 15, 'h0800, 'h0001, 0, 0, 32, 15, 'h0001, 1,
+                 "LINEAR with SPLIT clamps STAGGER");
+    split_expect(SPLIT_TRIPLE_LINEAR, 2160, 0, 0, 'h0800, 'hFFFF, 0, 0, 1, 0, 'hFFFF, 1,
+                 "LINEAR with SPLIT and TRIPLE clamps STAGGER");
+    // a staggered frame after a split one is clamped again
+    split_expect(32'h21, 2160, 63, 15, 'h0800, 'h8000, 0, 0, 32, 8, 'h8000, 2,
+                 "triple after split clamps and falls back");
+    // split thresholds and black levels are never clamped
+    apb_write(MSA_REG_CLIP2_LO, 32'hFFFF);
+    apb_write(MSA_REG_CLIP2_HI, 32'h0);
+    apb_write(MSA_REG_CLIP2_GAIN, 32'h001F_0000);
+    apb_write(MSA_REG_BLACK_S01, 32'hFFFF_FFFF);
+    apb_write(MSA_REG_BLACK_S23, 32'h0000_FFFF);
+    apb_write(MSA_REG_BLACK_VS01, 32'hFFFF_0000);
+    apb_write(MSA_REG_BLACK_VS23, 32'hFFFF_FFFF);
+    split_expect(SPLIT_TRIPLE, 2160, 32, 8, 'h0800, 'h8000, 1, 1, 32, 8, 'h8000, 0,
+                 "split thresholds and black levels at their extremes");
+    expect_equal(cfg_frame.clip2_lo, 16'hFFFF, "frame set CLIP2_LO");
+    expect_equal(cfg_frame.clip2_hi, 16'h0000, "frame set CLIP2_HI");
+    expect_equal(cfg_frame.clip2_gain, 16'h0000, "frame set CLIP2_GAIN");
+    expect_equal(cfg_frame.clip2_shift, 31, "frame set CLIP2 SHIFT");
+    expect_equal(cfg_frame.black_s[0], 16'hFFFF, "frame set BLACK_S channel 0");
+    expect_equal(cfg_frame.black_s[3], 16'h0000, "frame set BLACK_S channel 3");
+    expect_equal(cfg_frame.black_vs[0], 16'h0000, "frame set BLACK_VS channel 0");
+    expect_equal(cfg_frame.black_vs[1], 16'hFFFF, "frame set BLACK_VS channel 1");
+    split_expect(32'h01, 2160, 32, 8, 'h0800, 'h8000, 0, 0, 32, 8, 'h8000, 0,
+                 "split thresholds in a dual frame");
+    apb_write(MSA_REG_CLIP2_LO, 32'hE000);
+    apb_write(MSA_REG_CLIP2_HI, 32'hF000);
+    apb_write(MSA_REG_CLIP2_GAIN, 32'h0004_0001);
+    apb_write(MSA_REG_BLACK_S01, 32'h0);
+    apb_write(MSA_REG_BLACK_S23, 32'h0);
+    apb_write(MSA_REG_BLACK_VS01, 32'h0);
+    apb_write(MSA_REG_BLACK_VS23, 32'h0);
+    legal_geometry();
+    apb_write(MSA_REG_STAGGER_VS, 32'd8);
+    apb_write(MSA_REG_RATIO_VS, 32'h8000);
+    apb_write(MSA_REG_CTRL, 32'h0);
+    pulse_commit();
+    hit("split_clamps");
+  endtask
+
+  // commit and start a frame, then check the motion, stage-2 and plane enables
+  task automatic split_run_expect(input logic [31:0] ctrl, input bit motion, input bit motion2,
+                                  input bit stage2, input bit short_plane, input string what);
+    apb_write(MSA_REG_CTRL, ctrl);
+    pulse_commit();
+    pulse_pipe_load();
+    idle(1);
+    expect_equal(run_en.motion, motion, {what, " motion"});
+    expect_equal(run_en.motion2, motion2, {what, " motion2"});
+    expect_equal(run_en.stage2, stage2, {what, " stage2"});
+    expect_equal(run_en.lbuf_vshort, stage2, {what, " lbuf_vshort"});
+    expect_equal(run_en.lbuf_short, short_plane, {what, " lbuf_short"});
+    expect_equal(run_en.merge, 1, {what, " merge"});
+  endtask
+
+  task automatic test_split_status();
+    status = '0;
+    status.head_active = 1'b1;
+    status.split = 1'b1;
+    read_expect(MSA_REG_STATUS, 32'h82, "STATUS.SPLIT in split dual");
+    status.triple = 1'b1;
+    read_expect(MSA_REG_STATUS, 32'hC2, "STATUS.SPLIT in split triple");
+    status = '0;
+    read_expect(MSA_REG_STATUS, 32'h0, "STATUS.SPLIT clear");
+    hit("split_status");
+    legal_geometry();
+    apb_write(MSA_REG_STAGGER, 32'd8);
+    apb_write(MSA_REG_STAGGER_VS, 32'd8);
+    split_run_expect(32'h91, 0, 0, 0, 1, "split dual with MOTION");
+    split_run_expect(32'hB1, 0, 0, 1, 1, "split triple with MOTION");
+    split_run_expect(32'hF1, 0, 0, 1, 1, "split triple with MOTION and LFM");
+    split_run_expect(32'h31, 1, 1, 1, 1, "triple");
+    split_run_expect(32'h11, 1, 0, 0, 1, "dual");
+    split_run_expect(32'hB3, 0, 0, 0, 0, "LINEAR with SPLIT and TRIPLE");
+    apb_write(MSA_REG_CTRL, 32'hB1);
+    pulse_commit();
+    pulse_pipe_load();
+    status.linear = 1'b1;
+    status.head_active = 1'b1;
+    idle(1);
+    expect_equal(run_en.motion2, 0, "split triple in automatic linear mode motion2");
+    expect_equal(run_en.stage2, 0, "split triple in automatic linear mode stage2");
+    expect_equal(run_en.lbuf_short, 0, "split triple in automatic linear mode lbuf_short");
+    status = '0;
+    split_run_expect(32'h31, 1, 1, 1, 1, "triple after split");
+    apb_write(MSA_REG_CTRL, 32'h0);
+    legal_geometry();
+    pulse_commit();
+    pulse_pipe_load();
+    hit("split_run_enables");
   endtask
 
   task automatic test_events();
@@ -1750,7 +2008,13 @@ module tb;
           commit = $urandom_range(40, 0) == 0;
           pipe_load = $urandom_range(40, 0) == 0;
           inject_ack = $urandom_range(6, 0) == 0 ? 6'($urandom) : 6'h0;
-          if ($urandom_range(30, 0) == 0) status = msa_core_status_t'($urandom);
+          if ($urandom_range(30, 0) == 0) begin
+            status = msa_core_status_t'($urandom);
+            if (status.split) begin
+              status.head_active = 1'b1;
+              status.linear = 1'b0;
+            end
+          end
           if ($urandom_range(20, 0) == 0) stats_stall = $urandom_range(3, 0) == 0;
           if ($urandom_range(5000, 0) == 0) reset_pulse(1'b1, 1'b0, $urandom_range(8, 4));
           if ($urandom_range(5000, 0) == 0) reset_pulse(1'b0, 1'b1, $urandom_range(8, 4));
@@ -1785,6 +2049,12 @@ module tb;
     declare("clamps");
     declare("triple_clamps");
     declare("triple_status");
+    declare("split_reset_values");
+    declare("split_read_back");
+    declare("split_byte_strobes");
+    declare("split_clamps");
+    declare("split_status");
+    declare("split_run_enables");
     declare("inject_vshort");
     declare("irq_timing");
     declare("w1c_race");
@@ -1836,6 +2106,7 @@ module tb;
     test_access();
     reset_pulse(1'b1, 1'b0, 5);
     wait_released();
+    test_split_registers();
     test_errors();
     test_commit();
     test_ref_key();
@@ -1843,6 +2114,8 @@ module tb;
     test_clamps();
     test_triple_clamps();
     test_triple_status();
+    test_split_clamps();
+    test_split_status();
     test_events();
     test_counters();
     test_inject();
