@@ -97,6 +97,10 @@ package msa_model_pkg;
     cfg.ratio_vs = 16'h8000;
     cfg.lean_level2 = 24'h80_0000;
     cfg.lfm_min = 6'd16;
+    cfg.clip2_lo = 16'hE000;
+    cfg.clip2_hi = 16'hF000;
+    cfg.clip2_gain = 16'd1;
+    cfg.clip2_shift = 5'd4;
     for (int i = 0; i < MSA_PWL_SEGS; i++) begin
       cfg.dec[i].shift = 4'd4;
       cfg.enc[i].shift = 5'd12;
@@ -121,6 +125,7 @@ package msa_model_pkg;
         next.motion_en = data[4];
         next.triple = data[5];
         next.lfm = data[6];
+        next.split = data[7];
       end
       MSA_REG_WIDTH: next.width = data[11:0];
       MSA_REG_HEIGHT: next.height = data[11:0];
@@ -180,6 +185,28 @@ package msa_model_pkg;
       MSA_REG_LFM: next.lfm_min = data[5:0];
       [13'h0D0 : 13'h0DC]: if (offset[1:0] == 2'b00) next.mot2_a[offset[3:2]] = data[23:0];
       [13'h0E0 : 13'h0EC]: if (offset[1:0] == 2'b00) next.mot2_b[offset[3:2]] = data;
+      MSA_REG_CLIP2_LO: next.clip2_lo = data[15:0];
+      MSA_REG_CLIP2_HI: next.clip2_hi = data[15:0];
+      MSA_REG_CLIP2_GAIN: begin
+        next.clip2_gain = data[15:0];
+        next.clip2_shift = data[20:16];
+      end
+      MSA_REG_BLACK_S01: begin
+        next.black_s[0] = data[15:0];
+        next.black_s[1] = data[31:16];
+      end
+      MSA_REG_BLACK_S23: begin
+        next.black_s[2] = data[15:0];
+        next.black_s[3] = data[31:16];
+      end
+      MSA_REG_BLACK_VS01: begin
+        next.black_vs[0] = data[15:0];
+        next.black_vs[1] = data[31:16];
+      end
+      MSA_REG_BLACK_VS23: begin
+        next.black_vs[2] = data[15:0];
+        next.black_vs[3] = data[31:16];
+      end
       MSA_REG_PWL_NSEG: begin
         next.dec_nseg = data[4:0];
         next.enc_nseg = data[12:8];
@@ -214,6 +241,11 @@ package msa_model_pkg;
     return next;
   endfunction
 
+  // a frame committed as split: LINEAR wins over SPLIT
+  function automatic bit msa_model_is_split(input msa_cfg_t cfg);
+    return cfg.split && !cfg.linear_force;
+  endfunction
+
   // commit clamps, counting the clamped values (up to six)
   function automatic msa_cfg_t msa_model_commit_count(input msa_cfg_t pending, output int clamps);
     msa_cfg_t cfg;
@@ -242,6 +274,16 @@ package msa_model_pkg;
     if (height > int'(MSA_MAX_HEIGHT)) height = int'(MSA_MAX_HEIGHT);
     cfg.height = MSA_ROW_W'(height);
     if (cfg.height != pending.height) clamps++;
+
+    // split frames have no stagger, so STAGGER and STAGGER_VS pass unclamped
+    if (msa_model_is_split(pending)) begin
+      if (pending.triple) begin
+        if (pending.ratio_vs < cfg.ratio) cfg.ratio_vs = cfg.ratio;
+        else if (pending.ratio_vs > 16'h8000) cfg.ratio_vs = 16'h8000;
+        if (cfg.ratio_vs != pending.ratio_vs) clamps++;
+      end
+      return cfg;
+    end
 
     stagger = int'(pending.stagger);
     if (stagger < 1) stagger = 1;
@@ -298,8 +340,8 @@ package msa_model_pkg;
     endcase
   endfunction
 
-  // the only legal line sequence of a mode, as exposure and row per line. Line time t carries
-  // VS(t - D), S(t - S) and L(t) in this order.
+  // the only legal line sequence of a mode, as exposure and row per line. Line time t of a staggered
+  // frame carries VS(t - D), S(t - S) and L(t) in this order, and a split frame sends row by row.
   function automatic void msa_model_line_order(input msa_cfg_t cfg, input msa_model_mode_e mode,
                                                output int exposures[$], output int rows[$]);
     int height;
@@ -311,6 +353,15 @@ package msa_model_pkg;
     delay = stagger + int'(cfg.stagger_vs);
     exposures.delete();
     rows.delete();
+    if (msa_model_is_split(cfg) && mode != MSA_MODEL_LINEAR) begin
+      for (int row = 0; row < height; row++) begin
+        for (int exposure = 0; exposure < ((mode == MSA_MODEL_TRIPLE) ? 3 : 2); exposure++) begin
+          exposures.push_back(exposure);
+          rows.push_back(row);
+        end
+      end
+      return;
+    end
     case (mode)
       MSA_MODEL_LINEAR: times = height;
       MSA_MODEL_DUAL: times = height + stagger;
@@ -343,9 +394,11 @@ package msa_model_pkg;
     int               exposure;
     int               stagger;
     int               stagger_vs;
+    bit               split;
 
     committed = msa_model_committed_mode(cfg);
-    stagger = int'(cfg.stagger);
+    split = msa_model_is_split(cfg);
+    stagger = split ? 1 : int'(cfg.stagger);
     stagger_vs = int'(cfg.stagger_vs);
     result.mode = committed;
     result.linear_event = 0;
@@ -389,7 +442,15 @@ package msa_model_pkg;
         msa_model_line_order(cfg, result.mode, order, rows);
         accepted = result.kept[0] + 1;
         result.kept[0]++;
-      end else if (result.mode == MSA_MODEL_TRIPLE && exposure == 1 && result.kept[2] == 0 &&
+      end else if (split && result.mode == MSA_MODEL_TRIPLE && exposure == 0 && result.kept[2] == 0 &&
+                   result.kept[0] == 1 && result.kept[1] == 1) begin
+        // split triple: L1 after S0 and before any very-short line
+        result.mode = MSA_MODEL_DUAL;
+        result.dual_event = 1;
+        msa_model_line_order(cfg, result.mode, order, rows);
+        accepted = result.kept[0] + result.kept[1] + 1;
+        result.kept[0]++;
+      end else if (!split && result.mode == MSA_MODEL_TRIPLE && exposure == 1 && result.kept[2] == 0 &&
                    result.kept[1] == stagger_vs) begin
         result.mode = MSA_MODEL_DUAL;
         result.dual_event = 1;
@@ -427,9 +488,16 @@ package msa_model_pkg;
     return {row_odd, col_odd};
   endfunction
 
-  // decode with black level
+  // black level of a capture: split frames have one per exposure
+  function automatic msa_lin_t msa_model_black(input msa_cfg_t cfg, input logic [1:0] channel, input int exposure);
+    if (msa_model_is_split(cfg) && exposure == 1) return cfg.black_s[channel];
+    if (msa_model_is_split(cfg) && exposure == 2) return cfg.black_vs[channel];
+    return cfg.black_level[channel];
+  endfunction
+
+  // decode with the black level of the long exposure, or of the given capture
   function automatic msa_lin_t msa_model_decode(input msa_cfg_t cfg, input msa_code_t code,
-                                                input logic [1:0] channel);
+                                                input logic [1:0] channel, input int exposure = 0);
     int     count;
     int     segment;
     longint diff;
@@ -446,7 +514,7 @@ package msa_model_pkg;
     value = longint'(cfg.dec[segment].start_value) + (diff << cfg.dec[segment].shift);
     if (value > 64'hFFFF) value = 64'hFFFF;
 
-    value = value - longint'(cfg.black_level[channel]);
+    value = value - longint'(msa_model_black(cfg, channel, exposure));
     if (value < 0) value = 0;
     return msa_lin_t'(value);
   endfunction
@@ -546,13 +614,31 @@ package msa_model_pkg;
     return index;
   endfunction
 
-  function automatic msa_weight_t msa_model_clip_weight(input msa_cfg_t cfg, input msa_lin_t clip_max);
+  function automatic msa_weight_t msa_model_ramp_weight(input msa_lin_t clip_max, input msa_lin_t low,
+                                                        input msa_lin_t high, input logic [15:0] gain,
+                                                        input logic [4:0] shift);
     longint ramp;
-    if (clip_max >= cfg.clip_hi) return 9'd256;
-    if (clip_max <= cfg.clip_lo) return 9'd0;
-    ramp = ((longint'(clip_max) - longint'(cfg.clip_lo)) * longint'(cfg.clip_gain)) >> cfg.clip_shift;
+    if (clip_max >= high) return 9'd256;
+    if (clip_max <= low) return 9'd0;
+    ramp = ((longint'(clip_max) - longint'(low)) * longint'(gain)) >> shift;
     if (ramp > 256) ramp = 256;
     return 9'(ramp);
+  endfunction
+
+  function automatic msa_weight_t msa_model_clip_weight(input msa_cfg_t cfg, input msa_lin_t clip_max);
+    return msa_model_ramp_weight(clip_max, cfg.clip_lo, cfg.clip_hi, cfg.clip_gain, cfg.clip_shift);
+  endfunction
+
+  // c2: CLIP2 in split frames, the shared thresholds otherwise
+  function automatic msa_weight_t msa_model_clip_weight2(input msa_cfg_t cfg, input msa_lin_t clip_max);
+    if (msa_model_is_split(cfg))
+      return msa_model_ramp_weight(clip_max, cfg.clip2_lo, cfg.clip2_hi, cfg.clip2_gain, cfg.clip2_shift);
+    return msa_model_clip_weight(cfg, clip_max);
+  endfunction
+
+  // short threshold of the zone counts
+  function automatic msa_lin_t msa_model_short_clip_level(input msa_cfg_t cfg);
+    return msa_model_is_split(cfg) ? cfg.clip2_hi : cfg.clip_hi;
   endfunction
 
   // a linear value times a 9.7 ratio, rounded
@@ -675,8 +761,10 @@ package msa_model_pkg;
     logic signed [15:0] log_ratio;
     msa_out_t         short_in;
     msa_out_t         vshort_in;
+    bit               split;
 
     pixel = '0;
+    split = msa_model_is_split(cfg);
 
     // clip weight
     pixel.clip_max = taps_long[0][0];
@@ -711,6 +799,12 @@ package msa_model_pkg;
     pixel.flicker = msa_model_flicker(cfg, longint'(pixel.mean_short_norm), longint'(pixel.mean_long),
                                       pixel.confidence);
 
+    // the captures of a split frame are simultaneous: no motion and no flicker
+    if (split) begin
+      pixel.confidence = '0;
+      pixel.flicker = 1'b0;
+    end
+
     // stage-1 weight and merge
     pixel.weight = msa_model_lean_stage(pixel.clip_weight, pixel.confidence, 24'(pixel.mean_long),
                                         24'(cfg.lean_level), pixel.flicker);
@@ -729,7 +823,7 @@ package msa_model_pkg;
           if (taps_short[i][j] > pixel.short_clip_max) pixel.short_clip_max = taps_short[i][j];
         end
       end
-      pixel.short_clip_weight = msa_model_clip_weight(cfg, pixel.short_clip_max);
+      pixel.short_clip_weight = msa_model_clip_weight2(cfg, pixel.short_clip_max);
       pixel.vshort_norm = msa_model_norm_vshort(cfg, taps_vshort[1][1]);
 
       // stage-2 confidence and flicker, in long units against the normalized short mean
@@ -745,6 +839,10 @@ package msa_model_pkg;
       pixel.log_ratio2 = log_ratio;
       pixel.flicker2 = msa_model_flicker(cfg, longint'(pixel.mean_vshort_norm), longint'(pixel.mean_short_norm),
                                          pixel.confidence2);
+      if (split) begin
+        pixel.confidence2 = '0;
+        pixel.flicker2 = 1'b0;
+      end
 
       // stage-2 weight and merge
       if (pixel.weight == 0) pixel.weight2 = 9'd0;
@@ -787,7 +885,7 @@ package msa_model_pkg;
   endfunction
 
   function automatic void msa_model_decode_frame(input msa_cfg_t cfg, input msa_code_t codes[],
-                                                 output msa_lin_t lin[]);
+                                                 output msa_lin_t lin[], input int exposure = 0);
     int width;
     int height;
     width = int'(cfg.width);
@@ -795,7 +893,8 @@ package msa_model_pkg;
     lin = new[width * height];
     for (int row = 0; row < height; row++) begin
       for (int col = 0; col < width; col++) begin
-        lin[row*width+col] = msa_model_decode(cfg, codes[row*width+col], msa_model_channel(cfg, row, col));
+        lin[row*width+col] = msa_model_decode(cfg, codes[row*width+col], msa_model_channel(cfg, row, col),
+                                              exposure);
       end
     end
   endfunction
@@ -832,8 +931,8 @@ package msa_model_pkg;
     end
 
     msa_model_decode_frame(cfg, long_px, long_lin);
-    if (!linear) msa_model_decode_frame(cfg, short_px, short_lin);
-    if (use_vshort) msa_model_decode_frame(cfg, vshort_px, vshort_lin);
+    if (!linear) msa_model_decode_frame(cfg, short_px, short_lin, 1);
+    if (use_vshort) msa_model_decode_frame(cfg, vshort_px, vshort_lin, 2);
 
     taps_short = '0;
     taps_vshort = '0;
@@ -1091,8 +1190,8 @@ package msa_model_pkg;
       return;
     end
     msa_model_decode_frame(cfg, long_px, long_lin);
-    if (!linear) msa_model_decode_frame(cfg, short_px, short_lin);
-    if (use_vshort) msa_model_decode_frame(cfg, vshort_px, vshort_lin);
+    if (!linear) msa_model_decode_frame(cfg, short_px, short_lin, 1);
+    if (use_vshort) msa_model_decode_frame(cfg, vshort_px, vshort_lin, 2);
 
     for (int row = 0; row < height; row++) begin
       for (int i = 0; i < 3; i++) tap_rows[i] = msa_model_mirror(row + 2 * i - 2, height);
@@ -1118,12 +1217,12 @@ package msa_model_pkg;
         if (!linear) begin
           bin = int'(msa_model_log2q4(48'(short_lin[row*width+col])));
           if (hist_short[bin] < MSA_MODEL_COUNT_MAX) hist_short[bin]++;
-          if (short_lin[row*width+col] >= cfg.clip_hi && zone_short[zone] < MSA_MODEL_COUNT_MAX) begin
+          if (short_lin[row*width+col] >= msa_model_short_clip_level(cfg) && zone_short[zone] < MSA_MODEL_COUNT_MAX) begin
             zone_short[zone]++;
           end
         end
 
-        // very-short histogram, triple frames only
+        // very-short histogram, triple and split triple frames only
         if (use_vshort) begin
           bin = int'(msa_model_log2q4(48'(vshort_lin[row*width+col])));
           if (hist_vshort[bin] < MSA_MODEL_COUNT_MAX) hist_vshort[bin]++;

@@ -1,0 +1,2 @@
+-f dv/model/model.f
+dv/unit/model/tb_model_split.sv
