@@ -4,7 +4,9 @@
 Decode is exact. The normalized short, the clip weight, the motion confidence, the short weight and the
 merged value are real numbers computed from the same registers as the hardware, so the model gives the
 merge that the integer arithmetic approximates. Triple frames add the second stage with the very short
-exposure, and LED-flicker mitigation adds the flicker flags and clip floors of both stages. The accuracy target compares the hardware against it
+exposure, and LED-flicker mitigation adds the flicker flags and clip floors of both stages. Split frames
+decode each capture with its own black level, take c2 from the CLIP2 registers and have neither motion
+nor flicker. The accuracy target compares the hardware against it
 within 1 LSB or 2^-12 relative, whichever is larger. The temporal filter takes its gain from the same
 rule and filters against the previous output without reference quantization, which gives the noise
 reduction that the denoise figure is held to.
@@ -52,6 +54,13 @@ RESET = {
     0x0C4: 0x8000,
     0x0C8: 0x80_0000,
     0x0CC: 16,
+    0x0B4: 0xE000,
+    0x0B8: 0xF000,
+    0x0BC: (4 << 16) | 1,
+    0x0F0: 0,
+    0x0F4: 0,
+    0x0F8: 0,
+    0x0FC: 0,
 }
 for _channel in range(4):
     RESET[0x050 + 4 * _channel] = 0
@@ -87,6 +96,7 @@ class Config:
         self.motion = bool(ctrl >> 4 & 1)
         self.triple = bool(ctrl >> 5 & 1)
         self.lfm = bool(ctrl >> 6 & 1)
+        self.split = bool(ctrl >> 7 & 1)
         self.width = regs[0x020] & 0xFFF
         self.height = regs[0x024] & 0xFFF
         self.stagger = regs[0x028] & 0x3F
@@ -118,6 +128,14 @@ class Config:
         self.lfm_min = regs[0x0CC] & 0x3F
         self.mot2_a = [regs[0x0D0 + 4 * ch] & 0xFF_FFFF for ch in range(4)]
         self.mot2_b = [regs[0x0E0 + 4 * ch] & 0xFFFF_FFFF for ch in range(4)]
+        self.clip2_lo = regs[0x0B4] & 0xFFFF
+        self.clip2_hi = regs[0x0B8] & 0xFFFF
+        self.clip2_gain = regs[0x0BC] & 0xFFFF
+        self.clip2_shift = regs[0x0BC] >> 16 & 0x1F
+        self.black_s = [regs[0x0F0] & 0xFFFF, regs[0x0F0] >> 16 & 0xFFFF,
+                        regs[0x0F4] & 0xFFFF, regs[0x0F4] >> 16 & 0xFFFF]
+        self.black_vs = [regs[0x0F8] & 0xFFFF, regs[0x0F8] >> 16 & 0xFFFF,
+                         regs[0x0FC] & 0xFFFF, regs[0x0FC] >> 16 & 0xFFFF]
         nseg = regs[0x0B0]
         self.dec_nseg = min(max(nseg & 0x1F, 1), SEGMENTS)
         self.enc_nseg = min(max(nseg >> 8 & 0x1F, 1), SEGMENTS)
@@ -134,8 +152,14 @@ class Config:
         self.ratio = min(max(self.ratio, 0x0080), 0x8000)
         self.width = min(max(self.width, 8), 3840) & ~7
         self.height = min(max(self.height, 3), 4094)
-        self.stagger = min(max(self.stagger, 1), 32, self.height - 1)
+        self.split = self.split and not self.linear
         self.triple = self.triple and not self.linear
+        # a split frame has no stagger and clamps RATIO_VS alone
+        if self.split:
+            if self.triple:
+                self.ratio_vs = min(max(self.ratio_vs, self.ratio), 0x8000)
+            return
+        self.stagger = min(max(self.stagger, 1), 32, self.height - 1)
         if self.triple:
             self.ratio_vs = min(max(self.ratio_vs, self.ratio), 0x8000)
             limit = min(32, self.height - 1) - self.stagger
@@ -151,7 +175,16 @@ def channels(cfg, height, width):
     return (2 * rows + cols).astype(np.int64)
 
 
-def decode(cfg, codes):
+def black_levels(cfg, exposure):
+    """Black level per channel of an exposure; split frames have one per capture."""
+    if cfg.split and exposure == 1:
+        return cfg.black_s
+    if cfg.split and exposure == 2:
+        return cfg.black_vs
+    return cfg.black
+
+
+def decode(cfg, codes, exposure=0):
     """Exact decode with black level; codes is a (height, width) integer array."""
     codes = np.asarray(codes, dtype=np.int64)
     segment = np.zeros(codes.shape, dtype=np.int64)
@@ -161,7 +194,7 @@ def decode(cfg, codes):
     start_value = np.array([s[1] for s in cfg.dec], dtype=np.int64)[segment]
     shift = np.array([s[2] for s in cfg.dec], dtype=np.int64)[segment]
     value = np.minimum(start_value + (np.maximum(codes - start_code, 0) << shift), 0xFFFF)
-    black = np.array(cfg.black, dtype=np.int64)[channels(cfg, *codes.shape)]
+    black = np.array(black_levels(cfg, exposure), dtype=np.int64)[channels(cfg, *codes.shape)]
     return np.maximum(value - black, 0)
 
 
@@ -176,9 +209,20 @@ def taps(image):
     return out
 
 
+def ramp_weight(peak, low, high, gain, shift):
+    ramp = np.minimum(256.0, (peak - low) * gain / 2.0 ** shift)
+    return np.where(peak >= high, 256.0, np.where(peak <= low, 0.0, ramp))
+
+
 def clip_weight(cfg, peak):
-    ramp = np.minimum(256.0, (peak - cfg.clip_lo) * cfg.clip_gain / 2.0 ** cfg.clip_shift)
-    return np.where(peak >= cfg.clip_hi, 256.0, np.where(peak <= cfg.clip_lo, 0.0, ramp))
+    return ramp_weight(peak, cfg.clip_lo, cfg.clip_hi, cfg.clip_gain, cfg.clip_shift)
+
+
+def clip_weight2(cfg, peak):
+    """c2: the CLIP2 registers in split frames, the shared ones otherwise."""
+    if cfg.split:
+        return ramp_weight(peak, cfg.clip2_lo, cfg.clip2_hi, cfg.clip2_gain, cfg.clip2_shift)
+    return clip_weight(cfg, peak)
 
 
 def confidence(cfg, diff, variance):
@@ -215,7 +259,7 @@ def merge(cfg, long_codes, short_codes, vshort_codes=None, linear=None, triple=N
         return result
 
     ratio = cfg.ratio / 128.0
-    short_lin = decode(cfg, short_codes).astype(np.float64)
+    short_lin = decode(cfg, short_codes, 1).astype(np.float64)
     short_taps = taps(short_lin)
     short_norm = short_lin * ratio
     result["short"] = short_lin
@@ -230,6 +274,9 @@ def merge(cfg, long_codes, short_codes, vshort_codes=None, linear=None, triple=N
                 + np.array(cfg.mot_b, dtype=np.float64)[channel])
     conf = confidence(cfg, np.abs(mean_short_norm - mean_long), variance)
     flicker = cfg.lfm & (mean_short_norm < mean_long) & (conf >= max(cfg.lfm_min, 1))
+    if cfg.split:
+        conf = np.zeros_like(conf)
+        flicker = np.zeros_like(flicker)
     weight = lean(clip, conf, (mean_long >= cfg.lean_level) & ~flicker)
     short_floor = np.where(flicker & (centre_long >= cfg.clip_hi), np.maximum(short_norm, cfg.clip_hi), short_norm)
     value = (1.0 - weight / 256.0) * centre_long + (weight / 256.0) * short_floor
@@ -246,15 +293,18 @@ def merge(cfg, long_codes, short_codes, vshort_codes=None, linear=None, triple=N
 
     # stage 2
     ratio_vs = cfg.ratio_vs / 128.0
-    vshort_lin = decode(cfg, vshort_codes).astype(np.float64)
+    vshort_lin = decode(cfg, vshort_codes, 2).astype(np.float64)
     vshort_taps = taps(vshort_lin)
     vshort_norm = vshort_lin * ratio_vs
-    clip2 = clip_weight(cfg, short_taps.max(axis=(0, 1)))
+    clip2 = clip_weight2(cfg, short_taps.max(axis=(0, 1)))
     mean_vshort_norm = np.tensordot(KERNEL, vshort_taps, axes=([0, 1], [0, 1])) / 16.0 * ratio_vs
     variance2 = (np.array(cfg.mot2_a, dtype=np.float64)[channel] / 256.0 * mean_short_norm
                  + np.array(cfg.mot2_b, dtype=np.float64)[channel])
     conf2 = confidence(cfg, np.abs(mean_vshort_norm - mean_short_norm), variance2)
     flicker2 = cfg.lfm & (mean_vshort_norm < mean_short_norm) & (conf2 >= max(cfg.lfm_min, 1))
+    if cfg.split:
+        conf2 = np.zeros_like(conf2)
+        flicker2 = np.zeros_like(flicker2)
     weight2 = lean(clip2, conf2, (mean_short_norm >= cfg.lean_level2) & ~flicker2)
     weight2 = np.where(weight == 0.0, 0.0, weight2)
     floor2 = flicker2 & (short_lin >= cfg.clip_hi)

@@ -19,6 +19,14 @@ real long to short and long to very-short ratios. An LED sequence (KIND led) add
 mask per pixel: bit 0 an interior pixel of an LED disc that the long exposure saw lit, bit 1 a one-pixel
 LED, bit 2 a same-colour neighbour of a one-pixel LED, bit 3 a pixel of the low-duty LED and its ring.
 
+The split folder holds split-pixel scenes in the layout of the triple folder, with very-short codes
+written for split dual scenes too (a split dual frame does not send them). The three captures are taken
+from one radiance: the high gain clips at its largest code, the low gain at its full well, well below
+its largest code, and the small photodiode has a sensitivity of its own. Each capture has its own
+pedestal per channel, and noisy scenes draw Poisson-Gaussian noise per capture. Moving edges and PWM
+sources are seen alike by every capture of a row, because the captures are simultaneous. Its scenes.txt
+reads as that of the triple folder, with KIND static, moving, led or noisy.
+
 The denoise folder holds a static noisy sequence for the temporal filter. frame_00.hex to frame_15.hex
 hold the codes of each frame and clean.hex those of the same scene without noise, with the header line
 above and then one 6-digit hex word per pixel, the short code in bits 23:12 and the long code in bits
@@ -208,6 +216,19 @@ class Writer:
         if mask is not None:
             msa_double.write_hex(self.folder / f"{name}.led.hex", mask, 1)
         self.manifest.append(f"{name} {kind} {ratios[1]:g} {ratios[2]:g} {cfg.width} {cfg.height}")
+        return codes
+
+    def split(self, name, kind, regs, radiance, rng=None):
+        """One radiance in high-gain LSB, seen by every capture at once."""
+        cfg = msa_double.Config(regs)
+        codes = split_captures(cfg, radiance, rng)
+        expected = msa_double.quantize(msa_double.merge(cfg, *codes)["value"])
+
+        msa_double.write_config(self.folder / f"{name}.cfg", regs)
+        for suffix, image in zip(("long", "short", "vshort"), codes):
+            msa_double.write_hex(self.folder / f"{name}.{suffix}.hex", image, 3)
+        msa_double.write_hex(self.folder / f"{name}.expect.hex", expected, 8)
+        self.manifest.append(f"{name} {kind} {cfg.ratio / 128.0:g} {cfg.ratio_vs / 128.0:g} {cfg.width} {cfg.height}")
         return codes
 
     def close(self):
@@ -488,6 +509,113 @@ def write_triple(folder):
     out.close()
 
 
+# split-pixel sensor: pedestals of the low-gain and small-photodiode captures, the low-gain full well
+# in low-gain LSB above black, and the noise of each capture in its own LSB
+PEDESTAL_S = (48, 52, 56, 44)
+PEDESTAL_VS = (80, 84, 76, 88)
+FULL_WELL_S = 36000.0
+ELECTRONS_PER_LSB_VS = 0.625
+READ_NOISE_S = 2.0
+READ_NOISE_VS = 4.0
+CLIP2 = (29904, 34000, 1, 4)
+
+
+def split_registers(width, height, ratio, ratio_vs, triple):
+    """Split frame with CTRL.MOTION and CTRL.LFM set, which a split frame ignores, and STAGGER 0."""
+    regs = triple_registers(width, height, ratio, ratio_vs if triple else 256, lfm=True)
+    regs[0x004] = (regs[0x004] & ~(1 << 5)) | int(triple) << 5 | 1 << 7
+    regs[0x028] = 0
+    regs[0x0C0] = 0
+    regs[0x0B4] = CLIP2[0]
+    regs[0x0B8] = CLIP2[1]
+    regs[0x0BC] = CLIP2[3] << 16 | CLIP2[2]
+    regs[0x0F0] = PEDESTAL_S[0] | PEDESTAL_S[1] << 16
+    regs[0x0F4] = PEDESTAL_S[2] | PEDESTAL_S[3] << 16
+    regs[0x0F8] = PEDESTAL_VS[0] | PEDESTAL_VS[1] << 16
+    regs[0x0FC] = PEDESTAL_VS[2] | PEDESTAL_VS[3] << 16
+    return regs
+
+
+def capture(cfg, signal, pedestal, electrons_per_lsb, read_noise, full_well, rng):
+    """Codes of one capture from its signal in its own LSB above black."""
+    height, width = signal.shape
+    channel = msa_double.channels(cfg, height, width)
+    signal = np.maximum(signal, 0.0)
+    if rng is not None:
+        electrons = rng.poisson(signal * electrons_per_lsb)
+        signal = electrons / electrons_per_lsb + rng.normal(0.0, read_noise, signal.shape)
+    signal = np.minimum(signal, full_well)
+    linear16 = np.clip(np.floor(signal + np.array(pedestal)[channel] + 0.5), 0, SENSOR_MAX)
+    return compand(cfg, linear16)
+
+
+def split_captures(cfg, radiance, rng=None):
+    """High gain, low gain and small photodiode of one radiance in high-gain LSB.
+
+    The low gain collects the same electrons into an LSB RATIO times larger, so its shot noise in its own
+    LSB is that of the high gain divided by the square root of the ratio, and the large photodiode's full
+    well clips it below its largest code. The small photodiode sees RATIO_VS times less light."""
+    height, width = radiance.shape
+    gain = np.array(CHANNEL_GAIN)[msa_double.channels(cfg, height, width)]
+    signal = radiance * gain
+    ratio, ratio_vs = cfg.ratio / 128.0, cfg.ratio_vs / 128.0
+    high = capture(cfg, signal, PEDESTAL, ELECTRONS_PER_LSB, READ_NOISE_LSB, SENSOR_MAX, rng)
+    low = capture(cfg, signal / ratio, PEDESTAL_S, ELECTRONS_PER_LSB * ratio, READ_NOISE_S, FULL_WELL_S, rng)
+    small = capture(cfg, signal / ratio_vs, PEDESTAL_VS, ELECTRONS_PER_LSB_VS, READ_NOISE_VS, SENSOR_MAX, rng)
+    return high, low, small
+
+
+def pwm_level(leds, height, width, frame):
+    """Radiance of PWM sources averaged over the one exposure window that every capture shares."""
+    image = np.zeros((height, width))
+    for led in leds:
+        fraction = lit_fraction(0.0, 1.0, led.period, led.duty, led.phase + frame * FRAME_PERIOD)
+        image = image + np.where(led.area(height, width), led.level * fraction, 0.0)
+    return image
+
+
+def write_split(folder):
+    out = Writer(folder)
+    rng = np.random.default_rng(20261221)
+
+    # static, noise-free, across the high-gain clip and the low-gain full well
+    for triple, ratio, ratio_vs in ((False, 16, 256), (False, 8, 256), (True, 16, 256), (True, 16, 64)):
+        image = ramp(512, 8, 5.0, 4.0e6, 1, True)
+        stem = f"sramp_h_r{ratio}_vs{ratio_vs}" if triple else f"sramp_h_dual_r{ratio}"
+        out.split(stem, "static", split_registers(512, 8, ratio, ratio_vs, triple), image)
+    image = ramp(64, 96, 20.0, 3.0e6, 0, True)
+    out.split("sramp_v_r16_vs256", "static", split_registers(64, 96, 16, 256, True), image)
+    image = discs(64, 128, rng, (3.0e6, 2.0e5, 7.0e4, 6.2e4))
+    out.split("sdiscs_r16_vs256", "static", split_registers(128, 64, 16, 256, True), image)
+    image = border_discs(40, 128, 2.5e5, 5.0e6)
+    out.split("sborder_discs_r16_vs256", "static", split_registers(128, 40, 16, 256, True), image)
+    image = clipped_borders(32, 96, 2.0e5, 4.0e6)
+    out.split("sborder_dual_r16", "static", split_registers(96, 32, 16, 256, False), image)
+
+    # moving edges: the scene moves between frames and never between the captures of a frame
+    for frame in range(3):
+        image = moving_edges(32, 128, 4 * frame)[1]
+        out.split(f"smoving_r16_vs256_f{frame:02d}", "moving", split_registers(128, 32, 16, 256, True), image)
+
+    # PWM sources, lit alike in every capture
+    background = ramp(128, 48, 1500.0, 9000.0, 1, False)
+    leds = [Led(12, 20, 6, 3.0e6, 0.8, 0.25, 0.1), Led(30, 60, 5, 4.0e5, 0.5, 0.1, 0.3),
+            Led(24, 100, 7, 6.0e6, 0.35, 0.2, 0.05), Led(8, 90, 0, 2.0e6, 0.7, 0.3, 0.2)]
+    for frame in range(4):
+        image = background + pwm_level(leds, 48, 128, frame)
+        out.split(f"sled_r16_vs256_f{frame:02d}", "led", split_registers(128, 48, 16, 256, True), image)
+
+    # noise per capture, and the noise-free twin
+    image = noisy_scene(32, 128) * 40.0
+    for triple in (False, True):
+        stem = "snoisy_r16_vs256" if triple else "snoisy_dual_r16"
+        regs = split_registers(128, 32, 16, 256, triple)
+        out.split(f"{stem}_clean", "static", regs, image)
+        for frame in range(2):
+            out.split(f"{stem}_f{frame:02d}", "noisy", regs, image, rng=rng)
+    out.close()
+
+
 def write_main(folder):
     check_ref_segments(ref_segments())
     out = Writer(folder)
@@ -535,6 +663,7 @@ def write_main(folder):
 
     write_denoise(Path(folder) / "denoise")
     write_triple(Path(folder) / "triple")
+    write_split(Path(folder) / "split")
 
 
 def write_unit(folder):
