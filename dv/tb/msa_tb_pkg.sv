@@ -179,6 +179,7 @@ package msa_tb_pkg;
     bit cfg_err;
     bit linear;
     bit triple;
+    bit split;
     bit send_vshort;
     int sensor_stagger_vs;
     int width;
@@ -205,6 +206,7 @@ package msa_tb_pkg;
       height = int'(cfg.height);
       linear = cfg.linear_force;
       triple = cfg.triple && !cfg.linear_force;
+      split = msa_model_is_split(cfg);
       send_vshort = triple;
       sensor_stagger_vs = triple ? int'(cfg.stagger_vs) : sensor_vs_delay(pending);
       long_px = new[width * height];
@@ -265,9 +267,16 @@ package msa_tb_pkg;
     endfunction
   endclass
 
-  // Legal line order. Line time t carries VS(t - D), S(t - S) and L(t) in this order, spread evenly
-  // over the slot, and very-short lines are sent when the frame asks for them.
+  // Legal line order of the frame's committed mode
   function automatic void build_lines(msa_frame f, int slot_clocks, int hgap, bit single_exposure);
+    if (f.split && !single_exposure) build_split_lines(f, slot_clocks, hgap, f.send_vshort);
+    else build_staggered_lines(f, slot_clocks, hgap, single_exposure);
+  endfunction
+
+  // Staggered order. Line time t carries VS(t - D), S(t - S) and L(t) in this order, spread evenly
+  // over the slot, and very-short lines are sent when the frame asks for them. A split frame given
+  // this order takes STAGGER and STAGGER_VS from its frame set, which the commit leaves unclamped.
+  function automatic void build_staggered_lines(msa_frame f, int slot_clocks, int hgap, bit single_exposure);
     int stagger = int'(f.cfg.stagger);
     int delay = stagger + f.sensor_stagger_vs;
     bit with_vshort = f.send_vshort && !single_exposure;
@@ -308,6 +317,48 @@ package msa_tb_pkg;
     end
   endfunction
 
+  // Split order: L(r), S(r) and, with very-short lines, VS(r) for each row, one row per slot
+  function automatic void build_split_lines(msa_frame f, int slot_clocks, int hgap, bit with_vshort);
+    int beats = f.width / 4;
+    int captures = with_vshort ? 3 : 2;
+    longint last_end = 0;
+    f.lines.delete();
+    for (int row = 0; row < f.height; row++) begin
+      for (int exposure = 0; exposure < captures; exposure++) begin
+        msa_line_t line;
+        longint start;
+        line.short_exp = (exposure == 1);
+        line.vshort_exp = (exposure == 2);
+        line.row = row;
+        line.beats = beats;
+        line.tlast = 1;
+        line.sof = (f.lines.size() == 0);
+        if (slot_clocks > 0) begin
+          start = longint'(row) * slot_clocks + (longint'(exposure) * slot_clocks) / captures;
+          line.gap = (f.lines.size() == 0) ? 0 : int'((start > last_end) ? start - last_end : 0);
+          if (f.lines.size() != 0 && line.gap < hgap) line.gap = hgap;
+          last_end = (f.lines.size() == 0 ? start : last_end + line.gap) + beats;
+        end else begin
+          line.gap = (f.lines.size() == 0) ? 0 : hgap;
+        end
+        f.lines.push_back(line);
+      end
+    end
+  endfunction
+
+  // a whole line of an exposure and row added at the end of the frame, an extra row once complete
+  function automatic void append_line(msa_frame f, int exposure, int row, int gap = 4);
+    msa_line_t line;
+    line.short_exp = exposure[0];
+    line.vshort_exp = exposure[1];
+    line.row = row;
+    line.beats = f.width / 4;
+    line.tlast = 1;
+    line.sof = (f.lines.size() == 0);
+    line.gap = gap;
+    f.lines.push_back(line);
+  endfunction
+
   // a line of the illegal exposure id 3 put in before line index, taking its gap
   function automatic void insert_id3_line(msa_frame f, int index, int row = 0);
     msa_line_t line;
@@ -336,11 +387,12 @@ package msa_tb_pkg;
     msa_cfg_t cfg;
     int lut[4][4096];
 
-    function new(msa_cfg_t cfg);
+    // exposure chooses the black level, which differs per capture in split frames
+    function new(msa_cfg_t cfg, int exposure = 0);
       this.cfg = cfg;
       for (int ch = 0; ch < 4; ch++)
         for (int code = 0; code < 4096; code++)
-          lut[ch][code] = int'(msa_model_decode(cfg, msa_code_t'(code), 2'(ch)));
+          lut[ch][code] = int'(msa_model_decode(cfg, msa_code_t'(code), 2'(ch), exposure));
     endfunction
 
     // nearest code to a linear target, assuming a non-decreasing table
@@ -467,6 +519,49 @@ package msa_tb_pkg;
       end
     endfunction
 
+    // Split captures of one radiance in long units: the high gain clips at its largest code, the low
+    // gain at full_well (in low-gain linear units), and each capture decodes with its own black level.
+    // A bar brighter by a step and a disc that blinks between frames are seen alike by every capture.
+    static function void fill_split(msa_frame f, real full_well, bit with_noise, bit with_edges);
+      msa_scene high_gain = new(f.cfg, 0);
+      msa_scene low_gain = new(f.cfg, 1);
+      msa_scene small_pd = new(f.cfg, 2);
+      real ratio = ratio_real(f.cfg);
+      real ratio_vs = ratio_vs_real(f.cfg);
+      real base = real'($urandom_range(0, 20000));
+      real slope_x = (real'($urandom_range(0, 900000)) - 100000.0) / real'(f.width);
+      real slope_y = (real'($urandom_range(0, 200000)) - 50000.0) / real'(f.height);
+      int bar_x = $urandom_range(0, f.width - 1);
+      int bar_w = $urandom_range(2, 6);
+      real disc_x = real'($urandom_range(0, f.width - 1));
+      real disc_y = real'($urandom_range(0, f.height - 1));
+      real disc_level = ($urandom_range(0, 1) == 1) ? 2.0e6 : 0.0;
+      for (int row = 0; row < f.height; row++) begin
+        for (int col = 0; col < f.width; col++) begin
+          int ch = int'(msa_channel(f.cfg.cfa_phase, msa_row_idx_t'(row), msa_col_idx_t'(col)));
+          real rad = base + slope_x * col + slope_y * row + 3000.0 * $sin(0.7 * col + 0.3 * row);
+          real low;
+          real vshort;
+          real dx = col - disc_x;
+          real dy = row - disc_y;
+          if (with_edges && col >= bar_x && col < bar_x + bar_w) rad += 40000.0;
+          if (with_edges && dx * dx + dy * dy <= 16.0) rad += disc_level;
+          if (rad < 0) rad = 0;
+          low = rad / ratio;
+          vshort = rad / ratio_vs;
+          if (with_noise) begin
+            rad += gauss() * $sqrt(4.0 + rad / 16.0);
+            low += gauss() * $sqrt(4.0 + low / 16.0);
+            vshort += gauss() * $sqrt(4.0 + vshort / 16.0);
+          end
+          if (low > full_well) low = full_well;
+          f.long_px[row*f.width+col] = high_gain.code_for(ch, rad);
+          f.short_px[row*f.width+col] = low_gain.code_for(ch, low);
+          if (scene_has_vshort(f)) f.vshort_px[row*f.width+col] = small_pd.code_for(ch, vshort);
+        end
+      end
+    endfunction
+
     static function void fill_scene(msa_frame f, msa_scene_e kind);
       case (kind)
         SCENE_RANDOM: fill_random(f, 100);
@@ -518,6 +613,10 @@ package msa_tb_pkg;
 
   function automatic void fill_scene(msa_frame f, msa_scene_e kind);
     msa_scene_fill::fill_scene(f, kind);
+  endfunction
+
+  function automatic void fill_split(msa_frame f, real full_well, bit with_noise, bit with_edges);
+    msa_scene_fill::fill_split(f, full_well, with_noise, with_edges);
   endfunction
 
   // configurations
@@ -679,13 +778,65 @@ package msa_tb_pkg;
     return cfg;
   endfunction
 
+  // Release 1.2 registers likewise go in only for split frames or values away from reset, so the
+  // APB traffic of staggered frames stays as it was.
+  function automatic bit uses_split_regs(msa_cfg_t cfg);
+    msa_cfg_t reset = msa_model_default_cfg();
+    return cfg.split || cfg.clip2_lo != reset.clip2_lo || cfg.clip2_hi != reset.clip2_hi ||
+           cfg.clip2_gain != reset.clip2_gain || cfg.clip2_shift != reset.clip2_shift ||
+           cfg.black_s != reset.black_s || cfg.black_vs != reset.black_vs;
+  endfunction
+
+  function automatic void split_regs(msa_cfg_t cfg, ref int unsigned addr[$], ref int unsigned data[$]);
+    addr.push_back(MSA_REG_CLIP2_LO);
+    data.push_back({16'd0, cfg.clip2_lo});
+    addr.push_back(MSA_REG_CLIP2_HI);
+    data.push_back({16'd0, cfg.clip2_hi});
+    addr.push_back(MSA_REG_CLIP2_GAIN);
+    data.push_back({11'd0, cfg.clip2_shift, cfg.clip2_gain});
+    addr.push_back(MSA_REG_BLACK_S01);
+    data.push_back({cfg.black_s[1], cfg.black_s[0]});
+    addr.push_back(MSA_REG_BLACK_S23);
+    data.push_back({cfg.black_s[3], cfg.black_s[2]});
+    addr.push_back(MSA_REG_BLACK_VS01);
+    data.push_back({cfg.black_vs[1], cfg.black_vs[0]});
+    addr.push_back(MSA_REG_BLACK_VS23);
+    data.push_back({cfg.black_vs[3], cfg.black_vs[2]});
+  endfunction
+
+  // Random split configuration over a random staggered one: STAGGER and STAGGER_VS anywhere in their
+  // fields, since a split frame ignores them, black levels of their own per capture, and a low-gain
+  // clip ramp below CLIP_HI in low-gain units or anywhere
+  function automatic msa_cfg_t random_split_cfg(bit front, bit triple, int min_width, int max_width,
+                                                int min_height, int max_height);
+    msa_cfg_t cfg = random_triple_cfg(front, min_width, max_width, min_height, max_height);
+    int lo;
+    int span;
+    cfg.split = 1;
+    cfg.triple = triple;
+    cfg.stagger = 6'($urandom_range(0, 63));
+    cfg.stagger_vs = 4'($urandom_range(0, 15));
+    for (int ch = 0; ch < 4; ch++) begin
+      cfg.black_s[ch] = 16'($urandom_range(0, 600));
+      cfg.black_vs[ch] = 16'($urandom_range(0, 600));
+    end
+    lo = $urandom_range(0, 50000);
+    span = $urandom_range(1, 65535 - lo);
+    cfg.clip2_lo = 16'(lo);
+    cfg.clip2_hi = 16'(lo + span);
+    if ($urandom_range(0, 9) == 0) cfg.clip2_hi = 16'($urandom_range(0, lo));
+    cfg.clip2_shift = 5'($urandom_range(0, 16));
+    cfg.clip2_gain = 16'($urandom_range(1, 65535) >> $urandom_range(0, 15));
+    return cfg;
+  endfunction
+
   // register image of a configuration, in address order with the release 1.1 registers last
   function automatic void cfg_regs(msa_cfg_t cfg, ref int unsigned addr[$], ref int unsigned data[$]);
     addr.delete();
     data.delete();
     addr.push_back(MSA_REG_CTRL);
-    data.push_back({25'd0, cfg.lfm, cfg.triple, cfg.motion_en, cfg.stats_en, cfg.tnr_en, cfg.linear_force,
-                    cfg.enable});
+    data.push_back({24'd0, cfg.split, cfg.lfm, cfg.triple, cfg.motion_en, cfg.stats_en, cfg.tnr_en,
+                    cfg.linear_force, cfg.enable});
     addr.push_back(MSA_REG_WIDTH);
     data.push_back({20'd0, cfg.width});
     addr.push_back(MSA_REG_HEIGHT);
@@ -757,6 +908,7 @@ package msa_tb_pkg;
       data.push_back({4'd0, cfg.refc[i].start_value});
     end
     if (uses_triple_regs(cfg)) triple_regs(cfg, addr, data);
+    if (uses_split_regs(cfg)) split_regs(cfg, addr, data);
   endfunction
 
   // output checking

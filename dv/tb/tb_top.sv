@@ -538,6 +538,7 @@ module tb;
   `include "tb_top_stress.svh"
   `include "tb_top_triple.svh"
   `include "tb_top_triple_err.svh"
+  `include "tb_top_split.svh"
 
   initial begin
     string name;
@@ -565,6 +566,7 @@ module tb;
     else if (is_stress_test(name)) run_stress_test(name);
     else if (is_triple_test(name)) run_triple_test(name);
     else if (is_triple_err_test(name)) run_triple_err_test(name);
+    else if (is_split_test(name)) run_split_test(name);
     else run_test(name);
     test_done = 1;
     finish_test();

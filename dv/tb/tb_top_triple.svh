@@ -445,13 +445,18 @@ function automatic bit triple_only_unit(string name);
   return contains(name, "stage2") || contains(name, "vshort") || contains(name, "plane[2]");
 endfunction
 
+// both motion detectors: the stage-1 gate and the stage-2 detector's own gate (u_stage2_motion_gate)
+function automatic bit motion_unit(string name);
+  return contains(name, "motion") || contains(name, "u_stage2_motion_gate");
+endfunction
+
 task automatic check_triple_window(msa_frame f, ref int triple_seen);
   int stopped = 0;
   int used = 0;
   foreach (power_name[i]) begin
     string name = power_name[i];
     bit must_stop = !f.triple && triple_only_unit(name);
-    if (f.linear && (contains(name, "short") || contains(name, "plane[1]") || contains(name, "motion"))) must_stop = 1;
+    if (f.linear && (contains(name, "short") || contains(name, "plane[1]") || motion_unit(name))) must_stop = 1;
     if (!f.cfg.stats_en && contains(name, "stats")) must_stop = 1;
     if (!f.cfg.tnr_en && (contains(name, "tnr") || contains(name, "refdma"))) must_stop = 1;
     if (f.triple && triple_only_unit(name) && power_window[i] != 0) used++;
