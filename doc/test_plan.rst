@@ -80,6 +80,44 @@ The interior of an LED disc is the set of pixels whose nine same-colour taps all
 The LED check takes the long exposure's decoded centre as the true radiance, because it is the
 exposure that saw the LED lit, and a clipped long stands for any radiance at or above CLIP_HI.
 
+Split-pixel frames
+==================
+
+These tests run split dual and split triple frames against the bit-exact model, which decodes each
+capture with its own black level, takes c2 from ``CLIP2_LO``, ``CLIP2_HI`` and ``CLIP2_GAIN`` and
+forces m, m2, f1 and f2 to 0. Every split frame is committed with ``CTRL.MOTION`` and ``CTRL.LFM`` set
+and with ``STAGGER`` and ``STAGGER_VS`` at 0, which a staggered frame would clamp. The testbench
+sends a split frame row by row (L, S and, in split triple, VS of each row). The accuracy scenes are
+written by ``dv/scripts/msa_scenes.py`` into ``build/scenes/split``. Their captures come from one
+radiance: the high gain clips at its largest code, the low gain at a full well below its largest
+code, the small photodiode has a sensitivity of its own, and each capture has its own pedestal per
+channel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - tests
+   * - split dual first after reset, then split dual and split triple frames after dual and triple
+       frames that leave both motion detectors with motion and flicker: every output beat equal to
+       the model, no ``CFG_ERR``, ``DUAL`` or ``LINEAR`` event and no error event. The scene must
+       hold pixels where a running detector would give a nonzero m or m2 (the count is printed)
+     - ``top_*_split_basic``
+   * - merge accuracy of the noise-free static split scenes of both modes: 99.9% of pixels within
+       1 LSB or 2^-12 of the double model, every pixel outside printed. The moving, LED and noisy
+       split scenes are compared with the bit-exact model only
+     - ``top_front_split_accuracy``
+   * - zero clock enables of ``u_motion_gate`` and ``u_stage2_motion_gate`` in every split frame,
+       and a window fails when either gate is not found. In split dual frames, which are sent
+       very-short lines, zero enables and SRAM accesses of every instance whose path contains
+       ``stage2``, ``vshort`` or ``plane[2]``. The stage-2 merge (``u_stage2_gate``) runs in split
+       triple frames, and nothing runs in blanking
+     - ``top_*_split_power``
+   * - black level per capture, c2 from CLIP2, the forced zeros of m, m2, f1 and f2, the side
+       byte, the commit clamps of split frames, the split line order with its fallbacks and lost
+       lines, and the statistics of the kept captures, against hand-worked values
+     - ``model_split``
+
 Corner cases
 ============
 
