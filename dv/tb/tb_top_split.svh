@@ -31,6 +31,21 @@ function automatic msa_cfg_t split_cfg(int width, int height, bit triple);
   return cfg;
 endfunction
 
+// release 1.2 registers of a configuration, whatever their values
+task automatic write_split_regs(msa_cfg_t cfg);
+  int unsigned addr[$];
+  int unsigned data[$];
+  split_regs(cfg, addr, data);
+  foreach (addr[i]) u_apb.write(13'(addr[i]), data[i]);
+endtask
+
+task automatic read_status_split(output bit split, output bit triple);
+  logic [31:0] data;
+  u_apb.read(MSA_REG_STATUS, data);
+  split = data[7];
+  triple = data[6];
+endtask
+
 function automatic msa_frame make_split_frame(string name, msa_cfg_t pending, bit with_noise);
   msa_frame f = new(name, pending);
   fill_split(f, SPLIT_FULL_WELL, with_noise, 1);

@@ -406,14 +406,97 @@ module tb_model_split;
     sections++;
   endtask
 
+  // The static split scenes of the scene script against the double model: 99.9% within 1 LSB or
+  // 2^-12, which is what the top-level accuracy test expects of a correct design
+  task automatic test_scenes();
+    string       folder;
+    int          fd;
+    string       name;
+    string       kind;
+    real         ratio;
+    real         ratio_vs;
+    int          width;
+    int          height;
+    longint      total = 0;
+    longint      outside = 0;
+    int          scenes[2] = '{0, 0};
+    if (!$value$plusargs("split_scenes=%s", folder)) folder = "build/scenes/split";
+    fd = $fopen({folder, "/scenes.txt"}, "r");
+    if (fd == 0) begin
+      folder = "../../scenes/split";
+      fd = $fopen({folder, "/scenes.txt"}, "r");
+    end
+    if (fd == 0) begin
+      errors++;
+      $error("cannot open the split scene list");
+      return;
+    end
+    while ($fscanf(fd, "%s %s %f %f %d %d", name, kind, ratio, ratio_vs, width, height) == 6) begin
+      msa_cfg_t    cfg;
+      logic [31:0] words[];
+      logic [31:0] expected[];
+      msa_code_t   codes[3][];
+      logic [31:0] beats[];
+      int          scene_outside = 0;
+      bit          cfg_err;
+      if (kind != "static") continue;
+      if (msa_model_read_registers({folder, "/", name, ".cfg"}, msa_model_default_cfg(), cfg) <= 0) begin
+        errors++;
+        continue;
+      end
+      foreach (codes[exposure]) begin
+        string suffix = (exposure == 0) ? "long" : (exposure == 1) ? "short" : "vshort";
+        if (!msa_model_read_hex({folder, "/", name, ".", suffix, ".hex"}, width, height, words)) begin
+          errors++;
+          continue;
+        end
+        codes[exposure] = new[words.size()];
+        foreach (words[i]) codes[exposure][i] = msa_code_t'(words[i]);
+      end
+      if (!msa_model_read_hex({folder, "/", name, ".expect.hex"}, width, height, expected)) begin
+        errors++;
+        continue;
+      end
+      cfg = msa_model_commit(cfg, cfg_err);
+      check({name, " is split"}, msa_model_is_split(cfg), 1);
+      scenes[cfg.triple]++;
+      msa_model_frame3(cfg, 1'b1, 1'b0, cfg.triple, codes[0], codes[1], codes[2], beats);
+      for (int row = 0; row < height; row++) begin
+        for (int col = 0; col < width; col++) begin
+          int     index = row * width + col;
+          longint error_q8 = longint'(beats[index][23:0]) * 256 - longint'(expected[index]);
+          real    limit = real'(expected[index]) / 4096.0;
+          if (error_q8 < 0) error_q8 = -error_q8;
+          if (limit < 256.0) limit = 256.0;
+          total++;
+          if (real'(error_q8) > limit) begin
+            outside++;
+            scene_outside++;
+            if (scene_outside <= 10)
+              $display("%s (%0d,%0d): model %0d, double %.3f", name, row, col, beats[index][23:0],
+                       real'(expected[index]) / 256.0);
+          end
+        end
+      end
+      $display("%s: %0d of %0d pixels outside 1 LSB or 2^-12", name, scene_outside, width * height);
+    end
+    $fclose(fd);
+    $display("split scenes: %0d of %0d pixels within the bound", total - outside, total);
+    check("static split dual scenes", scenes[0] > 0, 1);
+    check("static split triple scenes", scenes[1] > 0, 1);
+    check("split scenes within the bound", real'(outside) <= 0.001 * real'(total) && total > 0, 1);
+    sections++;
+  endtask
+
   initial begin
     test_merge();
     test_decode();
     test_registers_and_commit();
     test_order();
     test_frame_and_stats();
+    test_scenes();
     $display("split model self-test: %0d sections, %0d checks, %0d errors", sections, checks, errors);
-    if (errors == 0 && sections == 5) $display("TEST PASSED");
+    if (errors == 0 && sections == 6) $display("TEST PASSED");
     else $error("split model self-test failed");
     $finish;
   end
