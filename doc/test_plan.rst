@@ -115,7 +115,8 @@ channel.
      - ``top_*_split_power``
    * - black level per capture, c2 from CLIP2, the forced zeros of m, m2, f1 and f2, the side
        byte, the commit clamps of split frames, the split line order with its fallbacks and lost
-       lines, and the statistics of the kept captures, against hand-worked values
+       lines, and the statistics of the kept captures, against hand-worked values. The model on the
+       static split scenes meets the accuracy bound of ``top_front_split_accuracy``
      - ``model_split``
 
 Corner cases
