@@ -14,6 +14,14 @@ module tb_model_split;
     end
   endfunction
 
+  function automatic void check_list(input string what, input int got[$], input int expected[$]);
+    checks++;
+    if (got != expected) begin
+      errors++;
+      $error("%s: got %p, expected %p", what, got, expected);
+    end
+  endfunction
+
   function automatic msa_tap3_t flat(input msa_lin_t value);
     msa_tap3_t taps;
     for (int i = 0; i < 3; i++) begin
@@ -263,19 +271,19 @@ module tb_model_split;
     // split dual: L0 S0 L1 S1 L2 S2 L3 S3, whatever STAGGER says
     cfg = order_cfg(1'b0);
     msa_model_line_order(cfg, MSA_MODEL_DUAL, exposures, rows);
-    check("split dual order", exposures == '{0, 1, 0, 1, 0, 1, 0, 1}, 1);
-    check("split dual rows", rows == '{0, 0, 1, 1, 2, 2, 3, 3}, 1);
+    check_list("split dual order", exposures, '{0, 1, 0, 1, 0, 1, 0, 1});
+    check_list("split dual rows", rows, '{0, 0, 1, 1, 2, 2, 3, 3});
     result = msa_model_order(cfg, exposures);
     check_order("split dual", result, MSA_MODEL_DUAL, 0, 0, -1, 1, 0);
 
     // split triple
     cfg = order_cfg(1'b1);
     msa_model_line_order(cfg, MSA_MODEL_TRIPLE, exposures, rows);
-    check("split triple order", exposures == '{0, 1, 2, 0, 1, 2, 0, 1, 2, 0, 1, 2}, 1);
-    check("split triple rows", rows == '{0, 0, 0, 1, 1, 1, 2, 2, 2, 3, 3, 3}, 1);
+    check_list("split triple order", exposures, '{0, 1, 2, 0, 1, 2, 0, 1, 2, 0, 1, 2});
+    check_list("split triple rows", rows, '{0, 0, 0, 1, 1, 1, 2, 2, 2, 3, 3, 3});
     result = msa_model_order(cfg, exposures);
     check_order("split triple", result, MSA_MODEL_TRIPLE, 0, 0, -1, 1, 0);
-    check("split triple kept", result.kept == '{4, 4, 4}, 1);
+    check_list("split triple kept", result.kept, '{4, 4, 4});
     exposures.push_back(0);
     result = msa_model_order(cfg, exposures);
     check_order("split triple extra row", result, MSA_MODEL_TRIPLE, 0, 0, -1, 1, 1);
@@ -317,7 +325,7 @@ module tb_model_split;
     cfg = order_cfg(1'b0);
     cfg.split = 1'b0;
     msa_model_line_order(cfg, MSA_MODEL_DUAL, exposures, rows);
-    check("dual order at S 2", exposures == '{0, 0, 1, 0, 1, 0, 1, 1}, 1);
+    check_list("dual order at S 2", exposures, '{0, 0, 1, 0, 1, 0, 1, 1});
     result = msa_model_order(order_cfg(1'b0), exposures);
     check_order("staggered into split", result, MSA_MODEL_LINEAR, 1, 0, 2, 0, 0);
     result = msa_model_order(cfg, '{0, 1, 0, 1, 0, 1, 0, 1});
