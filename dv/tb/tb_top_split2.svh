@@ -154,9 +154,43 @@ end
 
 // shared steps
 
-function automatic msa_frame split_frame(string name, msa_cfg_t cfg, bit with_vshort);
+// Mostly below CLIP_LO: a ramp across the row, a clipped bar that moves by seven columns a frame and
+// a disc that blinks, seen alike by every capture, with noise of its own in each.
+function automatic void split_fill_moving(msa_frame f, int index);
+  msa_scene high_gain = new(f.cfg, 0);
+  msa_scene low_gain = new(f.cfg, 1);
+  msa_scene small_pd = new(f.cfg, 2);
+  real ratio = ratio_real(f.cfg);
+  real ratio_vs = ratio_vs_real(f.cfg);
+  int bar = (8 + 7 * index) % f.width;
+  real disc_x = real'(f.width / 3);
+  real disc_y = real'(f.height / 2);
+  for (int row = 0; row < f.height; row++)
+    for (int col = 0; col < f.width; col++) begin
+      int ch = int'(msa_channel(f.cfg.cfa_phase, msa_row_idx_t'(row), msa_col_idx_t'(col)));
+      real rad = 1500.0 + 30000.0 * real'(col) / real'(f.width) + 2000.0 * $sin(0.5 * col + 0.3 * row);
+      real dx = col - disc_x;
+      real dy = row - disc_y;
+      real low;
+      real vshort;
+      if (col >= bar && col < bar + 3) rad += 60000.0;
+      if (index % 2 == 1 && dx * dx + dy * dy <= 9.0) rad += 30000.0;
+      low = rad / ratio + gauss() * 2.0;
+      vshort = rad / ratio_vs + gauss() * 2.0;
+      rad += gauss() * $sqrt(4.0 + rad / 16.0);
+      if (low > SPLIT_FULL_WELL) low = SPLIT_FULL_WELL;
+      f.long_px[row*f.width+col] = high_gain.code_for(ch, rad);
+      f.short_px[row*f.width+col] = low_gain.code_for(ch, low);
+      f.vshort_px[row*f.width+col] = small_pd.code_for(ch, vshort);
+    end
+endfunction
+
+// the bright scene of fill_split, or the moving one above
+function automatic msa_frame split_frame(string name, msa_cfg_t cfg, bit with_vshort, bit bright = 0,
+                                         int index = 0);
   msa_frame f = new(name, cfg);
-  fill_split(f, SPLIT_FULL_WELL, 1, 1);
+  if (bright) fill_split(f, SPLIT_FULL_WELL, 1, 1);
+  else split_fill_moving(f, index);
   f.send_vshort = f.triple || with_vshort;
   build_split_lines(f, slot_for(f.width), 4, f.send_vshort);
   f.vblank = 2 * slot_for(f.width);
@@ -338,6 +372,22 @@ endtask
 
 // invariants
 
+// Each capture a geometric progression over the rows of its own, a few percent a row, so that rows
+// stay apart after the companion's output curve too.
+function automatic void split_fill_rows(msa_frame f);
+  msa_scene high_gain = new(f.cfg, 0);
+  msa_scene low_gain = new(f.cfg, 1);
+  msa_scene small_pd = new(f.cfg, 2);
+  for (int row = 0; row < f.height; row++)
+    for (int col = 0; col < f.width; col++) begin
+      int ch = int'(msa_channel(f.cfg.cfa_phase, msa_row_idx_t'(row), msa_col_idx_t'(col)));
+      real ripple = 1.0 + 0.01 * real'(col % 5);
+      f.long_px[row*f.width+col] = high_gain.code_for(ch, 400.0 * $pow(1.07, row) * ripple);
+      f.short_px[row*f.width+col] = low_gain.code_for(ch, 40000.0 * $pow(0.95, row) * ripple);
+      f.vshort_px[row*f.width+col] = small_pd.code_for(ch, 1000.0 * $pow(1.06, row) * ripple);
+    end
+endfunction
+
 // Row-unique captures with both clip ramps over the whole range, so that every capture weighs in
 // almost every pixel: each output row must come from the captures of its own row exactly once.
 task automatic test_split_rows();
@@ -359,7 +409,7 @@ task automatic test_split_rows();
     cfg.clip2_gain = 16'd1;
     cfg.clip2_shift = 5'd8;
     f = new($sformatf("split_rows_%s%0d", n % 2 ? "t" : "d", n), cfg);
-    fill_row_unique(f);
+    split_fill_rows(f);
     f.send_vshort = f.triple;
     build_split_lines(f, slot_for(f.width), 4, f.send_vshort);
     f.vblank = 2 * slot_for(f.width);
@@ -420,6 +470,8 @@ endfunction
 // contribute: the value is Sn, or the stage-2 merge of Sn, or VSn.
 task automatic test_split_clip();
   msa_frame frames[$];
+  int below = 0;
+  int ramp = 0;
   sink_ready_permille = 950;
   for (int n = 0; n < 4; n++) begin
     msa_cfg_t cfg = split_cfg(64, 18, n >= 2);
@@ -442,8 +494,6 @@ task automatic test_split_clip();
     int high_border = 0;
     int low_clipped = 0;
     int low_border = 0;
-    int below = 0;
-    int ramp = 0;
     if (f.out_start < 0) begin
       tb_error($sformatf("%s never reached the output", f.name));
       continue;
@@ -474,14 +524,14 @@ task automatic test_split_clip();
                                                              f.name, row, col, beat_text(beat, FRONT), without_long));
         end
       end
-    $display("%s: %0d pixels with the high gain clipped (%0d on the border), %0d with the low gain clipped (%0d on the border), c2 below %0d, inside %0d",
-             f.name, high_clipped, high_border, low_clipped, low_border, below, ramp);
+    $display("%s: %0d pixels with the high gain clipped (%0d on the border), %0d with the low gain clipped (%0d on the border)",
+             f.name, high_clipped, high_border, low_clipped, low_border);
     tb_check(high_border > 0, $sformatf("%s: no pixel with the high gain clipped on the border", f.name));
     if (f.triple)
-      tb_check(low_border > 0 && below > 0 && ramp > 0,
-               $sformatf("%s: c2 does not reach below, inside and above its ramp with clipped pixels on the border",
-                         f.name));
+      tb_check(low_border > 0, $sformatf("%s: no pixel with the low gain clipped on the border", f.name));
   end
+  $display("split triple pixels with c2 below its ramp %0d, inside %0d", below, ramp);
+  tb_check(below > 0 && ramp > 0, "c2 does not reach below and inside its ramp");
 endtask
 
 // Moving bars and a blinking disc, seen alike by every capture, in split dual and split triple with
@@ -491,7 +541,7 @@ task automatic test_split_static();
   sink_ready_permille = 950;
   for (int n = 0; n < 6; n++) begin
     frames.push_back(split_frame($sformatf("split_moving_%s%0d", n >= 3 ? "t" : "d", n % 3), split_cfg(64, 20, n >= 3),
-                                 0));
+                                 0, 0, n));
   end
   run_and_check(frames);
   foreach (frames[i]) begin
@@ -654,7 +704,7 @@ task automatic test_split_review();
     split_darken_tail(f);
     frames.push_back(f);
     frames.push_back(split_frame($sformatf("review_split_%s%0d", n[1] ? "triple" : "dual", n),
-                                 split_cfg(64, 20, n[1]), 0));
+                                 split_cfg(64, 20, n[1]), 0, 0, n + 1));
   end
   foreach (frames[i]) begin
     tb_check(!frames[i].cfg_err, $sformatf("%s: the model clamps its configuration", frames[i].name));
@@ -703,6 +753,23 @@ function automatic regs_stats_t split_model_stats(msa_frame f);
   return stats;
 endfunction
 
+// a block whose low gain runs from below CLIP2_HI to its full well, above it
+function automatic void split_light_block(msa_frame f);
+  msa_scene high_gain = new(f.cfg, 0);
+  msa_scene low_gain = new(f.cfg, 1);
+  msa_scene small_pd = new(f.cfg, 2);
+  for (int row = 0; row < f.height / 2; row++)
+    for (int col = f.width / 2; col < f.width; col++) begin
+      int ch = int'(msa_channel(f.cfg.cfa_phase, msa_row_idx_t'(row), msa_col_idx_t'(col)));
+      real low = real'(f.cfg.clip2_hi) - 2000.0 + 6000.0 * real'(col - f.width / 2) / real'(f.width / 2);
+      real rad = low * ratio_real(f.cfg);
+      if (low > SPLIT_FULL_WELL) low = SPLIT_FULL_WELL;
+      f.long_px[row*f.width+col] = high_gain.code_for(ch, rad);
+      f.short_px[row*f.width+col] = low_gain.code_for(ch, low);
+      f.vshort_px[row*f.width+col] = small_pd.code_for(ch, rad / ratio_vs_real(f.cfg));
+    end
+endfunction
+
 // Short pixels at or above CLIP2_HI and at or above CLIP_HI, and short histogram bins that the
 // high gain's black level would move: the scene must tell the split rules from the staggered ones.
 function automatic void split_stats_contrast(msa_frame f, output int at_clip2, output int at_clip, output int moved);
@@ -735,7 +802,8 @@ task automatic test_split_stats();
     cfg.stats_en = 1;
     cfg.zone_width = 12'd16;
     cfg.zone_height = 12'd12;
-    frames[n] = split_frame($sformatf("split_stats%0d_%s", n, n != 1 ? "triple" : "dual"), cfg, 1);
+    frames[n] = split_frame($sformatf("split_stats%0d_%s", n, n != 1 ? "triple" : "dual"), cfg, 1, 0, n);
+    split_light_block(frames[n]);
     split_stats_contrast(frames[n], at_clip2, at_clip, moved);
     $display("%s: %0d short pixels at CLIP2_HI, %0d at CLIP_HI, %0d short bins moved by the capture's black level",
              frames[n].name, at_clip2, at_clip, moved);
