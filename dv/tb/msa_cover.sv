@@ -91,6 +91,11 @@ module msa_cover;
   `MSA_COVER(floor_stage1, tb.cover_terms_valid && tb.cover_terms.floor_raised)
   `MSA_COVER(floor_stage2, stage2_beat && tb.cover_terms.floor2_raised)
 
+  // split-pixel terms of the beat at the output port, from the testbench (tb_top_split2.svh)
+  `MSA_COVER(split_black_long, tb.split_cover_valid && tb.split_cover.black_long)
+  `MSA_COVER(split_black_short, tb.split_cover_valid && tb.split_cover.black_short)
+  `MSA_COVER(split_black_vshort, tb.split_cover_valid && tb.split_cover.black_vshort)
+
   // output fifo
   `MSA_COVER(out_fifo_full, tb.u_dut.u_out.full && !tb.u_dut.m_axis_tready)
 
@@ -359,6 +364,63 @@ module msa_cover_sat
   `MSA_COVER(short_clip_below, triple_pixel && sat.short_clip_weight == '0)
   `MSA_COVER(short_clip_ramp, triple_pixel && sat.short_clip_weight != '0 && sat.short_clip_weight != FULL_WEIGHT)
   `MSA_COVER(short_clip_above, triple_pixel && sat.short_clip_weight == FULL_WEIGHT)
+
+  // split frames, by the pipeline set's split bit
+  logic split_pixel;
+  logic split_triple_pixel;
+  logic clip2_inside;
+
+  assign split_pixel = merge_pixel && cfg_pipe.split;
+  assign split_triple_pixel = split_pixel && sat.meta.triple;
+  assign clip2_inside = sat.short_clip_weight != '0 && sat.short_clip_weight != FULL_WEIGHT;
+
+  `MSA_COVER(split_dual_run, split_pixel && !sat.meta.triple)
+  `MSA_COVER(split_triple_run, split_triple_pixel)
+  `MSA_COVER(split_clip2_below, split_triple_pixel && sat.short_clip_weight == '0)
+  `MSA_COVER(split_clip2_ramp, split_triple_pixel && clip2_inside)
+  `MSA_COVER(split_clip2_above, split_triple_pixel && sat.short_clip_weight == FULL_WEIGHT)
+endmodule
+
+// split-pixel fallbacks, lost lines and STATUS.SPLIT at the ports of msa_ctrl. The exposure of the
+// line that raised an order error is taken from the input port by the testbench, and the lost line
+// is the one that was due before it in the row's order.
+module msa_cover_split
+  import msa_pkg::*;
+(
+    input logic             clk,
+    input logic             core_rst_n,
+    input logic             commit,
+    input msa_cfg_t         cfg_frame,
+    input msa_events_t      events,
+    input msa_core_status_t status
+);
+  logic rst_n;
+  logic split_frame;
+  logic fell_back;
+  logic [1:0] exposure;
+  logic split_order_err;
+
+  assign rst_n = core_rst_n;
+  assign split_frame = cfg_frame.split && !cfg_frame.linear_force;
+  assign exposure = tb.split_input_exposure;
+  assign split_order_err = split_frame && events.order_err && !fell_back;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fell_back <= 1'b0;
+    else if (commit) fell_back <= 1'b0;
+    else if (events.linear_auto || events.dual_auto) fell_back <= 1'b1;
+  end
+
+  `MSA_COVER(split_fallback_linear, split_frame && events.linear_auto)
+  `MSA_COVER(split_fallback_dual, split_frame && cfg_frame.triple && events.dual_auto)
+
+  `MSA_COVER(split_lost_long, split_order_err && exposure == MSA_EXP_SHORT)
+  `MSA_COVER(split_lost_short, split_order_err && exposure == (cfg_frame.triple ? MSA_EXP_VSHORT : MSA_EXP_LONG))
+  `MSA_COVER(split_lost_vshort, split_order_err && cfg_frame.triple && exposure == MSA_EXP_LONG)
+
+  `MSA_COVER(status_split_dual, status.head_active && status.split && !status.triple && !status.linear)
+  `MSA_COVER(status_split_triple, status.head_active && status.split && status.triple && !status.linear)
+  `MSA_COVER(status_split_clear, status.head_active && !status.split)
 endmodule
 
 // motion confidence, flicker and the short weight at msa_blend

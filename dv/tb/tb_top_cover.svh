@@ -28,6 +28,14 @@ bind msa_sat msa_cover_sat u_cover_sat (
     .out_valid(out_valid),
     .sat      (sat)
 );
+bind msa_ctrl msa_cover_split u_cover_split (
+    .clk       (clk),
+    .core_rst_n(core_rst_n),
+    .commit    (commit),
+    .cfg_frame (cfg_frame),
+    .events    (events),
+    .status    (status)
+);
 bind msa_blend msa_cover_blend u_cover_blend (
     .clk      (clk),
     .rst_n    (rst_n),
