@@ -155,6 +155,53 @@ channel.
        lines, and the statistics of the kept captures, against hand-worked values. The model on the
        static split scenes meets the accuracy bound of ``top_front_split_accuracy``
      - ``model_split``
+   * - split dual (sent very-short lines) and split triple at 3840 wide and 24 rows, one row every
+       4,259 clocks, sink ready 95%: no ready clock without a pixel inside a row, no input beat
+       lost, output equal to the model. In each frame the power checks of ``top_*_split_power``,
+       and nothing in blanking
+     - ``top_*_split_targets``
+   * - the same frames with the temporal filter on, read and write latency 50 to 1,000 clocks: the
+       split dual frame without a reference, then split triple and split dual frames filtered
+     - ``top_front_split_tnr_targets``
+   * - each output row from the captures of row r exactly once, in split dual and split triple:
+       every capture a geometric progression over the rows (model rows checked distinct), both clip
+       ramps over the whole code range so that every capture weighs in every pixel, and every beat
+       equal to the merge of its own row's captures
+     - ``top_*_split_rows``
+   * - a clipped high-gain pixel gives Sn in split dual and the stage-2 merge of Sn and VSn in
+       split triple, and a pixel with c2 = 256 and w1 above 0 gives VSn. Clipped blocks of each
+       kind touch every border, c2 is found below and inside its ramp, and CLIPPED equals c = 256
+     - ``top_*_split_clip``
+   * - moving bars and a blinking disc seen alike by every capture, with ``CTRL.MOTION`` and
+       ``CTRL.LFM`` set: MOTION is 0 in every beat, and every pixel with c = 0 equals the high-gain
+       capture exactly
+     - ``top_*_split_static``
+   * - a static ramp through both transitions of split triple at RATIO 1, 4, 16 and 256 with
+       RATIO_VS equal to RATIO and to 256, CLIP2 a quarter of the ramp width above CLIP: no fall
+       beyond the bound of interface "Monotone ramp" with the split thresholds, the largest fall
+       printed against it
+     - ``top_front_split_ramp``
+   * - design review row 20: a split dual frame first after reset (also with every register of the
+       design at a random value), then dual and triple frames that end with m = 63 and the flicker
+       sign in both stages (printed), each followed by a split dual or split triple frame: every
+       beat equal to the model, MOTION 0, every pixel with c = 0 equal to the high-gain capture
+     - ``top_*_split_review``, ``top_*_split_review_random_init``
+   * - split triple, split dual (sent very-short lines), split triple and a dual frame, each bank
+       read through the statistics window during the next frame against the model: the histograms
+       with each capture's black level, the zone short counts against CLIP2_HI, VS_VALID 1 after
+       split triple and 0 after split dual. The scenes must hold short pixels at CLIP2_HI and
+       below CLIP_HI, and short bins that the high gain's black level would move
+     - ``top_*_split_stats``
+   * - lost L, S and VS lines in split triple, a lost S line in split dual, a split dual frame fed
+       the high gain alone (LINEAR) and a split triple frame fed two captures (DUAL), then a dual
+       and a split dual frame: verdicts and run modes from the model's line checks, every beat
+       equal to the model, four order errors and four bad frames. This test is written to hit
+       the cover points of split frames
+     - ``top_*_split_cover``
+
+The invariant checks of these tests rest on ``split_terms`` in the testbench, an evaluation of the
+merge of split frames written from the specification apart from the model. A frame whose captures
+are clipped or not is taken from the decoded taps, with the black level of each capture.
 
 Corner cases
 ============
@@ -214,11 +261,14 @@ Targets
      - ``full_front`` and ``full_comp`` (dual, STAGGER 32), ``full_front_triple`` and
        ``full_comp_triple`` (triple, STAGGER 24 and STAGGER_VS 8, LFM on) of
        ``dv/top/full_frame.list``, run by ``make fullframe`` outside ``make test``
+   * - throughput in split dual and split triple frames
+     - ``top_*_split_targets``, ``top_front_split_tnr_targets`` (filter on)
    * - merge accuracy
      - ``top_front_accuracy``
    * - power: enables and SRAM accesses in blanking and in stopped units
      - ``top_*_power``, ``stagger_power``, ``stats_sleep``, ``lbuf_linear``, ``lbuf_vs_power``,
-       ``top_*_triple_scene_power``, ``top_*_triple_vs_in_dual``
+       ``top_*_triple_scene_power``, ``top_*_triple_vs_in_dual``, ``top_*_split_power``,
+       ``top_*_split_targets`` (split frames at 3840 wide)
    * - throughput with the temporal filter on, read latency 50 to 1,000 clocks
      - ``top_front_tnr_throughput``, ``refdma_rate*``
    * - head rate at a constant 1,000-clock latency (stated, not a pass limit)
@@ -275,7 +325,8 @@ The cover points are ``cover property`` statements in ``dv/tb/msa_cover.sv``. Th
 ``msa_cover``, which the top-level testbench instantiates, reads the design's state by
 hierarchical reference. The points of the line order, the clip weights and the short weight sit in
 modules bound by name to ``msa_stagger_order``, ``msa_sat`` and ``msa_blend`` and read only their
-ports. The stage-2 terms (m2, w2, the flags and the floors) are at no port of the merge units, so
+ports, and those of split frames' modes, fallbacks, lost lines and status sit in a module bound to
+``msa_ctrl``. The stage-2 terms (m2, w2, the flags and the floors) are at no port of the merge units, so
 those points read the terms that the testbench computes for the pixel of each accepted output beat.
 The testbench drives them only when the beat carries the value it computed, and the frame is also
 compared with the model. Each
@@ -429,6 +480,30 @@ the output encoder only in the companion build. Every point must be hit by the c
    * - ``frame_end_writes_outstanding``
      - the last output beat of a frame taken while write bursts are outstanding
      - ``top_front_tnr_multi_natural``
+   * - ``split_dual_run``, ``split_triple_run``
+     - a merging pixel of a frame whose pipeline set has SPLIT, running as split dual and as split
+       triple (at the ports of ``msa_sat``)
+     - ``top_*_split_clip``, ``top_*_split_cover``
+   * - ``split_clip2_below``, ``split_clip2_ramp``, ``split_clip2_above``
+     - c2 of a split triple pixel at 0, inside the CLIP2 ramp and at 256
+     - ``top_*_split_clip``
+   * - ``split_black_long``, ``split_black_short``, ``split_black_vshort``
+     - an output beat of a split frame to which the capture contributes (w1 below 256, w1 above 0
+       with w2 below 256, w2 above 0) while its own black level for the pixel's channel is not 0,
+       from the testbench's terms of the beat
+     - ``top_*_split_clip``
+   * - ``split_fallback_linear``, ``split_fallback_dual``
+     - the LINEAR event in a split frame, and the DUAL event in a split triple frame (at the ports
+       of ``msa_ctrl``, with the frame set's SPLIT and TRIPLE)
+     - ``top_*_split_cover``
+   * - ``split_lost_long``, ``split_lost_short``, ``split_lost_vshort``
+     - an order error in a split frame that has not fallen back, on the line that follows a lost
+       long, short or very-short line. The exposure of that line is taken from the input port
+     - ``top_*_split_cover``
+   * - ``status_split_dual``, ``status_split_triple``, ``status_split_clear``
+     - the core status that STATUS reads with HEAD_ACTIVE set: SPLIT 1 and TRIPLE 0, SPLIT 1 and
+       TRIPLE 1, and SPLIT 0 (at the ports of ``msa_ctrl``)
+     - ``top_*_split_cover``
 
 The short half of the line buffers has no point for a double error, because it cannot take one
 by injection. The line buffers write the long and the short word of a column in one clock, and an
