@@ -239,3 +239,8 @@ Every figure below was measured on release 1.1 unless the row says otherwise.
   `dv/known_failures.txt`, because the RTL of split frames is not yet in the tree. They fail on
   PSLVERR from the new registers, output beats that differ from the model, a running stage-1
   motion detector and a missing stage-2 detector gate (`u_stage2_motion_gate`).
+- The split-pixel tests `top_*_split_targets`, `top_front_split_tnr_targets`, `top_*_split_rows`,
+  `top_*_split_clip`, `top_*_split_static`, `top_front_split_ramp`, `top_*_split_review`,
+  `top_*_split_review_random_init`, `top_*_split_stats` and `top_*_split_cover` fail for the same
+  reason and are listed in `dv/known_failures.txt`. The split line order is not yet taken by the
+  line order checker, whose assertions fail on the first split frame.
