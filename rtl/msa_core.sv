@@ -91,6 +91,7 @@ module msa_core
   logic                                   frame_enable;
   logic                                   frame_linear;
   logic                                   frame_triple;
+  logic                                   frame_split;
   logic             [                3:0] frame_stagger_vs;
   msa_col_idx_t                           frame_width;
   msa_row_idx_t                           frame_height;
@@ -236,6 +237,7 @@ module msa_core
       .frame_enable (frame_enable),
       .frame_linear (frame_linear),
       .frame_triple (frame_triple),
+      .frame_split  (frame_split),
       .frame_width  (frame_width),
       .frame_height (frame_height),
       .frame_stagger(frame_stagger),
@@ -265,6 +267,7 @@ module msa_core
       .frame_enable     (frame_enable),
       .frame_linear     (frame_linear),
       .frame_triple     (frame_triple),
+      .frame_split      (frame_split),
       .frame_width      (frame_width),
       .frame_height     (frame_height),
       .frame_stagger    (frame_stagger),

@@ -20,6 +20,7 @@ module msa_rx
     output logic                                frame_enable,
     output logic                                frame_linear,
     output logic                                frame_triple,
+    output logic                                frame_split,
     output logic          [                3:0] frame_stagger_vs,
     output msa_col_idx_t                        frame_width,
     output msa_row_idx_t                        frame_height,
@@ -214,6 +215,7 @@ module msa_rx
       frame_enable     <= cfg_frame.enable;
       frame_linear     <= cfg_frame.linear_force;
       frame_triple     <= cfg_frame.triple & ~cfg_frame.linear_force;
+      frame_split      <= cfg_frame.split & ~cfg_frame.linear_force;
       frame_width      <= cfg_frame.width;
       frame_height     <= cfg_frame.height;
       frame_stagger    <= cfg_frame.stagger;

@@ -12,6 +12,7 @@ module msa_stagger
     input  logic                                   frame_enable,
     input  logic                                   frame_linear,
     input  logic                                   frame_triple,
+    input  logic                                   frame_split,
     input  msa_col_idx_t                           frame_width,
     input  msa_row_idx_t                           frame_height,
     input  logic             [                5:0] frame_stagger,
@@ -62,6 +63,7 @@ module msa_stagger
   logic ic_complete;
   logic ic_linear;
   logic ic_triple;
+  logic ic_split;
   logic gap_running;
   logic line_store;
   logic early_sof;
@@ -79,6 +81,7 @@ module msa_stagger
       .frame_enable    (frame_enable),
       .frame_linear    (frame_linear),
       .frame_triple    (frame_triple),
+      .frame_split     (frame_split),
       .frame_height    (frame_height),
       .frame_stagger   (frame_stagger),
       .frame_stagger_vs(frame_stagger_vs),
@@ -91,6 +94,7 @@ module msa_stagger
       .complete        (ic_complete),
       .linear          (ic_linear),
       .triple          (ic_triple),
+      .split           (ic_split),
       .gap_running     (gap_running),
       .line_store      (line_store),
       .early_sof       (early_sof),
@@ -112,6 +116,7 @@ module msa_stagger
   logic                        ic_bad_q;
   logic         [NUM_TAGS-1:0] linear_q;
   logic         [NUM_TAGS-1:0] triple_q;
+  logic         [NUM_TAGS-1:0] split_q;
   logic                        head_active;
   logic                        head_tag;
   logic                        head_idle;
@@ -158,6 +163,7 @@ module msa_stagger
       ic_bad_q     <= 1'b0;
       linear_q     <= '0;
       triple_q     <= '0;
+      split_q      <= '0;
     end else begin
       if (bad_old) begin
         bad_q[ic_tag_q] <= 1'b1;
@@ -179,6 +185,7 @@ module msa_stagger
           ic_bad_q          <= bad_new;
           linear_q[new_tag] <= frame_linear;
           triple_q[new_tag] <= frame_triple & ~frame_linear;
+          split_q[new_tag]  <= frame_split & ~frame_linear;
         end
       end
     end
@@ -429,6 +436,7 @@ module msa_stagger
     status.blanking     = sleep_q;
     status.linear       = head_active & linear_q[head_tag];
     status.triple       = head_active & triple_q[head_tag];
+    status.split        = head_active & split_q[head_tag] & ~linear_q[head_tag];
   end
 
   assign busy = ~sleep_q | (events_q != '0) | gap_running | ~credits_full | slots_busy;
@@ -466,6 +474,14 @@ module msa_stagger
   a_mode_follows_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       ic_valid && !frame_start |-> triple_q[ic_tag_q] == ic_triple && linear_q[ic_tag_q] == ic_linear);
+
+  a_split_follows_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ic_valid && !frame_start |-> split_q[ic_tag_q] == ic_split);
+
+  a_split_status_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status.split |-> status.head_active && !status.linear);
 
   a_take_after_sof :
   assert property (@(posedge clk) disable iff (!rst_n) frame_take |-> !sof_pending);

@@ -10,6 +10,7 @@ module msa_stagger_order
     input  logic                 frame_enable,
     input  logic                 frame_linear,
     input  logic                 frame_triple,
+    input  logic                 frame_split,
     input  msa_row_idx_t         frame_height,
     input  logic          [ 5:0] frame_stagger,
     input  logic          [ 3:0] frame_stagger_vs,
@@ -22,6 +23,7 @@ module msa_stagger_order
     output logic                 complete,
     output logic                 linear,
     output logic                 triple,
+    output logic                 split,
     output logic                 gap_running,
     output logic                 line_store,
     output logic                 early_sof,
@@ -45,6 +47,7 @@ module msa_stagger_order
   logic                gap_fired_q;
   logic                linear_force_q;
   logic                triple_force_q;
+  logic                split_q;
   msa_row_idx_t        height_q;
   logic         [ 5:0] stagger_q;
   logic         [ 3:0] stagger_vs_q;
@@ -56,6 +59,9 @@ module msa_stagger_order
   logic                dual_ok_q;
 
   logic                frame_linear_now;
+  logic                frame_is_split;
+  logic          [5:0] frame_stagger_used;
+  logic          [3:0] frame_stagger_vs_used;
   logic                is_long;
   logic                is_short;
   logic                is_vshort;
@@ -72,10 +78,18 @@ module msa_stagger_order
   // frame parameters
   // The input side changes them in the start-of-frame clock, where the old frame's completion
   // is still being judged, so a copy is held here.
+  // A split frame takes no stagger from the frame set, whose values can be anything there. It
+  // runs with both delays at 1, which puts each short line right after its long line and keeps
+  // the linear fallback at long row 1.
+  assign frame_is_split = frame_split & ~frame_linear;
+  assign frame_stagger_used = frame_is_split ? 6'd1 : frame_stagger;
+  assign frame_stagger_vs_used = frame_is_split ? 4'd1 : frame_stagger_vs;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       linear_force_q <= 1'b0;
       triple_force_q <= 1'b0;
+      split_q        <= 1'b0;
       height_q       <= '0;
       stagger_q      <= '0;
       stagger_vs_q   <= '0;
@@ -83,9 +97,10 @@ module msa_stagger_order
     end else if (frame_start) begin
       linear_force_q <= frame_linear;
       triple_force_q <= frame_triple & ~frame_linear;
+      split_q        <= frame_is_split;
       height_q       <= frame_height;
-      stagger_q      <= frame_stagger;
-      stagger_vs_q   <= frame_stagger_vs;
+      stagger_q      <= frame_stagger_used;
+      stagger_vs_q   <= frame_stagger_vs_used;
       gap_max_q      <= frame_gap_max;
     end
   end
@@ -101,17 +116,20 @@ module msa_stagger_order
   endfunction
 
   // In a legal prefix a short line is due when it shares the line time of the next long line,
-  // and a very-short line when it also shares that of the next short line.
+  // and a very-short line when it also shares that of the next short line. A split frame sends
+  // its very-short line after the short line of the same row, so there it needs no short turn.
   function automatic msa_exposure_e expect_of(msa_row_idx_t long_count, msa_row_idx_t short_count,
                                               msa_row_idx_t vshort_count, msa_row_idx_t height,
                                               logic [5:0] stagger, logic [3:0] stagger_vs,
-                                              logic linear_now, logic triple_now);
+                                              logic linear_now, logic triple_now,
+                                              logic split_now);
     logic short_turn;
     logic vshort_turn;
     short_turn  = long_count >= height || short_count + msa_row_idx_t'(stagger) == long_count;
     vshort_turn = short_count >= height || vshort_count + msa_row_idx_t'(stagger_vs) == short_count;
     if (linear_now) return MSA_EXP_LONG;
-    if (triple_now && vshort_count < height && vshort_turn && short_turn) return MSA_EXP_VSHORT;
+    if (triple_now && vshort_count < height && vshort_turn && (short_turn || split_now))
+      return MSA_EXP_VSHORT;
     if (short_count < height && short_turn) return MSA_EXP_SHORT;
     return MSA_EXP_LONG;
   endfunction
@@ -136,17 +154,19 @@ module msa_stagger_order
   logic          [3:0] stagger_vs_next;
   logic                linear_next;
   logic                triple_next;
+  logic                split_next;
   msa_exposure_e       expect_next;
 
   assign height_next = frame_start ? frame_height : height_q;
-  assign stagger_next = frame_start ? frame_stagger : stagger_q;
-  assign stagger_vs_next = frame_start ? frame_stagger_vs : stagger_vs_q;
+  assign stagger_next = frame_start ? frame_stagger_used : stagger_q;
+  assign stagger_vs_next = frame_start ? frame_stagger_vs_used : stagger_vs_q;
+  assign split_next = frame_start ? frame_is_split : split_q;
   assign linear_next = frame_start ? frame_linear : linear_force_q | auto_linear_q | linear_enter;
   assign triple_next = frame_start ? frame_triple & ~frame_linear :
       triple_q & ~linear_enter & ~dual_enter;
   assign expect_next = expect_of(
       long_next, short_next, vshort_next, height_next, stagger_next, stagger_vs_next, linear_next,
-      triple_next
+      triple_next, split_next
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -170,7 +190,8 @@ module msa_stagger_order
   assign is_vshort = line_exposure == MSA_EXP_VSHORT;
   assign is_illegal = line_exposure == MSA_EXP_ILLEGAL;
   assign enter_linear = is_long & linear_ok_q;
-  assign enter_dual = is_short & dual_ok_q;
+  // a split triple frame falls back to dual when long row 1 takes the place of very-short row 0
+  assign enter_dual = (split_q ? is_long : is_short) & dual_ok_q;
   assign legal = line_exposure == expect_q | enter_linear | enter_dual;
 
   // line classification
@@ -251,6 +272,7 @@ module msa_stagger_order
   assign complete = active_q & reached_q & ~open_q;
   assign linear   = frame_linear_now;
   assign triple   = triple_q;
+  assign split    = split_q;
 
   // assertions
   msa_exposure_e expect_held;
@@ -258,7 +280,7 @@ module msa_stagger_order
 
   assign expect_held = expect_of(
       long_count_q, short_count_q, vshort_count_q, height_q, stagger_q, stagger_vs_q,
-      frame_linear_now, triple_q
+      frame_linear_now, triple_q, split_q
   );
   assign order_now = {
     reached_of(long_count_q, short_count_q, vshort_count_q, height_q, frame_linear_now, triple_q),
@@ -296,15 +318,24 @@ module msa_stagger_order
   a_gap_fires_once :
   assert property (@(posedge clk) disable iff (!rst_n) gap_err |=> !gap_err);
 
+  a_split_delays :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_q && split_q |-> stagger_q == 6'd1 && stagger_vs_q == 4'd1);
+
+  a_split_not_forced :
+  assert property (@(posedge clk) disable iff (!rst_n) split_q |-> !linear_force_q);
+
+  a_split_linear_at_long_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      linear_enter && split_q |-> long_count_q == msa_row_idx_t'(1) && short_count_q == '0);
+
 
 `ifndef SYNTHESIS
   // legal line sequence
-  // The reference walks the line times of the order. Each line time has a very-short, a short and
-  // a long slot, sent in that order, and a slot holds a line only when its row is in the frame.
-  localparam int unsigned SLOT_VSHORT = 0;
-  localparam int unsigned SLOT_SHORT = 1;
-  localparam int unsigned SLOT_LONG = 2;
-
+  // The reference walks the line times of the order. Each line time has three positions, which
+  // a staggered frame fills very short, short, long and a split frame long, short, very short.
+  // A position holds a line only when its row is in the frame, and a split frame's row r is
+  // line time r for every exposure.
   int       seq_time_q;
   int       seq_slot_q;
   logic     seq_auto_q;
@@ -312,6 +343,7 @@ module msa_stagger_order
   logic     seq_bad_q;
   logic     seq_linear;
   logic     seq_triple;
+  int       seq_stagger;
   int       seq_delay;
   int       seq_next_time;
   int       seq_next_slot;
@@ -323,20 +355,37 @@ module msa_stagger_order
   logic     seq_error;
   msa_exposure_e seq_exposure;
 
-  function automatic logic seq_holds(int line_time, int slot, int height, int stagger, int delay,
-                                     logic linear_now, logic triple_now);
+  function automatic msa_exposure_e seq_exposure_of(int slot, logic split_now);
     case (slot)
-      SLOT_VSHORT: return triple_now && line_time >= delay && line_time - delay < height;
-      SLOT_SHORT:  return !linear_now && line_time >= stagger && line_time - stagger < height;
-      default:     return line_time < height;
+      0:       return split_now ? MSA_EXP_LONG : MSA_EXP_VSHORT;
+      1:       return MSA_EXP_SHORT;
+      default: return split_now ? MSA_EXP_VSHORT : MSA_EXP_LONG;
     endcase
   endfunction
 
-  assign seq_linear = linear_force_q | seq_auto_q;
-  assign seq_triple = triple_force_q & ~seq_auto_q & ~seq_dual_q;
-  assign seq_delay  = int'(stagger_q) + int'(stagger_vs_q);
+  function automatic int seq_slot_of(msa_exposure_e exposure, logic split_now);
+    case (exposure)
+      MSA_EXP_SHORT:  return 1;
+      MSA_EXP_VSHORT: return split_now ? 2 : 0;
+      default:        return split_now ? 0 : 2;
+    endcase
+  endfunction
 
-  // next occupied slot after the last line taken
+  function automatic logic seq_holds(int line_time, msa_exposure_e exposure, int height,
+                                     int stagger, int delay, logic linear_now, logic triple_now);
+    case (exposure)
+      MSA_EXP_VSHORT: return triple_now && line_time >= delay && line_time - delay < height;
+      MSA_EXP_SHORT:  return !linear_now && line_time >= stagger && line_time - stagger < height;
+      default:        return line_time < height;
+    endcase
+  endfunction
+
+  assign seq_linear  = linear_force_q | seq_auto_q;
+  assign seq_triple  = triple_force_q & ~seq_auto_q & ~seq_dual_q;
+  assign seq_stagger = split_q ? 0 : int'(stagger_q);
+  assign seq_delay   = split_q ? 0 : int'(stagger_q) + int'(stagger_vs_q);
+
+  // next occupied position after the last line taken
   always_comb begin
     int line_time;
     int slot;
@@ -344,14 +393,14 @@ module msa_stagger_order
     slot      = seq_slot_q;
     seq_done  = 1'b1;
     for (int step = 0; step < 6; step++) begin
-      if (slot == SLOT_LONG) begin
+      if (slot == 2) begin
         line_time = line_time + 1;
-        slot      = SLOT_VSHORT;
+        slot      = 0;
       end else begin
         slot = slot + 1;
       end
-      if (seq_done && seq_holds(line_time, slot, int'(height_q), int'(stagger_q), seq_delay,
-                                seq_linear, seq_triple)) begin
+      if (seq_done && seq_holds(line_time, seq_exposure_of(slot, split_q), int'(height_q),
+                                seq_stagger, seq_delay, seq_linear, seq_triple)) begin
         seq_done = 1'b0;
         break;
       end
@@ -360,41 +409,45 @@ module msa_stagger_order
     seq_next_slot = slot;
   end
 
-  always_comb begin
-    case (seq_next_slot)
-      SLOT_VSHORT: seq_exposure = MSA_EXP_VSHORT;
-      SLOT_SHORT:  seq_exposure = MSA_EXP_SHORT;
-      default:     seq_exposure = MSA_EXP_LONG;
-    endcase
-  end
+  assign seq_exposure = seq_exposure_of(seq_next_slot, split_q);
 
+  // Both fallbacks are decided where short row 0 or very-short row 0 is due: long row STAGGER
+  // or short row STAGGER_VS of a staggered frame, long row 1 of a split frame, takes its place.
   assign seq_discarded = linear_force_q && line_exposure == MSA_EXP_SHORT ||
       !triple_force_q && line_exposure == MSA_EXP_VSHORT;
   assign seq_counted = next_line && !seq_discarded && line_exposure != MSA_EXP_ILLEGAL && !seq_done;
   assign seq_enter_linear = seq_counted && !seq_linear && line_exposure == MSA_EXP_LONG &&
-      seq_next_time == int'(stagger_q) && seq_next_slot == SLOT_SHORT;
-  assign seq_enter_dual = seq_counted && seq_triple && line_exposure == MSA_EXP_SHORT &&
-      seq_next_time == seq_delay && seq_next_slot == SLOT_VSHORT;
+      seq_next_time == seq_stagger && seq_exposure == MSA_EXP_SHORT;
+  assign seq_enter_dual = seq_counted && seq_triple &&
+      line_exposure == (split_q ? MSA_EXP_LONG : MSA_EXP_SHORT) && seq_next_time == seq_delay &&
+      seq_exposure == MSA_EXP_VSHORT;
   assign seq_error = seq_counted && !seq_enter_linear && !seq_enter_dual &&
       line_exposure != seq_exposure || next_line && line_exposure == MSA_EXP_ILLEGAL;
 
+  // after a fallback the line taken is long row 1 of a split frame, in the next line time
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_time_q <= 0;
-      seq_slot_q <= SLOT_LONG;
+      seq_slot_q <= 2;
       seq_auto_q <= 1'b0;
       seq_dual_q <= 1'b0;
       seq_bad_q  <= 1'b0;
     end else if (frame_start) begin
       seq_time_q <= 0;
-      seq_slot_q <= SLOT_LONG;
+      seq_slot_q <= seq_slot_of(MSA_EXP_LONG, frame_is_split);
       seq_auto_q <= 1'b0;
       seq_dual_q <= 1'b0;
       seq_bad_q  <= 1'b0;
     end else begin
       if (seq_counted) begin
-        seq_time_q <= seq_next_time;
-        seq_slot_q <= seq_enter_linear ? SLOT_LONG : seq_enter_dual ? SLOT_SHORT : seq_next_slot;
+        if (split_q && (seq_enter_linear || seq_enter_dual)) begin
+          seq_time_q <= seq_next_time + 1;
+          seq_slot_q <= seq_slot_of(MSA_EXP_LONG, 1'b1);
+        end else begin
+          seq_time_q <= seq_next_time;
+          seq_slot_q <= seq_enter_linear ? seq_slot_of(MSA_EXP_LONG, 1'b0) :
+                        seq_enter_dual ? seq_slot_of(MSA_EXP_SHORT, 1'b0) : seq_next_slot;
+        end
       end
       if (seq_enter_linear) seq_auto_q <= 1'b1;
       if (seq_enter_dual) seq_dual_q <= 1'b1;
@@ -438,6 +491,27 @@ module msa_stagger_order
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       !active_q |-> !order_err && !extra_row && !linear_enter && !dual_enter && !complete);
+
+  // In a good split frame the stored lines not yet released belong to one row, because row r
+  // is released by its last line. With the row at the head, the frame holds two rows at most.
+  a_split_one_row_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_q && split_q && !seq_bad_q && !frame_linear_now |->
+      (long_count_q == short_count_q || long_count_q == short_count_q + 1'b1) &&
+      (!triple_q || short_count_q == vshort_count_q || short_count_q == vshort_count_q + 1'b1));
+
+  a_split_dual_at_long_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dual_enter && split_q && !seq_bad_q |-> long_count_q == msa_row_idx_t'(1) &&
+      short_count_q == msa_row_idx_t'(1));
+
+  // a row is released once and in order: its last line is stored right after its other lines
+  a_split_release_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_q && split_q && !seq_bad_q && line_store && !frame_start && !frame_linear_now &&
+      (triple_q ? is_vshort : is_short) |->
+      (triple_q ? short_count_q == long_count_q : short_count_q + 1'b1 == long_count_q) &&
+      (!triple_q || vshort_count_q + 1'b1 == short_count_q));
 `endif
 
 endmodule
