@@ -10,7 +10,9 @@ module tb_order;
   typedef enum int {
     MODE_LINEAR,
     MODE_DUAL,
-    MODE_TRIPLE
+    MODE_TRIPLE,
+    MODE_SPLIT_DUAL,
+    MODE_SPLIT_TRIPLE
   } mode_e;
 
   typedef enum int {
@@ -26,6 +28,7 @@ module tb_order;
     int    stagger;
     int    stagger_vs;
     int    gap_max;
+    bit    split_set;
   } frame_cfg_t;
 
   // space is the clocks from this line's start to the next one's, close the clocks to its close
@@ -51,6 +54,7 @@ module tb_order;
   logic                 frame_enable;
   logic                 frame_linear;
   logic                 frame_triple;
+  logic                 frame_split;
   msa_row_idx_t         frame_height;
   logic          [ 5:0] frame_stagger;
   logic          [ 3:0] frame_stagger_vs;
@@ -63,6 +67,7 @@ module tb_order;
   logic                 complete;
   logic                 linear;
   logic                 triple;
+  logic                 split;
   logic                 gap_running;
   logic                 line_store;
   logic                 early_sof;
@@ -79,6 +84,7 @@ module tb_order;
       .frame_enable    (frame_enable),
       .frame_linear    (frame_linear),
       .frame_triple    (frame_triple),
+      .frame_split     (frame_split),
       .frame_height    (frame_height),
       .frame_stagger   (frame_stagger),
       .frame_stagger_vs(frame_stagger_vs),
@@ -91,6 +97,7 @@ module tb_order;
       .complete        (complete),
       .linear          (linear),
       .triple          (triple),
+      .split           (split),
       .gap_running     (gap_running),
       .line_store      (line_store),
       .early_sof       (early_sof),
@@ -139,6 +146,7 @@ module tb_order;
   bit     m_on;
   bit     m_forced;
   bit     m_triple_kept;
+  bit     m_split;
   bit     m_auto;
   bit     m_dual;
   bit     m_bad;
@@ -156,15 +164,24 @@ module tb_order;
 
   summary_t sum;
 
-  // line time t sends VS(t - D), S(t - S) and L(t), each only when its row is in the frame
+  // Line time t sends VS(t - D), S(t - S) and L(t), each only when its row is in the frame. A
+  // split frame sends row by row, long, short, very short.
   function automatic void build_order(output int seq[$], input int height, input int stagger,
                                       input int stagger_vs, input bit linear_now,
-                                      input bit triple_now);
+                                      input bit triple_now, input bit split_now = 1'b0);
     int delay;
     int last;
     delay = stagger + stagger_vs;
     last  = height - 1 + (triple_now ? delay : linear_now ? 0 : stagger);
     seq.delete();
+    if (split_now) begin
+      for (int row = 0; row < height; row++) begin
+        seq.push_back(EXP_LONG);
+        if (!linear_now) seq.push_back(EXP_SHORT);
+        if (triple_now) seq.push_back(EXP_VSHORT);
+      end
+      return;
+    end
     for (int t = 0; t <= last; t++) begin
       if (triple_now && t - delay >= 0 && t - delay < height) seq.push_back(EXP_VSHORT);
       if (!linear_now && t - stagger >= 0 && t - stagger < height) seq.push_back(EXP_SHORT);
@@ -220,15 +237,21 @@ module tb_order;
     want_extra = next_line && kept && m_done();
     want_linear = 1'b0;
     want_dual = 1'b0;
+    // a split frame decides both fallbacks at long row 1
     if (counted) begin
       if (exposure == m_seq[m_pos]) begin
         want_store = 1'b1;
       end else if (!m_linear() && exposure == EXP_LONG && m_count[EXP_SHORT] == 0 &&
-                   m_count[EXP_LONG] == m_stagger) begin
+                   m_count[EXP_LONG] == (m_split ? 1 : m_stagger)) begin
         want_store  = 1'b1;
         want_linear = 1'b1;
-      end else if (m_triple() && exposure == EXP_SHORT && m_seq[m_pos] == EXP_VSHORT &&
-                   m_count[EXP_VSHORT] == 0 && m_count[EXP_SHORT] == m_stagger_vs) begin
+      end else if (m_split && m_triple() && exposure == EXP_LONG && m_count[EXP_LONG] == 1 &&
+                   m_count[EXP_SHORT] == 1 && m_count[EXP_VSHORT] == 0) begin
+        want_store = 1'b1;
+        want_dual  = 1'b1;
+      end else if (!m_split && m_triple() && exposure == EXP_SHORT &&
+                   m_seq[m_pos] == EXP_VSHORT && m_count[EXP_VSHORT] == 0 &&
+                   m_count[EXP_SHORT] == m_stagger_vs) begin
         want_store = 1'b1;
         want_dual  = 1'b1;
       end else begin
@@ -263,6 +286,7 @@ module tb_order;
       check_bit("complete", complete, m_done() && !m_open);
       check_bit("linear", linear, m_linear());
       check_bit("triple", triple, m_triple());
+      check_bit("split", split, m_split);
       check_bit("gap_running", gap_running, running);
       check_bit("gap_err", gap_err, want_gap);
     end
@@ -286,6 +310,7 @@ module tb_order;
       m_on          = frame_enable;
       m_forced      = frame_linear;
       m_triple_kept = frame_triple && !frame_linear;
+      m_split       = frame_split && !frame_linear;
       m_auto        = 1'b0;
       m_dual        = 1'b0;
       m_bad         = 1'b0;
@@ -294,7 +319,7 @@ module tb_order;
       m_stagger     = int'(frame_stagger);
       m_stagger_vs  = int'(frame_stagger_vs);
       m_gap_max     = int'(frame_gap_max);
-      build_order(m_seq, m_height, m_stagger, m_stagger_vs, m_forced, m_triple_kept);
+      build_order(m_seq, m_height, m_stagger, m_stagger_vs, m_forced, m_triple_kept, m_split);
       m_pos         = 1;
       m_count       = '{1, 0, 0};
       m_open        = frame_enable && !line_close;
@@ -304,7 +329,7 @@ module tb_order;
         if (want_linear || want_dual) begin
           if (want_linear) m_auto = 1'b1;
           if (want_dual) m_dual = 1'b1;
-          build_order(m_seq, m_height, m_stagger, m_stagger_vs, m_linear(), m_triple());
+          build_order(m_seq, m_height, m_stagger, m_stagger_vs, m_linear(), m_triple(), m_split);
           if (m_seq[m_pos] != exposure) fail("fallback does not continue the legal prefix");
         end
         m_pos++;
@@ -342,7 +367,9 @@ module tb_order;
     sum = '{FAULT_NONE, -1, 0, 0, 0, 0, 1'b0};
     frame_enable     = config_set.enable;
     frame_linear     = config_set.mode == MODE_LINEAR;
-    frame_triple     = config_set.mode == MODE_TRIPLE;
+    frame_triple     = config_set.mode == MODE_TRIPLE || config_set.mode == MODE_SPLIT_TRIPLE;
+    frame_split      = config_set.split_set || config_set.mode == MODE_SPLIT_DUAL ||
+        config_set.mode == MODE_SPLIT_TRIPLE;
     frame_height     = msa_row_idx_t'(config_set.height);
     frame_stagger    = 6'(config_set.stagger);
     frame_stagger_vs = 4'(config_set.stagger_vs);
@@ -376,6 +403,7 @@ module tb_order;
         frame_enable     = $urandom;
         frame_linear     = $urandom;
         frame_triple     = $urandom;
+        frame_split      = $urandom;
         frame_height     = msa_row_idx_t'($urandom);
         frame_stagger    = 6'($urandom);
         frame_stagger_vs = 4'($urandom);
@@ -389,7 +417,9 @@ module tb_order;
   function automatic void legal_lines(output line_t lines[$], input int height, input int stagger,
                                       input int stagger_vs, input mode_e sent, input int space);
     int seq[$];
-    build_order(seq, height, stagger, stagger_vs, sent == MODE_LINEAR, sent == MODE_TRIPLE);
+    build_order(seq, height, stagger, stagger_vs, sent == MODE_LINEAR,
+                sent == MODE_TRIPLE || sent == MODE_SPLIT_TRIPLE,
+                sent == MODE_SPLIT_DUAL || sent == MODE_SPLIT_TRIPLE);
     lines.delete();
     foreach (seq[i]) lines.push_back('{seq[i], space, (space - 1) / 2});
   endfunction
@@ -415,7 +445,7 @@ module tb_order;
 
   function automatic frame_cfg_t make_cfg(mode_e mode, int height, int stagger, int stagger_vs,
                                           int gap_max);
-    return '{1'b1, mode, height, stagger, stagger_vs, gap_max};
+    return '{1'b1, mode, height, stagger, stagger_vs, gap_max, 1'b0};
   endfunction
 
   // directed expectations, written from the specification for each case
@@ -715,8 +745,284 @@ module tb_order;
     settle();
   endtask
 
+  // split frames
+  function automatic frame_cfg_t make_split_cfg(bit triple_set, int height, int stagger,
+                                                int stagger_vs, int gap_max);
+    return '{1'b1, triple_set ? MODE_SPLIT_TRIPLE : MODE_SPLIT_DUAL, height, stagger, stagger_vs,
+             gap_max, 1'b1};
+  endfunction
+
+  // Every expectation below is counted from the split order L0, S0, [VS0], L1, ... by hand: the
+  // fault line is the index of the first illegal line in the list as sent.
+  task automatic test_split_legal();
+    line_t    lines[$];
+    line_t    cut[$];
+    summary_t got;
+    int       shapes[7][3];
+    // height, STAGGER, STAGGER_VS as the frame set holds them
+    shapes = '{'{3, 0, 0}, '{3, 63, 15}, '{4, 1, 1}, '{9, 0, 15}, '{17, 63, 0}, '{40, 32, 8},
+               '{3, 2, 9}};
+    foreach (shapes[i]) begin
+      legal_lines(lines, shapes[i][0], 0, 0, MODE_SPLIT_TRIPLE, 3);
+      run_case($sformatf("split triple %0d", i), make_split_cfg(1'b1, shapes[i][0], shapes[i][1],
+               shapes[i][2], 0), lines, FAULT_NONE, 0, 0, 1'b1, got);
+      if (got.stores != 3 * shapes[i][0] - 1 || got.extra_rows != 0)
+        fail($sformatf("split triple %0d: %0d lines stored", i, got.stores));
+      legal_lines(lines, shapes[i][0], 0, 0, MODE_SPLIT_DUAL, 2);
+      run_case($sformatf("split dual %0d", i), make_split_cfg(1'b0, shapes[i][0], shapes[i][1],
+               shapes[i][2], 0), lines, FAULT_NONE, 0, 0, 1'b1, got);
+      if (got.stores != 2 * shapes[i][0] - 1 || got.extra_rows != 0)
+        fail($sformatf("split dual %0d: %0d lines stored", i, got.stores));
+    end
+
+    // a long frame at the largest height
+    legal_lines(lines, 4094, 0, 0, MODE_SPLIT_TRIPLE, 2);
+    run_case("split triple 4094", make_split_cfg(1'b1, 4094, 63, 15, 0), lines, FAULT_NONE, 0, 0,
+             1'b1, got);
+    settle();
+
+    // split dual discards very-short lines, also after completion
+    legal_lines(lines, 6, 0, 0, MODE_SPLIT_TRIPLE, 3);
+    lines.push_back('{EXP_VSHORT, 3, 1});
+    run_case("split dual fed three", make_split_cfg(1'b0, 6, 0, 0, 0), lines, FAULT_NONE, 0, 0,
+             1'b1, got);
+    if (got.stores != 2 * 6 - 1 || got.extra_rows != 0) fail("split dual fed three: lines stored");
+    settle();
+
+    // forced linear wins over SPLIT
+    run_case("split forced linear", '{1'b1, MODE_LINEAR, 6, 0, 0, 0, 1'b1}, lines, FAULT_NONE, 0,
+             0, 1'b1, got);
+    if (got.stores != 6 - 1 || got.extra_rows != 0) fail("split forced linear: lines stored");
+    settle();
+
+    // extra rows after completion
+    legal_lines(lines, 5, 0, 0, MODE_SPLIT_TRIPLE, 3);
+    lines.push_back('{EXP_SHORT, 3, 1});
+    run_case("split triple extra row", make_split_cfg(1'b1, 5, 7, 3, 0), lines, FAULT_NONE, 0, 0,
+             1'b1, got);
+    if (got.extra_rows != 1) fail("split triple extra row: not reported");
+    settle();
+    legal_lines(lines, 5, 0, 0, MODE_SPLIT_DUAL, 3);
+    lines.push_back('{EXP_LONG, 3, 1});
+    run_case("split dual extra row", make_split_cfg(1'b0, 5, 0, 0, 0), lines, FAULT_NONE, 0, 0,
+             1'b1, got);
+    if (got.extra_rows != 1) fail("split dual extra row: not reported");
+    settle();
+
+    // id 3 inside and after a split frame
+    legal_lines(lines, 5, 0, 0, MODE_SPLIT_TRIPLE, 3);
+    cut = lines;
+    cut.insert(4, '{EXP_ILLEGAL, 3, 1});
+    run_case("split id 3", make_split_cfg(1'b1, 5, 0, 0, 0), cut, FAULT_ORDER, 0, 0, 1'b0, got);
+    expect_fault_line("split id 3", got, 4);
+    settle();
+    cut = lines;
+    cut.push_back('{EXP_ILLEGAL, 3, 1});
+    run_case("split late id 3", make_split_cfg(1'b1, 5, 0, 0, 0), cut, FAULT_ORDER, 0, 0, 1'b1,
+             got);
+    if (got.extra_rows != 0) fail("split late id 3 taken for an extra row");
+    settle();
+  endtask
+
+  // one lost line at each position of the first, a middle and the last row
+  task automatic lost_split(bit triple_set, int height, int row, int exposure, fault_e fault,
+                            int fault_line, int linear_enters, int dual_enters);
+    line_t    lines[$];
+    summary_t got;
+    string    name;
+    name = $sformatf("split %s lost %0d of row %0d", triple_set ? "triple" : "dual", exposure, row);
+    legal_lines(lines, height, 0, 0, triple_set ? MODE_SPLIT_TRIPLE : MODE_SPLIT_DUAL, 3);
+    lose(lines, (triple_set ? 3 : 2) * row + exposure);
+    run_case(name, make_split_cfg(triple_set, height, 0, 0, 0), lines, fault, linear_enters,
+             dual_enters, 1'b0, got);
+    if (fault == FAULT_ORDER) expect_fault_line(name, got, fault_line);
+    settle();
+  endtask
+
+  task automatic test_split_lost();
+    line_t    lines[$];
+    summary_t got;
+    // The fallbacks are still decided after an order error, as in staggered frames, so a frame
+    // that is already bad can raise LINEAR at L1.
+    // split dual, H = 7: L(r) at 2r, S(r) at 2r + 1
+    // L0 lost: S0 starts the frame as long row 0, L1 comes before any short line, S1 is an error
+    lost_split(1'b0, 7, 0, EXP_LONG, FAULT_ORDER, 2, 1, 0);
+    lost_split(1'b0, 7, 0, EXP_SHORT, FAULT_ORDER, 2, 1, 0);
+    lost_split(1'b0, 7, 3, EXP_LONG, FAULT_ORDER, 6, 0, 0);
+    lost_split(1'b0, 7, 3, EXP_SHORT, FAULT_ORDER, 7, 0, 0);
+    lost_split(1'b0, 7, 6, EXP_LONG, FAULT_ORDER, 12, 0, 0);
+    lost_split(1'b0, 7, 6, EXP_SHORT, FAULT_NONE, 0, 0, 0);
+
+    // split triple, H = 7: L(r) at 3r, S(r) at 3r + 1, VS(r) at 3r + 2
+    lost_split(1'b1, 7, 0, EXP_LONG, FAULT_ORDER, 1, 1, 0);
+    lost_split(1'b1, 7, 0, EXP_SHORT, FAULT_ORDER, 1, 1, 0);
+    lost_split(1'b1, 7, 0, EXP_VSHORT, FAULT_ORDER, 4, 0, 1);
+    lost_split(1'b1, 7, 3, EXP_LONG, FAULT_ORDER, 9, 0, 0);
+    lost_split(1'b1, 7, 3, EXP_SHORT, FAULT_ORDER, 10, 0, 0);
+    lost_split(1'b1, 7, 3, EXP_VSHORT, FAULT_ORDER, 11, 0, 0);
+    lost_split(1'b1, 7, 6, EXP_LONG, FAULT_ORDER, 18, 0, 0);
+    lost_split(1'b1, 7, 6, EXP_SHORT, FAULT_ORDER, 19, 0, 0);
+    lost_split(1'b1, 7, 6, EXP_VSHORT, FAULT_NONE, 0, 0, 0);
+
+    // the lost last line is caught by the watchdog
+    legal_lines(lines, 7, 0, 0, MODE_SPLIT_TRIPLE, 5);
+    lose(lines, lines.size() - 1);
+    run_case("split triple last lost, watchdog", make_split_cfg(1'b1, 7, 0, 0, 7), lines,
+             FAULT_GAP, 0, 0, 1'b0, got);
+    settle();
+    legal_lines(lines, 7, 0, 0, MODE_SPLIT_TRIPLE, 5);
+    run_case("split triple, watchdog", make_split_cfg(1'b1, 7, 0, 0, 7), lines, FAULT_NONE, 0, 0,
+             1'b1, got);
+    settle();
+  endtask
+
+  task automatic test_split_fallback();
+    line_t    lines[$];
+    line_t    cut[$];
+    summary_t got;
+
+    // long lines alone: linear at L1, in either split mode, and LINEAR only
+    legal_lines(lines, 8, 0, 0, MODE_LINEAR, 3);
+    run_case("split dual to linear", make_split_cfg(1'b0, 8, 0, 0, 0), lines, FAULT_NONE, 1, 0,
+             1'b1, got);
+    if (got.stores != 8 - 1) fail("split dual to linear: lines stored");
+    settle();
+    run_case("split triple to linear", make_split_cfg(1'b1, 8, 63, 15, 0), lines, FAULT_NONE, 1, 0,
+             1'b1, got);
+    settle();
+
+    // long and short lines: split triple runs as split dual from L1
+    legal_lines(lines, 8, 0, 0, MODE_SPLIT_DUAL, 3);
+    run_case("split triple to dual", make_split_cfg(1'b1, 8, 0, 0, 0), lines, FAULT_NONE, 0, 1,
+             1'b1, got);
+    if (got.stores != 2 * 8 - 1) fail("split triple to dual: lines stored");
+    settle();
+
+    // a line of an exposure given up is an order error
+    cut = lines;
+    cut.insert(7, '{EXP_VSHORT, 3, 1});
+    run_case("vshort after split dual", make_split_cfg(1'b1, 8, 0, 0, 0), cut, FAULT_ORDER, 0, 1,
+             1'b0, got);
+    expect_fault_line("vshort after split dual", got, 7);
+    settle();
+    legal_lines(lines, 8, 0, 0, MODE_LINEAR, 3);
+    cut = lines;
+    cut.insert(4, '{EXP_SHORT, 3, 1});
+    run_case("short after split linear", make_split_cfg(1'b0, 8, 0, 0, 0), cut, FAULT_ORDER, 1, 0,
+             1'b0, got);
+    expect_fault_line("short after split linear", got, 4);
+    settle();
+    cut = lines;
+    cut.insert(4, '{EXP_VSHORT, 3, 1});
+    run_case("vshort after split linear", make_split_cfg(1'b1, 8, 0, 0, 0), cut, FAULT_ORDER, 1, 0,
+             1'b0, got);
+    expect_fault_line("vshort after split linear", got, 4);
+    settle();
+
+    // a short line where very-short row 0 is due is an order error, not a fallback
+    legal_lines(lines, 8, 0, 0, MODE_SPLIT_TRIPLE, 3);
+    cut = lines;
+    lose(cut, 2);
+    lose(cut, 2);
+    run_case("short at split vshort 0", make_split_cfg(1'b1, 8, 0, 0, 0), cut, FAULT_ORDER, 0, 0,
+             1'b0, got);
+    expect_fault_line("short at split vshort 0", got, 2);
+    settle();
+  endtask
+
+  // split frames fed staggered orders, and staggered frames fed split orders
+  task automatic test_split_cross();
+    line_t    lines[$];
+    summary_t got;
+
+    // the split dual order is the dual order at STAGGER 1, both ways
+    legal_lines(lines, 9, 1, 0, MODE_DUAL, 3);
+    run_case("split dual fed dual S1", make_split_cfg(1'b0, 9, 5, 2, 0), lines, FAULT_NONE, 0, 0,
+             1'b1, got);
+    settle();
+    legal_lines(lines, 9, 0, 0, MODE_SPLIT_DUAL, 3);
+    run_case("dual S1 fed split dual", make_cfg(MODE_DUAL, 9, 1, 0, 0), lines, FAULT_NONE, 0, 0,
+             1'b1, got);
+    settle();
+
+    // L0, L1, L2, S0: linear at L1, S0 an order error
+    legal_lines(lines, 9, 3, 0, MODE_DUAL, 3);
+    run_case("split dual fed dual S3", make_split_cfg(1'b0, 9, 3, 0, 0), lines, FAULT_ORDER, 1, 0,
+             1'b0, got);
+    expect_fault_line("split dual fed dual S3", got, 3);
+    settle();
+
+    // L0, S0, L1, VS0: dual at L1, VS0 an order error
+    legal_lines(lines, 9, 1, 1, MODE_TRIPLE, 3);
+    run_case("split triple fed triple S1 V1", make_split_cfg(1'b1, 9, 1, 1, 0), lines, FAULT_ORDER,
+             0, 1, 1'b0, got);
+    expect_fault_line("split triple fed triple S1 V1", got, 3);
+    settle();
+
+    // L0, L1, L2, S0, L3, VS0: linear at L1
+    legal_lines(lines, 9, 3, 2, MODE_TRIPLE, 3);
+    run_case("split triple fed triple S3 V2", make_split_cfg(1'b1, 9, 3, 2, 0), lines, FAULT_ORDER,
+             1, 0, 1'b0, got);
+    expect_fault_line("split triple fed triple S3 V2", got, 3);
+    settle();
+
+    // staggered frames with STAGGER 2: S0 after L0 is an order error
+    legal_lines(lines, 9, 0, 0, MODE_SPLIT_DUAL, 3);
+    run_case("dual S2 fed split dual", make_cfg(MODE_DUAL, 9, 2, 0, 0), lines, FAULT_ORDER, 0, 0,
+             1'b0, got);
+    expect_fault_line("dual S2 fed split dual", got, 1);
+    settle();
+    legal_lines(lines, 9, 0, 0, MODE_SPLIT_TRIPLE, 3);
+    run_case("triple S2 fed split triple", make_cfg(MODE_TRIPLE, 9, 2, 3, 0), lines, FAULT_ORDER, 0,
+             0, 1'b0, got);
+    expect_fault_line("triple S2 fed split triple", got, 1);
+    settle();
+
+    // a triple frame at STAGGER 1 takes L0, S0, then wants L1 before VS0
+    run_case("triple S1 fed split triple", make_cfg(MODE_TRIPLE, 9, 1, 1, 0), lines, FAULT_ORDER, 0,
+             0, 1'b0, got);
+    expect_fault_line("triple S1 fed split triple", got, 2);
+    settle();
+  endtask
+
+  // only kept lines restart the watchdog in split frames too
+  task automatic test_split_watchdog();
+    line_t    lines[$];
+    line_t    cut[$];
+    summary_t got;
+
+    // split dual fed three captures: a lost short line among discarded very-short lines
+    legal_lines(lines, 8, 0, 0, MODE_SPLIT_TRIPLE, 4);
+    run_case("split dual fed three, watchdog", make_split_cfg(1'b0, 8, 0, 0, 9), lines, FAULT_NONE,
+             0, 0, 1'b1, got);
+    settle();
+    cut = lines;
+    lose(cut, 3 * 7 + 1);
+    run_case("split dual fed three, last short lost", make_split_cfg(1'b0, 8, 0, 0, 9), cut,
+             FAULT_GAP, 0, 0, 1'b0, got);
+    settle();
+
+    // forced linear with SPLIT set, fed three captures: a long line lost
+    cut = lines;
+    lose(cut, 3 * 7);
+    run_case("split forced linear, long lost", '{1'b1, MODE_LINEAR, 8, 0, 0, 13, 1'b1}, cut,
+             FAULT_GAP, 0, 0, 1'b0, got);
+    settle();
+    run_case("split forced linear, watchdog", '{1'b1, MODE_LINEAR, 8, 0, 0, 13, 1'b1}, lines,
+             FAULT_NONE, 0, 0, 1'b1, got);
+    settle();
+  endtask
+
+  task automatic test_split();
+    test_split_legal();
+    test_split_lost();
+    test_split_fallback();
+    test_split_cross();
+    test_split_watchdog();
+  endtask
+
   // random frames with random faults, against the reference
-  task automatic test_random(int frames);
+  task automatic test_random(int frames, bit with_split = 1'b0);
     line_t    lines[$];
     summary_t got;
     frame_cfg_t config_set;
@@ -729,19 +1035,34 @@ module tb_order;
                  "complete"};
     for (int f = 0; f < frames; f++) begin
       config_set.enable = ($urandom % 10) != 0;
-      config_set.mode = mode_e'($urandom % 3);
+      config_set.mode = mode_e'($urandom % (with_split ? 5 : 3));
       config_set.stagger = 1 + $urandom % 6;
       config_set.stagger_vs = config_set.mode == MODE_TRIPLE ? 1 + $urandom % 8 : $urandom % 16;
       config_set.height = config_set.stagger + (config_set.mode == MODE_TRIPLE ?
           config_set.stagger_vs : 0) + 1 + $urandom % 8;
       config_set.gap_max = ($urandom % 2) ? 0 : 4 + $urandom % 12;
+      config_set.split_set = 1'b0;
       case ($urandom % 6)
         0: sent = MODE_LINEAR;
         1, 2: sent = MODE_DUAL;
         default: sent = MODE_TRIPLE;
       endcase
-      legal_lines(lines, config_set.height, config_set.stagger,
-                  sent == MODE_TRIPLE ? 1 + $urandom % 8 : 0, sent, 1);
+      // split frames take any stagger, and are mostly fed a split order
+      if (with_split) begin
+        config_set.split_set = config_set.mode == MODE_LINEAR && ($urandom % 2);
+        if (config_set.mode == MODE_SPLIT_DUAL || config_set.mode == MODE_SPLIT_TRIPLE) begin
+          config_set.stagger = $urandom % 64;
+          config_set.stagger_vs = $urandom % 16;
+          config_set.height = 3 + $urandom % 8;
+        end
+        if ($urandom % 3 != 0) sent = ($urandom % 2) ? MODE_SPLIT_DUAL : MODE_SPLIT_TRIPLE;
+      end
+      if (with_split && config_set.mode inside {MODE_SPLIT_DUAL, MODE_SPLIT_TRIPLE})
+        legal_lines(lines, config_set.height, 1 + $urandom % 2,
+                    sent == MODE_TRIPLE ? 1 + $urandom % 2 : 0, sent, 1);
+      else
+        legal_lines(lines, config_set.height, config_set.stagger,
+                    sent == MODE_TRIPLE ? 1 + $urandom % 8 : 0, sent, 1);
       if (sent == MODE_TRIPLE && config_set.mode == MODE_TRIPLE && ($urandom % 2))
         legal_lines(lines, config_set.height, config_set.stagger, config_set.stagger_vs, sent, 1);
       faults = $urandom % 4;
@@ -790,6 +1111,7 @@ module tb_order;
   logic                                rx_frame_enable;
   logic                                rx_frame_linear;
   logic                                rx_frame_triple;
+  logic                                rx_frame_split;
   logic          [                3:0] rx_frame_stagger_vs;
   msa_col_idx_t                        rx_frame_width;
   msa_row_idx_t                        rx_frame_height;
@@ -823,6 +1145,7 @@ module tb_order;
       .frame_enable    (rx_frame_enable),
       .frame_linear    (rx_frame_linear),
       .frame_triple    (rx_frame_triple),
+      .frame_split     (rx_frame_split),
       .frame_stagger_vs(rx_frame_stagger_vs),
       .frame_width     (rx_frame_width),
       .frame_height    (rx_frame_height),
@@ -919,6 +1242,7 @@ module tb_order;
     frame_enable     = 1'b0;
     frame_linear     = 1'b0;
     frame_triple     = 1'b0;
+    frame_split      = 1'b0;
     frame_height     = '0;
     frame_stagger    = '0;
     frame_stagger_vs = '0;
@@ -947,6 +1271,8 @@ module tb_order;
       "fallback": test_fallback();
       "watchdog": test_watchdog();
       "random": test_random(20000);
+      "split": test_split();
+      "split_random": test_random(20000, 1'b1);
       "rx": test_rx();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -41,6 +41,7 @@ module stagger_dut
   logic                                frame_enable;
   logic                                frame_linear;
   logic                                frame_triple;
+  logic                                frame_split;
   msa_col_idx_t                        frame_width;
   msa_row_idx_t                        frame_height;
   logic          [                5:0] frame_stagger;
@@ -98,6 +99,7 @@ module stagger_dut
       .frame_enable (frame_enable),
       .frame_linear (frame_linear),
       .frame_triple (frame_triple),
+      .frame_split  (frame_split),
       .frame_stagger_vs(frame_stagger_vs),
       .frame_width  (frame_width),
       .frame_height (frame_height),
@@ -126,6 +128,7 @@ module stagger_dut
       .frame_enable     (frame_enable),
       .frame_linear     (frame_linear),
       .frame_triple     (frame_triple),
+      .frame_split      (frame_split),
       .frame_width      (frame_width),
       .frame_height     (frame_height),
       .frame_stagger    (frame_stagger),
