@@ -224,6 +224,7 @@ module tb;
     int    gap_max;
     bit    linear_force;
     bit    triple;
+    bit    split;
     int    stagger_vs;
     int    parts;
     int    period;
@@ -234,6 +235,7 @@ module tb;
     // specification model
     bit    exp_linear;
     bit    exp_triple;
+    bit    exp_split;
     int    exp_bad;
     // head side
     bit    seen_at_head;
@@ -591,9 +593,10 @@ module tb;
       fail($sformatf("frame %0d linear flag %0d", head_frame.id, item.linear));
     if (item.triple != head_frame.exp_triple)
       fail($sformatf("frame %0d triple flag %0d", head_frame.id, item.triple));
-    if (status.triple != head_frame.exp_triple || status.linear != head_frame.exp_linear)
-      fail($sformatf("frame %0d status triple %0d linear %0d", head_frame.id, status.triple,
-                     status.linear));
+    if (status.triple != head_frame.exp_triple || status.linear != head_frame.exp_linear ||
+        status.split != head_frame.exp_split)
+      fail($sformatf("frame %0d status triple %0d linear %0d split %0d", head_frame.id,
+                     status.triple, status.linear, status.split));
     if (item.fill) begin
       if (exp_row < 2) fail($sformatf("frame %0d fill in head row %0d", head_frame.id, exp_row));
       if (!filling && exp_col == 0) fail($sformatf("frame %0d fill starts a row", head_frame.id));
@@ -919,6 +922,7 @@ module tb;
     cfg_pending.line_gap_max = 20'(frame.gap_max);
     cfg_pending.triple       = frame.triple;
     cfg_pending.stagger_vs   = 4'(frame.stagger_vs);
+    cfg_pending.split        = frame.split;
   endfunction
 
   // Line order model, written as a walk along the one legal sequence of the frame. Counts by
@@ -938,6 +942,8 @@ module tb;
     bit     linear;
     bit     triple;
     bit     forced;
+    bit     split;
+    int     fallback_at;
     bit     departed;
     bit     reached;
     bit     open_line;
@@ -950,21 +956,34 @@ module tb;
       frame.exp_bad = 0;
       return;
     end
-    for (int row = 0; row < frame.stagger; row++) dual_legal.push_back(EXP_LONG);
-    for (int row = 0; row < frame.height - frame.stagger; row++) begin
-      dual_legal.push_back(EXP_SHORT);
-      dual_legal.push_back(EXP_LONG);
+    // a split frame sends row by row and takes no stagger, so its fallbacks come at long row 1
+    split = frame.split && !forced;
+    fallback_at = split ? 1 : frame.stagger;
+    if (split) begin
+      for (int row = 0; row < frame.height; row++) begin
+        dual_legal.push_back(EXP_LONG);
+        dual_legal.push_back(EXP_SHORT);
+        legal.push_back(EXP_LONG);
+        legal.push_back(EXP_SHORT);
+        if (triple) legal.push_back(EXP_VSHORT);
+      end
+    end else begin
+      for (int row = 0; row < frame.stagger; row++) dual_legal.push_back(EXP_LONG);
+      for (int row = 0; row < frame.height - frame.stagger; row++) begin
+        dual_legal.push_back(EXP_SHORT);
+        dual_legal.push_back(EXP_LONG);
+      end
+      for (int row = 0; row < frame.stagger; row++) dual_legal.push_back(EXP_SHORT);
     end
-    for (int row = 0; row < frame.stagger; row++) dual_legal.push_back(EXP_SHORT);
     delay = frame.stagger + frame.stagger_vs;
-    if (triple) begin
+    if (!split && triple) begin
       for (int time_slot = 0; time_slot < frame.height + delay; time_slot++) begin
         if (time_slot >= delay && time_slot - delay < frame.height) legal.push_back(EXP_VSHORT);
         if (time_slot >= frame.stagger && time_slot - frame.stagger < frame.height)
           legal.push_back(EXP_SHORT);
         if (time_slot < frame.height) legal.push_back(EXP_LONG);
       end
-    end else begin
+    end else if (!split) begin
       legal = dual_legal;
     end
     long_count   = 0;
@@ -1001,12 +1020,18 @@ module tb;
           if (linear) begin
             if (exposure != EXP_LONG) departed = 1'b1;
           end else if (exposure == EXP_LONG && legal[position] == EXP_SHORT &&
-                       position == frame.stagger && short_count == 0) begin
+                       position == fallback_at && short_count == 0) begin
             linear = 1'b1;
             triple = 1'b0;
             want[EV_LINEAR]++;
-          end else if (triple && exposure == EXP_SHORT && legal[position] == EXP_VSHORT &&
-                       vshort_count == 0 && short_count == frame.stagger_vs) begin
+          end else if (split && triple && exposure == EXP_LONG && legal[position] == EXP_VSHORT &&
+                       vshort_count == 0 && long_count == 1) begin
+            triple = 1'b0;
+            legal  = dual_legal;
+            want[EV_DUAL]++;
+          end else if (!split && triple && exposure == EXP_SHORT &&
+                       legal[position] == EXP_VSHORT && vshort_count == 0 &&
+                       short_count == frame.stagger_vs) begin
             triple = 1'b0;
             legal  = dual_legal;
             want[EV_DUAL]++;
@@ -1017,6 +1042,12 @@ module tb;
             want[EV_ORDER]++;
           end
           if (departed) bad = 1'b1;
+        end else if (!linear && exposure == EXP_LONG && long_count == fallback_at &&
+                     short_count == 0) begin
+          // the rule of the linear fallback names no order, so a frame already bad takes it too
+          linear = 1'b1;
+          triple = 1'b0;
+          want[EV_LINEAR]++;
         end
         position++;
         if (exposure == EXP_LONG) long_count++;
@@ -1058,6 +1089,7 @@ module tb;
     end
     frame.exp_linear = linear;
     frame.exp_triple = triple;
+    frame.exp_split  = split && !linear;
     frame.exp_bad    = bad ? 1 : (maybe ? 2 : 0);
     if (dry) return;
     foreach (want[kind]) begin
@@ -1931,6 +1963,244 @@ module tb;
     if (worst_row_rate < 0.9) fail("row issue rate below 0.9 with the sink ready 95%");
   endtask
 
+  // split frames
+  // The sensor sends each row's captures one after the other in its line time, long, short and
+  // very short. STAGGER and STAGGER_VS of the frame set are free and must not matter.
+  function automatic frame_c new_split_frame(int width, int height, bit commit_triple = 1,
+                                             int stagger = 0, int stagger_vs = 0,
+                                             bit linear_force = 0, int gap_max = 0);
+    frame_c frame;
+    frame            = new_frame(width, height, 1, 1, linear_force, 1, gap_max);
+    frame.split      = 1'b1;
+    frame.triple     = commit_triple;
+    frame.stagger    = stagger;
+    frame.stagger_vs = stagger_vs;
+    frame.parts      = 3;
+    frame.lines.delete();
+    for (int row = 0; row < height; row++) begin
+      frame.lines.push_back('{row, EXP_LONG, FAULT_NONE, 0, row, 0});
+      frame.lines.push_back('{row, EXP_SHORT, FAULT_NONE, 0, row, 1});
+      frame.lines.push_back('{row, EXP_VSHORT, FAULT_NONE, 0, row, 2});
+    end
+    if (!commit_triple) drop_exposure(frame, EXP_VSHORT);
+    return frame;
+  endfunction
+
+  // slots held while split frames are in the buffer
+  bit split_watch;
+  int split_slots_max;
+
+  always @(posedge clk) begin
+    if (rst_n && split_watch && $countones(dut.u_stagger.u_slots.in_use_q) > split_slots_max)
+      split_slots_max = $countones(dut.u_stagger.u_slots.in_use_q);
+  end
+
+  function automatic int random_split_stagger();
+    case ($urandom % 4)
+      0: return 0;
+      1: return 63;
+      default: return $urandom % 64;
+    endcase
+  endfunction
+
+  // split frames of every kind between staggered frames, so that modes change while the
+  // previous frame drains
+  task automatic test_split_random(int count);
+    for (int index = 0; index < count; index++) begin
+      frame_c frame;
+      int     width;
+      int     height;
+      int     stagger;
+      int     kind;
+      width          = 8 * (1 + $urandom % 24);
+      height         = 3 + $urandom % 30;
+      stagger        = 1 + $urandom % ((height - 1 < 24) ? height - 1 : 24);
+      kind           = $urandom % 12;
+      beat_gap_pct   = ($urandom % 3 == 0) ? 0 : $urandom % 20;
+      sink_ready_pct = 50 + $urandom % 51;
+      back_ready_pct = 80 + $urandom % 21;
+      back_filter_on = $urandom % 2;
+      // kinds: 0 split triple fed long and short, 1 split fed long alone, 2 forced linear with
+      // SPLIT set, 3 split dual fed three captures, 4 staggered dual, 5 staggered triple, others
+      // split triple or split dual
+      unique case (kind)
+        0: begin
+          frame = new_split_frame(width, height, 1, random_split_stagger(),
+                                  random_split_stagger());
+          drop_exposure(frame, EXP_VSHORT);
+        end
+        1: begin
+          frame = new_split_frame(width, height, $urandom % 2, random_split_stagger());
+          drop_exposure(frame, EXP_VSHORT);
+          drop_exposure(frame, EXP_SHORT);
+        end
+        // a forced linear frame is no split frame, so its STAGGER is clamped at commit
+        2: frame = new_split_frame(width, height, 1, stagger, 0, 1);
+        3: begin
+          frame = new_split_frame(width, height, 1, random_split_stagger(), 0);
+          frame.triple = 1'b0;
+        end
+        4: frame = new_frame(width, height, stagger);
+        5: begin
+          int stagger_vs;
+          stagger    = 1 + $urandom % 24;
+          stagger_vs = random_stagger_vs(stagger);
+          frame = new_triple_frame(width, stagger + stagger_vs + 1 + $urandom % 12, stagger,
+                                   stagger_vs);
+        end
+        default: begin
+          frame = new_split_frame(width, height, kind % 2 == 0, random_split_stagger(),
+                                  random_split_stagger());
+        end
+      endcase
+      if (trace)
+        $display("frame %0d: width %0d height %0d kind %0d sink %0d back %0d", frame.id, width,
+                 frame.height, kind, sink_ready_pct, back_ready_pct);
+      run_frame(frame, 40);
+      if ($urandom % 3 == 0) idle($urandom % 3000);
+    end
+  endtask
+
+  // lost lines, exposure id 3, extra rows, truncation, crossed orders and the watchdog
+  task automatic test_split_errors();
+    frame_c frame;
+    int     width;
+    int     rows[3];
+    width          = 64;
+    beat_gap_pct   = 10;
+    sink_ready_pct = 90;
+    back_ready_pct = 100;
+    rows           = '{0, 5, 11};
+
+    // each capture of the first, a middle and the last row lost, in both split modes
+    foreach (rows[index]) begin
+      for (int exposure = EXP_LONG; exposure <= EXP_VSHORT; exposure++) begin
+        frame = new_split_frame(width, 12, 1, 63, 15);
+        drop_line(frame, rows[index], exposure);
+        run_frame(frame);
+        run_frame(new_split_frame(width, 12, 1, 0, 0));
+        if (exposure == EXP_VSHORT) continue;
+        frame = new_split_frame(width, 12, 0, 0, 0);
+        drop_line(frame, rows[index], exposure);
+        run_frame(frame);
+        run_frame(new_split_frame(width, 12, 0, 17, 3));
+      end
+    end
+
+    // exposure id 3 in the middle and after the last line
+    frame = new_split_frame(width, 10, 1);
+    frame.lines[find_line(frame, 4, EXP_SHORT)].exposure = EXP_ILLEGAL;
+    run_frame(frame);
+    frame = new_split_frame(width, 10, 1);
+    frame.lines.push_back('{10, EXP_ILLEGAL, FAULT_NONE, 0, 10, 0});
+    run_frame(frame);
+    run_frame(new_split_frame(width, 10, 0));
+
+    // an extra row sent while the head still holds the frame
+    wait_drained();
+    sink_pause = 1'b1;
+    frame      = new_split_frame(width, 8, 1);
+    frame.lines.push_back('{8, EXP_LONG, FAULT_NONE, 0, 8, 0});
+    run_frame(frame);
+    sink_pause = 1'b0;
+    wait_drained();
+    run_frame(new_split_frame(width, 8, 1));
+
+    // truncated short line
+    frame = new_split_frame(width, 10, 1);
+    fault_line(frame, 6, EXP_SHORT, FAULT_TRUNC, 5);
+    run_frame(frame);
+    run_frame(new_split_frame(width, 10, 1));
+
+    // a split frame fed the staggered order, and staggered frames fed the split order
+    frame = new_frame(width, 12, 3);
+    frame.split = 1'b1;
+    run_frame(frame);
+    frame = new_triple_frame(width, 12, 1, 1);
+    frame.split = 1'b1;
+    run_frame(frame);
+    frame = new_frame(width, 12, 1);
+    frame.split = 1'b1;
+    run_frame(frame);
+    frame = new_split_frame(width, 12, 0);
+    frame.split = 1'b0;
+    frame.stagger = 2;
+    run_frame(frame);
+    frame = new_split_frame(width, 12, 1);
+    frame.split = 1'b0;
+    frame.stagger = 3;
+    frame.stagger_vs = 2;
+    run_frame(frame);
+    frame = new_split_frame(width, 12, 0);
+    frame.split = 1'b0;
+    frame.stagger = 1;
+    run_frame(frame);
+    run_frame(new_split_frame(width, 12, 1));
+
+    // the watchdog over discarded very-short lines: good, then the last short line lost
+    beat_gap_pct = 0;
+    frame        = new_split_frame(width, 10, 1, 0, 0, 0, 150);
+    frame.triple = 1'b0;
+    frame.period = 120;
+    run_frame(frame, 0);
+    frame        = new_split_frame(width, 10, 1, 0, 0, 0, 150);
+    frame.triple = 1'b0;
+    frame.period = 120;
+    drop_line(frame, 9, EXP_SHORT);
+    run_frame(frame, 0);
+    idle(400);
+
+    // forced linear with SPLIT set: long lines further apart than the line gap pass, a lost one
+    // among the discarded captures does not
+    frame        = new_split_frame(width, 8, 1, 0, 0, 1, 130);
+    frame.period = 120;
+    run_frame(frame, 0);
+    frame        = new_split_frame(width, 8, 1, 0, 0, 1, 130);
+    frame.period = 120;
+    drop_line(frame, 4, EXP_LONG);
+    run_frame(frame, 0);
+    beat_gap_pct = 10;
+    run_frame(new_split_frame(width, 10, 1));
+  endtask
+
+  // 3840-wide split frames at the line time of 60 fps
+  task automatic test_split_throughput();
+    frame_c frame;
+    longint line_time;
+    longint input_start;
+    longint input_end;
+    beat_gap_pct   = 0;
+    sink_ready_pct = 95;
+    back_ready_pct = 100;
+    line_time      = 4259;
+    measure        = 1'b1;
+    for (int index = 0; index < 4; index++) begin
+      frame        = new_split_frame(3840, 24, index % 2 == 0, 63 * (index % 2), 15 * (index / 2));
+      frame.period = int'(line_time);
+      split_watch  = 1'b1;
+      input_start  = cycle;
+      run_frame(frame, 0);
+      input_end = cycle;
+      close_pending(1'b0, 0);
+      wait_drained();
+      split_watch = 1'b0;
+      $display("split frame %0d: input %0d clocks, head done %0d clocks after the last line",
+               index, input_end - input_start, last_issue_cycle - input_end);
+      if (last_issue_cycle - input_end > 4 * line_time)
+        fail("head finished more than four line times after the input");
+    end
+    measure = 1'b0;
+    $display("issue rate: worst row %0.3f columns per clock over %0d rows", worst_row_rate,
+             rows_measured);
+    $display("sram port use: %0.3f overall, %0.3f in the busiest window of %0d clocks",
+             real'(port_accesses) / real'(port_cycles), worst_port_use, USE_WINDOW);
+    $display("slots held at most: %0d", split_slots_max);
+    if (worst_port_use > 0.875) fail("sram port use above 0.875");
+    if (data_stalls != 0) fail("head stalled inside a row with a credit free");
+    if (worst_row_rate < 0.9) fail("row issue rate below 0.9 with the sink ready 95%");
+    if (split_slots_max > 6) fail("a split frame held lines of more than two rows");
+  endtask
+
   // run
   initial begin
     int seed;
@@ -1951,6 +2221,8 @@ module tb;
     stray_lines    = 0;
     power_watch    = 1'b0;
     vshort_quiet   = 1'b0;
+    split_watch    = 1'b0;
+    split_slots_max = 0;
     blank_clocks   = 0;
     blank_enables  = 0;
     foreach (got_events[index]) begin
@@ -1999,6 +2271,9 @@ module tb;
       "triple_overflow": test_triple_overflow();
       "triple_ecc": test_triple_ecc();
       "triple_throughput": test_triple_throughput();
+      "split_random": test_split_random(40);
+      "split_errors": test_split_errors();
+      "split_throughput": test_split_throughput();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_frames();
