@@ -10,6 +10,7 @@ module order_props
     input logic                frame_enable,
     input logic                frame_linear,
     input logic                frame_triple,
+    input logic                frame_split,
     input msa_row_idx_t        frame_height,
     input logic          [5:0] frame_stagger,
     input logic          [3:0] frame_stagger_vs,
@@ -37,6 +38,7 @@ module order_props
   logic complete;
   logic linear;
   logic triple;
+  logic split;
   logic gap_running;
   logic line_store;
   logic early_sof;
@@ -53,6 +55,7 @@ module order_props
       .frame_enable    (frame_enable),
       .frame_linear    (frame_linear),
       .frame_triple    (frame_triple),
+      .frame_split     (frame_split),
       .frame_height    (frame_height),
       .frame_stagger   (frame_stagger),
       .frame_stagger_vs(frame_stagger_vs),
@@ -65,6 +68,7 @@ module order_props
       .complete        (complete),
       .linear          (linear),
       .triple          (triple),
+      .split           (split),
       .gap_running     (gap_running),
       .line_store      (line_store),
       .early_sof       (early_sof),
@@ -93,22 +97,27 @@ module order_props
     end
   end
 
-  // The intake takes the triple bit only with linear clear, and the commit clamps STAGGER_VS of a
-  // triple frame so that the very-short delay stays below the height. Dual and linear frames
-  // pass any STAGGER_VS.
+  // The intake takes the triple and split bits only with linear clear, and the commit clamps
+  // STAGGER_VS of a triple frame so that the very-short delay stays below the height. Dual and
+  // linear frames pass any STAGGER_VS, and split frames any STAGGER and STAGGER_VS.
   always_comb begin
     if (rst_n) begin
       if (frame_start && frame_enable) begin
         assume (line_start);
-        assume (frame_stagger >= 6'd1 && 32'(frame_stagger) <= STAGGER_MAX);
-        assume (frame_height > msa_row_idx_t'(frame_stagger));
         assume (32'(frame_height) <= HEIGHT_MAX);
-        if (frame_triple) begin
+        if (frame_split) begin
+          assume (frame_height >= msa_row_idx_t'(3));
+        end else begin
+          assume (frame_stagger >= 6'd1 && 32'(frame_stagger) <= STAGGER_MAX);
+          assume (frame_height > msa_row_idx_t'(frame_stagger));
+        end
+        if (frame_triple && !frame_split) begin
           assume (frame_stagger_vs >= 4'd1 && 32'(frame_stagger_vs) <= STAGGER_VS_MAX);
           assume (frame_height > msa_row_idx_t'(frame_stagger) + msa_row_idx_t'(frame_stagger_vs));
         end
       end
       if (frame_start) assume (!(frame_triple && frame_linear));
+      if (frame_start) assume (!(frame_split && frame_linear));
       if (frame_start && !frame_enable) assume (!line_start && !line_close);
       if (!frame_start && !env_on_q) assume (!line_start && !line_close);
       if (line_start && !frame_start) assume (!env_open_q);
@@ -121,8 +130,11 @@ module order_props
   // The reference counts the legal lines of each exposure. Long row l is sent in line time l,
   // short row s in line time s + STAGGER and very-short row v in line time v + STAGGER +
   // STAGGER_VS, so the next legal line is the one of the earliest line time, and within a line
-  // time the very short comes first and the long last.
+  // time the very short comes first and the long last. A split frame sends row r in line time r
+  // for every exposure, long first and very short last.
   logic ref_on_q;
+  logic ref_split_q;
+  logic [5:0] ref_split_stagger_q;
   logic ref_forced_q;
   logic ref_triple_kept_q;
   logic ref_auto_q;
@@ -172,7 +184,13 @@ module order_props
 
   // ids: 0 long, 1 short, 2 very short
   always_comb begin
-    if (ref_vshort_due && (!ref_short_due || ref_vshort_time <= ref_short_time) &&
+    if (ref_split_q) begin
+      if (ref_long_due && (!ref_short_due || ref_long_q <= ref_short_q) &&
+          (!ref_vshort_due || ref_long_q <= ref_vshort_q))
+        ref_want = 2'd0;
+      else if (ref_short_due && (!ref_vshort_due || ref_short_q <= ref_vshort_q)) ref_want = 2'd1;
+      else ref_want = 2'd2;
+    end else if (ref_vshort_due && (!ref_short_due || ref_vshort_time <= ref_short_time) &&
         (!ref_long_due || ref_vshort_time <= ref_long_time))
       ref_want = 2'd2;
     else if (ref_short_due && (!ref_long_due || ref_short_time <= ref_long_time)) ref_want = 2'd1;
@@ -186,9 +204,13 @@ module order_props
   assign ref_extra = ref_line & ~ref_ignored & ~ref_illegal & ref_done;
   assign ref_counted = ref_line & ~ref_ignored & ~ref_illegal & ~ref_done;
 
+  // a split frame decides both fallbacks at long row 1
   assign ref_enter_linear = ref_counted & ~ref_linear & line_id == 2'd0 &
-      ref_long_q == ref_stagger_q & ref_short_q == '0;
-  assign ref_enter_dual = ref_counted & ref_triple & line_id == 2'd1 & ref_want == 2'd2 &
+      ref_long_q == (ref_split_q ? pos_t'(1) : ref_stagger_q) & ref_short_q == '0;
+  assign ref_enter_dual = ref_split_q ?
+      ref_counted & ref_triple & line_id == 2'd0 & ref_long_q == pos_t'(1) & ref_short_q != '0 &
+      ref_vshort_q == '0 :
+      ref_counted & ref_triple & line_id == 2'd1 & ref_want == 2'd2 &
       ref_short_q == ref_stagger_vs_q & ref_vshort_q == '0;
   assign ref_legal = ref_enter_linear | ref_enter_dual | line_id == ref_want;
   assign ref_error = ref_counted & ~ref_legal | ref_line & ref_illegal;
@@ -198,6 +220,8 @@ module order_props
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ref_on_q          <= 1'b0;
+      ref_split_q       <= 1'b0;
+      ref_split_stagger_q <= '0;
       ref_forced_q      <= 1'b0;
       ref_triple_kept_q <= 1'b0;
       ref_auto_q        <= 1'b0;
@@ -212,6 +236,8 @@ module order_props
       ref_stagger_vs_q  <= '0;
     end else if (frame_start) begin
       ref_on_q          <= frame_enable;
+      ref_split_q       <= frame_split;
+      ref_split_stagger_q <= frame_stagger;
       ref_forced_q      <= frame_linear;
       ref_triple_kept_q <= frame_triple;
       ref_auto_q        <= 1'b0;
@@ -251,6 +277,7 @@ module order_props
         a_complete : assert (complete == ref_complete);
         a_linear : assert (linear == ref_linear);
         a_triple : assert (triple == ref_triple);
+        a_split : assert (split == ref_split_q);
         a_early_sof : assert (early_sof == (frame_start & ~ref_complete));
         a_store : assert (line_store == (frame_start ? frame_enable : ref_counted & ref_legal));
       end
@@ -259,6 +286,63 @@ module order_props
             !complete);
         a_idle_store : assert (line_store == (frame_start & frame_enable));
       end
+    end
+  end
+
+  // row release of split frames, from the lines the design stores
+  // Row r is released when the lines of every exposure its mode keeps are stored, so the count
+  // of released rows is the smallest count of stored lines over those exposures.
+  pos_t rel_long_q;
+  pos_t rel_short_q;
+  pos_t rel_vshort_q;
+  pos_t rel_rows_q;
+  logic rel_linear_q;
+  pos_t rel_rows;
+  logic rel_store_long;
+  logic rel_store_short;
+  logic rel_store_vshort;
+
+  assign rel_store_long = line_store & (frame_start | line_id == 2'd0);
+  assign rel_store_short = line_store & ~frame_start & line_id == 2'd1;
+  assign rel_store_vshort = line_store & ~frame_start & line_id == 2'd2;
+
+  always_comb begin
+    rel_rows = rel_long_q;
+    if (!linear && rel_short_q < rel_rows) rel_rows = rel_short_q;
+    if (triple && rel_vshort_q < rel_rows) rel_rows = rel_vshort_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rel_long_q   <= '0;
+      rel_short_q  <= '0;
+      rel_vshort_q <= '0;
+      rel_rows_q   <= '0;
+      rel_linear_q <= 1'b0;
+    end else if (frame_start) begin
+      rel_long_q   <= pos_t'(rel_store_long);
+      rel_short_q  <= '0;
+      rel_vshort_q <= '0;
+      rel_rows_q   <= '0;
+      rel_linear_q <= frame_linear;
+    end else begin
+      if (rel_store_long) rel_long_q <= rel_long_q + 1'b1;
+      if (rel_store_short) rel_short_q <= rel_short_q + 1'b1;
+      if (rel_store_vshort) rel_vshort_q <= rel_vshort_q + 1'b1;
+      rel_rows_q <= rel_rows;
+      rel_linear_q <= linear;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && ref_checked && ref_split_q && !frame_start) begin
+      // the linear fallback releases row 0 with the long row 1 that decides it
+      a_release_in_order : assert (rel_rows == rel_rows_q || rel_rows == rel_rows_q + 1'b1 ||
+          linear && !rel_linear_q && rel_rows == rel_rows_q + 2'd2);
+      a_release_bound : assert (rel_rows <= ref_height_q);
+      a_two_rows : assert (linear || rel_long_q <= rel_rows + 1'b1 &&
+          (!triple || rel_short_q <= rel_rows + 1'b1));
+      a_release_complete : assert (!complete || rel_rows == ref_height_q);
     end
   end
 
@@ -281,6 +365,21 @@ module order_props
       c_vshort_dropped : cover (ref_line && ref_ignored && line_id == 2'd2 && !ref_forced_q &&
           ref_checked);
       c_id3 : cover (order_err && ref_checked && ref_illegal);
+      c_split_triple_done : cover (ref_checked && complete && ref_split_q && ref_triple &&
+          ref_height_q == pos_t'(5));
+      c_split_dual_done : cover (ref_checked && complete && ref_split_q && !ref_triple_kept_q &&
+          ref_height_q == pos_t'(4));
+      c_split_to_dual_done : cover (ref_checked && complete && ref_split_q && ref_dual_q &&
+          ref_height_q == pos_t'(4));
+      c_split_to_linear_done : cover (ref_checked && complete && ref_split_q && ref_auto_q &&
+          ref_triple_kept_q && ref_height_q == pos_t'(4));
+      c_split_short_lost : cover (order_err && ref_checked && ref_split_q && ref_auto_q);
+      c_split_vshort_lost : cover (order_err && ref_checked && ref_split_q && ref_dual_q);
+      c_split_stagger_zero : cover (ref_checked && complete && ref_split_q &&
+          ref_split_stagger_q == 6'd0 && ref_height_q == pos_t'(3));
+      c_split_stagger_max : cover (ref_checked && complete && ref_split_q && ref_triple &&
+          ref_split_stagger_q == 6'd63 && ref_stagger_vs_q == pos_t'(15) &&
+          ref_height_q == pos_t'(3));
     end
   end
 
