@@ -1167,6 +1167,7 @@ module tb_order;
   int  rx_line_count;
   bit  rx_want_triple;
   bit  rx_want_linear;
+  bit  rx_want_split;
   bit  rx_dropping;
 
   // lines of the frame in flight, in order; the first is the start-of-frame line
@@ -1175,9 +1176,9 @@ module tb_order;
       if (rx_frame_start) begin
         checks++;
         if (rx_frame_triple !== rx_want_triple || rx_frame_linear !== rx_want_linear ||
-            rx_frame_stagger_vs !== rx_cfg.stagger_vs)
-          fail($sformatf("intake mode: triple %b linear %b stagger_vs %0d", rx_frame_triple,
-                         rx_frame_linear, rx_frame_stagger_vs));
+            rx_frame_split !== rx_want_split || rx_frame_stagger_vs !== rx_cfg.stagger_vs)
+          fail($sformatf("intake mode: triple %b linear %b split %b stagger_vs %0d",
+                         rx_frame_triple, rx_frame_linear, rx_frame_split, rx_frame_stagger_vs));
         rx_line_count = 0;
       end
       if (rx_line_start) begin
@@ -1201,9 +1202,11 @@ module tb_order;
     end
   end
 
-  task automatic rx_frame(bit linear_force, bit triple_set, int ids[$]);
+  task automatic rx_frame(bit linear_force, bit triple_set, int ids[$], bit split_set = 1'b0);
     rx_want_linear = linear_force;
     rx_want_triple = triple_set && !linear_force;
+    rx_want_split = split_set && !linear_force;
+    rx_cfg.split = split_set;
     rx_sent_ids = ids;
     rx_cfg.enable = 1'b1;
     rx_cfg.linear_force = linear_force;
@@ -1230,7 +1233,7 @@ module tb_order;
     for (int f = 0; f < 24; f++) begin
       ids.delete();
       for (int i = 0; i < 10; i++) ids.push_back($urandom % 4);
-      rx_frame(f % 3 == 0, f % 2 == 0, ids);
+      rx_frame(f % 3 == 0, f % 2 == 0, ids, f % 5 < 2);
     end
     checks++;
     if (rx_events != '0) fail("intake raised an event on well-formed lines");
