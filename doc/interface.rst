@@ -201,8 +201,9 @@ The only legal order of a split frame is row by row, each row's lines in exposur
 
 Note that the split dual order is the dual order at ``STAGGER`` 1. Because every row holds the line
 of every kept exposure, a lost line of a split frame is found as an order error at the next line of
-the frame, with two exceptions. A lost S0, and in split triple a lost VS0, leads to a fallback (see
-`Automatic fallback`_), so the frame is found bad one row later, at S1 or VS1. A lost last line of
+the frame, with two exceptions. A lost S0 of a split dual frame, and a lost VS0 of a split triple
+frame, leads to a fallback at L1 (see `Automatic fallback`_), so the frame is found bad one row
+later, at S1 or VS1. A lost S0 of a split triple frame is an order error at VS0. A lost last line of
 the frame leaves a legal prefix and is found by frame completion at the next start of frame or by
 the line-gap watchdog.
 
