@@ -52,6 +52,13 @@ module msa_sat
   logic            [ RATIO_W-1:0] ratio_vs_q;
   logic                           lfm_q;
 
+  // thresholds of c2, chosen for the frame
+  logic                           split_frame;
+  msa_lin_t                       clip2_lo_q;
+  msa_lin_t                       clip2_hi_q;
+  logic            [  GAIN_W-1:0] clip2_gain_q;
+  logic            [ SHIFT_W-1:0] clip2_shift_q;
+
   // stage 1: row maxima
   msa_lin_t        [TAP_ROWS-1:0] s1_row_max;
   msa_lin_t                       s1_long;
@@ -178,6 +185,19 @@ module msa_sat
     end
   end
 
+  // A split frame takes c2 from its own thresholds. The choice is made here, on the way into the
+  // copies, so that the compares of stage 3 start at a flop.
+  assign split_frame = cfg_pipe.split & ~cfg_pipe.linear_force;
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      clip2_lo_q <= split_frame ? cfg_pipe.clip2_lo : cfg_pipe.clip_lo;
+      clip2_hi_q <= split_frame ? cfg_pipe.clip2_hi : cfg_pipe.clip_hi;
+      clip2_gain_q <= split_frame ? cfg_pipe.clip2_gain : cfg_pipe.clip_gain;
+      clip2_shift_q <= split_frame ? cfg_pipe.clip2_shift : cfg_pipe.clip_shift;
+    end
+  end
+
   // stage 1
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -288,9 +308,9 @@ module msa_sat
 
   always_ff @(posedge clk) begin
     if (triple_q[1]) begin
-      t3_at_high <= (t2_window_max >= clip_hi_q);
-      t3_at_low <= (t2_window_max <= clip_lo_q);
-      t3_excess <= t2_window_max - clip_lo_q;
+      t3_at_high <= (t2_window_max >= clip2_hi_q);
+      t3_at_low <= (t2_window_max <= clip2_lo_q);
+      t3_excess <= t2_window_max - clip2_lo_q;
       t3_norm_rows <= sum_rows(t2_norm_pieces, MSA_RATIO_HALF);
       t3_vshort <= t2_vshort;
       t3_short_at_clip <= t2_short_at_clip;
@@ -301,7 +321,7 @@ module msa_sat
     if (triple_q[2]) begin
       t4_at_high <= t3_at_high;
       t4_at_low <= t3_at_low;
-      t4_ramp_pieces <= multiply_pieces(t3_excess, clip_gain_q);
+      t4_ramp_pieces <= multiply_pieces(t3_excess, clip2_gain_q);
       t4_vshort_norm <= join_ratio_rows(t3_norm_rows);
       t4_vshort <= t3_vshort;
       t4_short_at_clip <= t3_short_at_clip;
@@ -335,7 +355,7 @@ module msa_sat
   msa_weight_t short_clip_weight;
 
   assign clip_weight = limit_ramp(s6_at_high, s6_at_low, s6_ramp_product >> clip_shift_q);
-  assign short_clip_weight = limit_ramp(t6_at_high, t6_at_low, t6_ramp_product >> clip_shift_q);
+  assign short_clip_weight = limit_ramp(t6_at_high, t6_at_low, t6_ramp_product >> clip2_shift_q);
 
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
@@ -369,6 +389,13 @@ module msa_sat
         {cfg_pipe.ratio, cfg_pipe.clip_lo, cfg_pipe.clip_hi, cfg_pipe.clip_gain, cfg_pipe.clip_shift,
          cfg_pipe.ratio_vs, cfg_pipe.lfm})
   else $error("msa_sat: pipeline set changed with pixels in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    |valid_q[LATENCY-2:0] |->
+        {clip2_lo_q, clip2_hi_q, clip2_gain_q, clip2_shift_q} == (split_frame ?
+        {cfg_pipe.clip2_lo, cfg_pipe.clip2_hi, cfg_pipe.clip2_gain, cfg_pipe.clip2_shift} :
+        {cfg_pipe.clip_lo, cfg_pipe.clip_hi, cfg_pipe.clip_gain, cfg_pipe.clip_shift}))
+  else $error("msa_sat: c2 thresholds differ from the frame's set");
 
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> sat.clip_weight <= FULL_WEIGHT)
   else $error("msa_sat: clip weight above 256");

@@ -43,6 +43,11 @@ module tb_sat;
   int unsigned hit_short_clipped;
   int unsigned hit_short_ramp;
   int unsigned hit_long_at_clip;
+  int unsigned hit_split_short_low;
+  int unsigned hit_split_short_ramp;
+  int unsigned hit_split_short_high;
+  int unsigned hit_split_long_ramp;
+  int unsigned hit_split_linear;
 
   initial begin
     clk = 1'b0;
@@ -50,19 +55,54 @@ module tb_sat;
   end
 
   // model from the specification
-  function automatic int unsigned clip_of(input msa_cfg_t config_set, input msa_tap3_t taps);
+  typedef struct {
+    int unsigned low;
+    int unsigned high;
+    int unsigned gain;
+    int unsigned shift;
+  } ramp_t;
+
+  function automatic bit split_frame(input msa_cfg_t config_set);
+    return config_set.split && !config_set.linear_force;
+  endfunction
+
+  // c in every mode, and c2 outside split frames
+  function automatic ramp_t ramp_c(input msa_cfg_t config_set);
+    return '{config_set.clip_lo, config_set.clip_hi, config_set.clip_gain, config_set.clip_shift};
+  endfunction
+
+  function automatic ramp_t ramp_c2(input msa_cfg_t config_set);
+    if (!split_frame(config_set)) return ramp_c(config_set);
+    return '{config_set.clip2_lo, config_set.clip2_hi, config_set.clip2_gain, config_set.clip2_shift};
+  endfunction
+
+  function automatic int unsigned window_max(input msa_tap3_t taps);
     int unsigned maximum;
-    longint unsigned ramp;
     maximum = 0;
     for (int row = 0; row < 3; row++) begin
       for (int col = 0; col < 3; col++) begin
         if (taps[row][col] > maximum) maximum = taps[row][col];
       end
     end
-    if (maximum >= config_set.clip_hi) return FULL_WEIGHT;
-    if (maximum <= config_set.clip_lo) return 0;
-    ramp = (longint'(maximum - config_set.clip_lo) * config_set.clip_gain) >> config_set.clip_shift;
-    return (ramp > FULL_WEIGHT) ? FULL_WEIGHT : int'(ramp);
+    return maximum;
+  endfunction
+
+  function automatic int unsigned ramp_of(input ramp_t ramp, input msa_tap3_t taps);
+    int unsigned maximum;
+    longint unsigned weight;
+    maximum = window_max(taps);
+    if (maximum >= ramp.high) return FULL_WEIGHT;
+    if (maximum <= ramp.low) return 0;
+    weight = (longint'(maximum - ramp.low) * ramp.gain) >> ramp.shift;
+    return (weight > FULL_WEIGHT) ? FULL_WEIGHT : int'(weight);
+  endfunction
+
+  function automatic int unsigned clip_of(input msa_cfg_t config_set, input msa_tap3_t taps);
+    return ramp_of(ramp_c(config_set), taps);
+  endfunction
+
+  function automatic int unsigned clip2_of(input msa_cfg_t config_set, input msa_tap3_t taps);
+    return ramp_of(ramp_c2(config_set), taps);
   endfunction
 
   function automatic msa_sat_t model(input msa_cfg_t config_set, input msa_window_t window);
@@ -81,7 +121,7 @@ module tb_sat;
 
     // stage-2 fields, defined for triple pixels only
     if (window.meta.triple) begin
-      result.short_clip_weight = msa_weight_t'(clip_of(config_set, window.taps_short));
+      result.short_clip_weight = msa_weight_t'(clip2_of(config_set, window.taps_short));
       result.short_at_clip = (window.taps_short[1][1] >= config_set.clip_hi);
       result.vshort_px = window.taps_vshort[1][1];
       result.vshort_norm = msa_out_t'((longint'(window.taps_vshort[1][1]) * config_set.ratio_vs + 64) >> 7);
@@ -110,9 +150,20 @@ module tb_sat;
     int unsigned short_clip;
     if (window.meta.triple) begin
       hit_triple++;
-      short_clip = clip_of(config_set, window.taps_short);
+      short_clip = clip2_of(config_set, window.taps_short);
       if (short_clip == FULL_WEIGHT) hit_short_clipped++;
       else if (short_clip != 0) hit_short_ramp++;
+      if (split_frame(config_set)) begin
+        if (short_clip == FULL_WEIGHT) hit_split_short_high++;
+        else if (short_clip != 0) hit_split_short_ramp++;
+        else hit_split_short_low++;
+        if (clip_of(config_set, window.taps_long) != 0 &&
+            clip_of(config_set, window.taps_long) != FULL_WEIGHT) begin
+          hit_split_long_ramp++;
+        end
+      end else if (config_set.split) begin
+        hit_split_linear++;
+      end
     end
     if (config_set.lfm && window.taps_long[1][1] >= config_set.clip_hi) hit_long_at_clip++;
     maximum = 0;
@@ -164,6 +215,22 @@ module tb_sat;
     return msa_lin_t'(value);
   endfunction
 
+  // short taps drawn near the thresholds of c2
+  function automatic msa_lin_t random_short(input msa_cfg_t config_set);
+    ramp_t     ramp;
+    int signed value;
+    ramp = ramp_c2(config_set);
+    case ($urandom_range(0, 5))
+      0: value = int'(ramp.low) + $urandom_range(0, 4) - 2;
+      1: value = int'(ramp.high) + $urandom_range(0, 4) - 2;
+      2: value = $urandom_range(int'(ramp.low), int'(ramp.high));
+      default: value = $urandom_range(0, 16'hFFFF);
+    endcase
+    if (value < 0) value = 0;
+    if (value > 16'hFFFF) value = 16'hFFFF;
+    return msa_lin_t'(value);
+  endfunction
+
   function automatic msa_window_t random_window(input msa_cfg_t config_set);
     msa_window_t window;
     window.meta = random_meta();
@@ -173,6 +240,9 @@ module tb_sat;
             msa_lin_t'($urandom_range(0, int'(config_set.clip_lo)));
         window.taps_short[row][col] = ($urandom_range(0, 3) == 0) ? random_long(config_set) :
             msa_lin_t'($urandom);
+        if (config_set.split && $urandom_range(0, 1) == 0) begin
+          window.taps_short[row][col] = random_short(config_set);
+        end
         window.taps_vshort[row][col] = msa_lin_t'($urandom);
       end
     end
@@ -198,6 +268,19 @@ module tb_sat;
     config_set.ratio_vs = 16'($urandom_range(int'(config_set.ratio), 16'h8000));
     if ($urandom_range(0, 7) == 0) config_set.ratio_vs = 16'h8000;
     config_set.lfm = 1'($urandom);
+
+    // split frames with c2 thresholds of their own, now and then forced linear
+    if ($urandom_range(0, 2) == 0) begin
+      config_set.split = 1'b1;
+      config_set.linear_force = ($urandom_range(0, 7) == 0);
+      config_set.clip2_lo = msa_lin_t'($urandom);
+      config_set.clip2_hi = msa_lin_t'($urandom_range(int'(config_set.clip2_lo), 16'hFFFF));
+      if ($urandom_range(0, 9) == 0) config_set.clip2_hi = msa_lin_t'($urandom);
+      config_set.clip2_gain = 16'($urandom);
+      if ($urandom_range(0, 3) == 0) config_set.clip2_gain = 16'($urandom_range(0, 64));
+      config_set.clip2_shift = 5'($urandom);
+      if ($urandom_range(0, 3) == 0) config_set.clip2_shift = 5'($urandom_range(0, 12));
+    end
     return config_set;
   endfunction
 
@@ -261,6 +344,18 @@ module tb_sat;
     };
     msa_lin_t near_equal[] = '{16'h3FFF, 16'h4000, 16'h4001, 16'h0000, 16'hFFFF};
     msa_lin_t near_crossed[] = '{16'h3FFF, 16'h4000, 16'h4800, 16'h5000, 16'h5001};
+    msa_lin_t split_shorts[] = '{
+        16'h1FFF,
+        16'hDFFF,
+        16'hE000,
+        16'hE001,
+        16'hE555,
+        16'hEAAA,
+        16'hEFFF,
+        16'hF000,
+        16'hF001,
+        16'hFFFF
+    };
 
     // ratio at both ends
     config_set = '0;
@@ -333,6 +428,34 @@ module tb_sat;
     set_config(config_set);
     send(flat_window(16'hFFFE, 16'd1));
     send(flat_window(16'hFFFF, 16'd1));
+
+    // c2 below, on and above the ramp of CLIP2 in a split triple frame, then the same short
+    // windows in a triple frame, where c2 takes CLIP_* as c does, and in a split frame forced
+    // linear; the long taps sit in the ramp of CLIP_* throughout
+    config_set = '0;
+    config_set.ratio = 16'h0800;
+    config_set.ratio_vs = 16'h2000;
+    config_set.clip_lo = 16'h1000;
+    config_set.clip_hi = 16'h2000;
+    config_set.clip_gain = 16'd1;
+    config_set.clip_shift = 5'd4;
+    config_set.clip2_lo = 16'hE000;
+    config_set.clip2_hi = 16'hF000;
+    config_set.clip2_gain = 16'd3;
+    config_set.clip2_shift = 5'd6;
+    for (int pass = 0; pass < 3; pass++) begin
+      config_set.split = (pass != 1);
+      config_set.linear_force = (pass == 2);
+      set_config(config_set);
+      foreach (split_shorts[value_index]) begin
+        for (int position = 0; position < 9; position += 4) begin
+          window = flat_window(16'h1800, 16'h0100);
+          window.meta.triple = 1'b1;
+          window.taps_short[position/3][position%3] = split_shorts[value_index];
+          send(window);
+        end
+      end
+    end
     drain();
   endtask
 
@@ -374,10 +497,10 @@ module tb_sat;
             errors++;
             if (errors < 20) begin
               $error(
-                  "mismatch: got c=%0d clipped=%0d sn=%h long=%h meta=%h, expected c=%0d clipped=%0d sn=%h long=%h meta=%h",
-                  sat.clip_weight, sat.clipped, sat.short_norm, sat.long_px, sat.meta,
-                  expected.clip_weight, expected.clipped, expected.short_norm, expected.long_px,
-                  expected.meta);
+                  "mismatch: got c=%0d c2=%0d clipped=%0d sn=%h long=%h meta=%h, expected c=%0d c2=%0d clipped=%0d sn=%h long=%h meta=%h",
+                  sat.clip_weight, sat.short_clip_weight, sat.clipped, sat.short_norm, sat.long_px,
+                  sat.meta, expected.clip_weight, expected.short_clip_weight, expected.clipped,
+                  expected.short_norm, expected.long_px, expected.meta);
             end
           end
           if (cycle - issued != LATENCY) begin
@@ -423,12 +546,17 @@ module tb_sat;
              hit_ramp, hit_ramp_limit);
     $display("stage 2: triple %0d, short clipped %0d, short ramp %0d, long at clip %0d", hit_triple,
              hit_short_clipped, hit_short_ramp, hit_long_at_clip);
+    $display("split triple: c2 0 %0d, ramp %0d, 256 %0d, c in ramp %0d, forced linear %0d",
+             hit_split_short_low, hit_split_short_ramp, hit_split_short_high, hit_split_long_ramp,
+             hit_split_linear);
     if (checked != sent) begin
       errors++;
       $error("%0d pixels sent but %0d checked", sent, checked);
     end
     if (hit_low == 0 || hit_high == 0 || hit_ramp == 0 || hit_ramp_limit == 0 || hit_triple == 0 ||
-        hit_short_clipped == 0 || hit_short_ramp == 0 || hit_long_at_clip == 0) begin
+        hit_short_clipped == 0 || hit_short_ramp == 0 || hit_long_at_clip == 0 ||
+        hit_split_short_low == 0 || hit_split_short_ramp == 0 || hit_split_short_high == 0 ||
+        hit_split_long_ramp == 0 || hit_split_linear == 0) begin
       errors++;
       $error("stimulus missed a clip outcome");
     end
