@@ -126,13 +126,19 @@ module msa_blend
 
   // stage 1
   // Force m to 0 here rather than trusting the motion unit, because that unit is clock-gated in
-  // linear mode and with motion off, so its output register is stale there.
+  // linear mode, with motion off and in split frames, so its output register is stale there, or
+  // unknown after reset. The lean direction is forced too, so that no detector bit reaches w.
+  logic split_frame;
+  logic detector_used;
   logic flicker;
 
+  assign split_frame = cfg_pipe.split & ~cfg_pipe.linear_force;
+
   always_comb begin
-    confidence = (cfg_pipe.motion_en && !sat.meta.linear) ? motion.confidence : '0;
-    flicker = cfg_pipe.motion_en & ~sat.meta.linear & motion.flicker;
-    lean_up = (motion.mean_long >= cfg_pipe.lean_level) & ~flicker;
+    detector_used = cfg_pipe.motion_en & ~sat.meta.linear & ~split_frame;
+    confidence = detector_used ? motion.confidence : '0;
+    flicker = detector_used & motion.flicker;
+    lean_up = detector_used & (motion.mean_long >= cfg_pipe.lean_level) & ~flicker;
     lean_operand = lean_up ? (FULL_WEIGHT - sat.clip_weight) : sat.clip_weight;
   end
 
@@ -304,6 +310,15 @@ module msa_blend
   assert property (@(posedge clk) disable iff (!rst_n)
     valid_q[0] && s1_floor |-> !s1_lean_up && !s1_meta.linear)
   else $error("msa_blend: clip floor on a pixel not flagged as flicker");
+
+  // split frames
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid && split_frame |-> (confidence == '0) && !flicker && !lean_up)
+  else $error("msa_blend: detector output used in a split frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && split_frame |-> !merged.side[MSA_SIDE_MOTION])
+  else $error("msa_blend: MOTION set in a split frame");
 `endif
 
 endmodule

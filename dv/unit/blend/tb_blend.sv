@@ -53,6 +53,8 @@ module tb_blend;
   int unsigned hit_flicker_lean;
   int unsigned hit_floor_raised;
   int unsigned hit_floor_kept;
+  int unsigned hit_split_forced;
+  int unsigned hit_split_unknown;
 
   initial begin
     clk = 1'b0;
@@ -60,20 +62,38 @@ module tb_blend;
   end
 
   // model from the specification
-  // the detector is stopped in linear frames, so its flag counts only outside them
+  // m and f1 are 0 with motion off, in linear mode and in split frames, where the detector is
+  // stopped and its output is never read
+  function automatic bit split_frame(input msa_cfg_t config_set);
+    return config_set.split && !config_set.linear_force;
+  endfunction
+
+  function automatic bit detector_used(input msa_cfg_t config_set, input msa_sat_t pixel);
+    return config_set.motion_en && !pixel.meta.linear && !split_frame(config_set);
+  endfunction
+
   function automatic bit model_flicker(input msa_cfg_t config_set, input msa_sat_t pixel,
                                        input msa_motion_t motion_in);
-    return config_set.motion_en && !pixel.meta.linear && motion_in.flicker;
+    if (!detector_used(config_set, pixel)) return 1'b0;
+    return motion_in.flicker;
+  endfunction
+
+  function automatic int unsigned model_confidence(input msa_cfg_t config_set,
+                                                   input msa_sat_t pixel,
+                                                   input msa_motion_t motion_in);
+    if (!detector_used(config_set, pixel)) return 0;
+    return motion_in.confidence;
   endfunction
 
   function automatic int unsigned model_weight(input msa_cfg_t config_set, input msa_sat_t pixel,
                                                input msa_motion_t motion_in);
     int unsigned confidence;
     int unsigned clip_weight;
-    confidence  = (config_set.motion_en && !pixel.meta.linear) ? motion_in.confidence : 0;
+    confidence  = model_confidence(config_set, pixel, motion_in);
     clip_weight = pixel.clip_weight;
     if (pixel.meta.linear || pixel.meta.fill) return 0;
     if (clip_weight == FULL_WEIGHT) return FULL_WEIGHT;
+    if (confidence == 0) return clip_weight;
     if (motion_in.mean_long >= config_set.lean_level && !model_flicker(config_set, pixel, motion_in))
       return clip_weight + (((FULL_WEIGHT - clip_weight) * confidence) >> 6);
     return clip_weight - ((clip_weight * confidence) >> 6);
@@ -95,7 +115,7 @@ module tb_blend;
     int unsigned     confidence;
     longint unsigned total;
 
-    confidence = (config_set.motion_en && !pixel.meta.linear) ? motion_in.confidence : 0;
+    confidence = model_confidence(config_set, pixel, motion_in);
     weight = model_weight(config_set, pixel, motion_in);
     result.meta = pixel.meta;
     if (pixel.meta.fill) begin
@@ -198,14 +218,19 @@ module tb_blend;
       if (pixel.short_norm < cfg.clip_hi) hit_floor_raised++;
       else hit_floor_kept++;
     end
-    if (!pixel.meta.fill && !pixel.meta.linear && pixel.clip_weight != FULL_WEIGHT &&
-        cfg.motion_en && motion_in.confidence != 0) begin
+    if (!pixel.meta.fill && pixel.clip_weight != FULL_WEIGHT && detector_used(cfg, pixel) &&
+        motion_in.confidence != 0) begin
       if (motion_in.mean_long >= cfg.lean_level) hit_lean_up++;
       else hit_lean_down++;
     end
     if (!pixel.meta.fill && pixel.clipped && !pixel.meta.linear) hit_clipped++;
     if (!pixel.meta.fill && weight == 0) hit_long_exact++;
     if (!pixel.meta.fill && weight == FULL_WEIGHT) hit_short_exact++;
+    if (split_frame(cfg) && !pixel.meta.fill && !pixel.meta.linear && cfg.motion_en &&
+        motion_in.confidence != 0 && pixel.clip_weight != 0 && pixel.clip_weight != FULL_WEIGHT) begin
+      hit_split_forced++;
+    end
+    if (split_frame(cfg) && !pixel.meta.fill && $isunknown(motion_in)) hit_split_unknown++;
     sent++;
     @(negedge clk);
     in_valid = 1'b0;
@@ -344,6 +369,41 @@ module tb_blend;
     drain();
   endtask
 
+  // Split frames: the detector presents large confidence, flicker flags and then unknown values,
+  // with CTRL.MOTION and LFM set, and both blend inputs must read as zero. A dual frame with
+  // motion runs first, so that the detector output is a live one.
+  task automatic split_directed();
+    msa_cfg_t    config_set;
+    msa_sat_t    pixel;
+    msa_motion_t motion_in;
+    config_set = '0;
+    config_set.motion_en = 1'b1;
+    config_set.lfm = 1'b1;
+    config_set.lfm_min = 6'd1;
+    config_set.lean_level = 16'h4000;
+    config_set.clip_hi = 16'hC000;
+    for (int pass = 0; pass < 6; pass++) begin
+      config_set.split = (pass % 2 == 1);
+      config_set.linear_force = (pass == 5);
+      set_config(config_set);
+      for (int index = 0; index < 300; index++) begin
+        pixel = make_pixel(random_clip_weight(), msa_lin_t'($urandom), random_short());
+        if (index % 4 == 0) pixel.clip_weight = msa_weight_t'($urandom_range(1, FULL_WEIGHT - 1));
+        pixel.clipped = (pixel.clip_weight == FULL_WEIGHT);
+        pixel.long_at_clip = (index % 3 != 0);
+        pixel.meta.linear = config_set.linear_force;
+        if (index % 3 == 0) pixel.short_norm = msa_out_t'($urandom_range(0, 16'hBFFF));
+        motion_in = make_motion($urandom_range(40, 63), msa_lin_t'($urandom));
+        motion_in.flicker = (index % 2 == 0);
+        if (config_set.split && index % 5 == 0) motion_in = 'x;
+        if (config_set.split && index % 5 == 1) motion_in.mean_long = 'x;
+        if (config_set.split && index % 5 == 2) motion_in.flicker = 1'bx;
+        send(pixel, motion_in);
+      end
+    end
+    drain();
+  endtask
+
   task automatic random_vectors(input int unsigned count);
     msa_cfg_t    config_set;
     msa_sat_t    pixel;
@@ -355,6 +415,8 @@ module tb_blend;
         config_set.lean_level = msa_lin_t'($urandom);
         config_set.lfm = 1'($urandom);
         config_set.clip_hi = msa_lin_t'($urandom);
+        config_set.split = ($urandom_range(0, 3) == 0);
+        config_set.linear_force = config_set.split && ($urandom_range(0, 3) == 0);
         set_config(config_set);
       end
       pixel.meta = random_meta(1'b1, 1'b1);
@@ -447,6 +509,7 @@ module tb_blend;
 
     directed();
     flicker_directed();
+    split_directed();
     random_vectors(RANDOM_VECTORS);
 
     $display("sent %0d, checked %0d, errors %0d", sent, checked, errors);
@@ -454,13 +517,15 @@ module tb_blend;
              hit_lean_up, hit_lean_down, hit_clipped, hit_long_exact, hit_short_exact);
     $display("flicker: leaned down above the level %0d, floor raised %0d, floor kept %0d",
              hit_flicker_lean, hit_floor_raised, hit_floor_kept);
+    $display("split: detector confidence forced to 0 %0d, detector unknown %0d", hit_split_forced,
+             hit_split_unknown);
     if (checked != sent) begin
       errors++;
       $error("%0d pixels sent but %0d checked", sent, checked);
     end
     if (hit_lean_up == 0 || hit_lean_down == 0 || hit_clipped == 0 || hit_long_exact == 0 ||
         hit_short_exact == 0 || hit_flicker_lean == 0 || hit_floor_raised == 0 ||
-        hit_floor_kept == 0) begin
+        hit_floor_kept == 0 || hit_split_forced == 0 || hit_split_unknown == 0) begin
       errors++;
       $error("stimulus missed a weight outcome");
     end
