@@ -129,13 +129,20 @@ module msa_blend2
   end
 
   // stage 1
+  // The detector is stopped in split frames and presents a stale or unknown result, so m2, f2 and
+  // the lean direction are forced there from the pipeline set.
+  logic        split_frame;
+  msa_conf_t   confidence;
   logic        flicker;
   logic        lean_up;
   msa_weight_t lean_operand;
 
+  assign split_frame = cfg_pipe.split & ~cfg_pipe.linear_force;
+
   always_comb begin
-    flicker = motion.flicker;
-    lean_up = (motion.mean_short >= cfg_pipe.lean_level2) & ~flicker;
+    confidence = split_frame ? '0 : motion.confidence;
+    flicker = ~split_frame & motion.flicker;
+    lean_up = ~split_frame & (motion.mean_short >= cfg_pipe.lean_level2) & ~flicker;
     lean_operand = lean_up ? (FULL_WEIGHT - sat.short_clip_weight) : sat.short_clip_weight;
   end
 
@@ -143,7 +150,7 @@ module msa_blend2
     if (in_valid) begin
       s1_lean_up <= lean_up;
       s1_lean_operand <= lean_operand;
-      s1_confidence <= motion.confidence;
+      s1_confidence <= confidence;
       s1_clip_weight <= sat.short_clip_weight;
       s1_clipped <= (sat.short_clip_weight == FULL_WEIGHT);
       s1_floor <= flicker & sat.short_at_clip;
@@ -256,7 +263,8 @@ module msa_blend2
   else $error("msa_blend2: valid pipe unknown");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid |-> stage1.meta.triple && !$isunknown({weight1, sat.short_clip_weight, motion}))
+    in_valid |-> stage1.meta.triple && !$isunknown({weight1, sat.short_clip_weight}) &&
+        (split_frame || !$isunknown(motion)))
   else $error("msa_blend2: stage-2 input unknown or not from a triple frame");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -279,11 +287,20 @@ module msa_blend2
   else $error("msa_blend2: merged value overflows 24 bits");
 
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> $stable(
-      {cfg_pipe.clip_hi, cfg_pipe.ratio, cfg_pipe.lean_level2}))
+      {cfg_pipe.clip_hi, cfg_pipe.ratio, cfg_pipe.lean_level2, split_frame}))
   else $error("msa_blend2: pipeline set changed with pixels in flight");
 
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(merged))
   else $error("msa_blend2: unknown output with out_valid");
+
+  // split frames
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid && split_frame |-> (confidence == '0) && !flicker && !lean_up)
+  else $error("msa_blend2: detector output used in a split frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && split_frame |-> !merged.side[MSA_SIDE_MOTION])
+  else $error("msa_blend2: MOTION set in a split frame");
 `endif
 
 endmodule
