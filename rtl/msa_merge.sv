@@ -40,11 +40,14 @@ module msa_merge
     logic        short_at_clip;
   } stage2_sat_t;
 
+  logic                              split_frame;
   logic                              merge_en;
   logic                              motion_en;
+  logic                              motion2_en;
   logic                              stage2_en;
   logic                              merge_clk;
   logic                              motion_clk;
+  logic                              motion2_clk;
   logic                              stage2_clk;
 
   // stage 1
@@ -62,6 +65,7 @@ module msa_merge
 
   // stage 2
   logic                              stage2_in;
+  logic                              sat2_in;
   logic         [    SAT2_DELAY-1:0] sat2_delay_valid;
   stage2_sat_t                       sat2_delay         [SAT2_DELAY];
   msa_sat_t                          sat2;
@@ -78,12 +82,20 @@ module msa_merge
   logic                              blend2_busy;
 
   // clock gates
+  // Split frames stop both detectors whole. The blend stages then take zeros in their place from
+  // the pipeline set, in the clock in which the detector result would arrive.
+  assign split_frame = cfg_pipe.split & ~cfg_pipe.linear_force;
   assign stage2_in = win_valid & win.meta.triple;
+  assign sat2_in = sat_delay_valid[SAT_DELAY-1] & sat_delay[SAT_DELAY-1].meta.triple;
+  assign blend2_in = blend_valid & blend_out.meta.triple;
 
   assign merge_en = run_en.merge & (win_valid | sat_busy | (|sat_delay_valid) | blend_busy);
-  assign motion_en = run_en.motion & (win_valid | motion_busy);
-  assign stage2_en = run_en.stage2 & (stage2_in | motion2_busy | (|motion2_delay_valid) |
-                                      (|sat2_delay_valid) | blend2_busy);
+  assign motion_en = run_en.motion & ~split_frame & (win_valid | motion_busy);
+  assign motion2_en = run_en.motion2 & ~split_frame & (stage2_in | motion2_busy);
+  // The detector terms cover the whole of stage 2 in staggered frames. A split frame has none, so
+  // the clocks that load the sat and blend inputs of stage 2 are enabled by their own terms.
+  assign stage2_en = run_en.stage2 & (stage2_in | sat2_in | blend2_in | motion2_busy |
+                                      (|motion2_delay_valid) | (|sat2_delay_valid) | blend2_busy);
 
   msa_clk_gate u_merge_gate (
       .clk    (clk),
@@ -104,6 +116,13 @@ module msa_merge
       .en     (stage2_en),
       .test_en(1'b0),
       .gclk   (stage2_clk)
+  );
+
+  msa_clk_gate u_stage2_motion_gate (
+      .clk    (clk),
+      .en     (motion2_en),
+      .test_en(1'b0),
+      .gclk   (motion2_clk)
   );
 
   // stage 1
@@ -133,7 +152,7 @@ module msa_merge
     end
   end
 
-  // The detector is stopped in linear frames, and blend then ignores its stale output.
+  // The detector is stopped in linear and split frames, and blend then ignores its stale output.
   msa_motion u_motion (
       .clk      (motion_clk),
       .rst_n    (rst_n),
@@ -159,9 +178,9 @@ module msa_merge
       .busy     (blend_busy)
   );
 
-  // stage 2, clocked only while triple pixels are in it
+  // stage 2, clocked only while triple pixels are in it, its detector not at all in split frames
   msa_motion2 u_motion2 (
-      .clk      (stage2_clk),
+      .clk      (motion2_clk),
       .rst_n    (rst_n),
       .cfg_pipe (cfg_pipe),
       .win      (win),
@@ -177,16 +196,13 @@ module msa_merge
       sat2_delay_valid    <= '0;
       motion2_delay_valid <= '0;
     end else begin
-      sat2_delay_valid <= {
-        sat2_delay_valid[SAT2_DELAY-2:0],
-        sat_delay_valid[SAT_DELAY-1] & sat_delay[SAT_DELAY-1].meta.triple
-      };
+      sat2_delay_valid <= {sat2_delay_valid[SAT2_DELAY-2:0], sat2_in};
       motion2_delay_valid <= {motion2_delay_valid[MOTION2_DELAY-2:0], motion2_valid};
     end
   end
 
   always_ff @(posedge stage2_clk) begin
-    if (sat_delay_valid[SAT_DELAY-1] && sat_delay[SAT_DELAY-1].meta.triple) begin
+    if (sat2_in) begin
       sat2_delay[0].vshort_norm <= sat_delay[SAT_DELAY-1].vshort_norm;
       sat2_delay[0].short_clip_weight <= sat_delay[SAT_DELAY-1].short_clip_weight;
       sat2_delay[0].short_at_clip <= sat_delay[SAT_DELAY-1].short_at_clip;
@@ -215,8 +231,6 @@ module msa_merge
     sat2.short_clip_weight = sat2_delay[SAT2_DELAY-1].short_clip_weight;
     sat2.short_at_clip = sat2_delay[SAT2_DELAY-1].short_at_clip;
   end
-
-  assign blend2_in = blend_valid & blend_out.meta.triple;
 
   msa_blend2 u_blend2 (
       .clk      (stage2_clk),
@@ -256,13 +270,13 @@ module msa_merge
 
   a_stage2_runs_with_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stage2_in || motion2_busy || (|motion2_delay_valid) || (|sat2_delay_valid) || blend2_busy |->
-      stage2_en)
+      stage2_in || sat2_in || blend2_in || motion2_busy || (|motion2_delay_valid) ||
+      (|sat2_delay_valid) || blend2_busy |-> stage2_en)
   else $error("msa_merge: stage-2 clock stopped with triple pixels in flight");
 
   a_motion_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sat_delay_valid[SAT_DELAY-1] && !sat_delay[SAT_DELAY-1].meta.linear |->
+      sat_delay_valid[SAT_DELAY-1] && !sat_delay[SAT_DELAY-1].meta.linear && !split_frame |->
       motion_valid && motion_meta == sat_delay[SAT_DELAY-1].meta)
   else $error("msa_merge: motion result not aligned with the sat result");
 
@@ -274,8 +288,9 @@ module msa_merge
   a_stage2_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
       blend2_in == sat2_delay_valid[SAT2_DELAY-1] &&
-      blend2_in == motion2_delay_valid[MOTION2_DELAY-1] &&
-      (blend2_in -> motion2_delay_meta[MOTION2_DELAY-1] == blend_out.meta))
+      (split_frame ? !motion2_delay_valid[MOTION2_DELAY-1] :
+                     blend2_in == motion2_delay_valid[MOTION2_DELAY-1]) &&
+      (blend2_in && !split_frame -> motion2_delay_meta[MOTION2_DELAY-1] == blend_out.meta))
   else $error("msa_merge: stage-2 inputs not aligned with the stage-1 result");
 
   // frames never overlap in the merge, so the two latencies cannot collide
@@ -287,6 +302,20 @@ module msa_merge
   a_stage2_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) stage2_in |-> run_en.stage2)
   else $error("msa_merge: triple pixel with stage 2 stopped");
+
+  a_motion2_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) stage2_in && !split_frame |-> run_en.motion2)
+  else $error("msa_merge: staggered triple pixel with the stage-2 detector stopped");
+
+  a_split_detectors_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      split_frame |-> !motion_en && !motion2_en && !motion_valid && !motion2_valid)
+  else $error("msa_merge: a motion detector runs in a split frame");
+
+  a_split_no_motion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && split_frame |-> !out.side[MSA_SIDE_MOTION])
+  else $error("msa_merge: MOTION set in a split frame");
 `endif
 
 endmodule

@@ -13,8 +13,12 @@ module tb_merge;
     MODE_DUAL,
     MODE_TRIPLE,
     MODE_LINEAR_FORCED,
-    MODE_LINEAR_AUTO
+    MODE_LINEAR_AUTO,
+    MODE_SPLIT_DUAL,
+    MODE_SPLIT_TRIPLE
   } mode_e;
+
+  localparam int unsigned MODES = 6;
 
   // reference values of one pixel, kept beside the expected output for the outcome counts
   typedef struct {
@@ -34,6 +38,7 @@ module tb_merge;
     longint unsigned noise2;
     bit              flicker2;
     bit              floor2_raised;
+    bit              detector_masked;
   } expected_t;
 
   logic         clk;
@@ -72,8 +77,10 @@ module tb_merge;
   int unsigned checked;
   int unsigned sat_checked;
   mode_e       mode;
-  int unsigned sent_by_mode      [4];
-  int unsigned stage2_enables    [4];
+  int unsigned sent_by_mode      [MODES];
+  int unsigned stage2_enables    [MODES];
+  int unsigned motion_enables    [MODES];
+  int unsigned motion2_enables   [MODES];
 
   // outcome counts
   int unsigned hit_w1_zero_triple;
@@ -98,6 +105,13 @@ module tb_merge;
   int unsigned hit_fill_triple;
   int unsigned hit_motion_from_m2_only;
   int unsigned hit_weight_from_stage2;
+  int unsigned hit_split_masked;
+  int unsigned hit_split_long_exact;
+  int unsigned hit_split_c2_ramp;
+  int unsigned hit_split_c2_full;
+  int unsigned hit_split_w2_zero;
+  int unsigned hit_split_after_motion;
+  int unsigned hit_split_first;
 
   initial begin
     clk = 1'b0;
@@ -127,6 +141,23 @@ module tb_merge;
     if (maximum <= config_set.clip_lo) return 0;
     ramp = (longint'(maximum - config_set.clip_lo) * config_set.clip_gain) >> config_set.clip_shift;
     return (ramp > FULL_WEIGHT) ? FULL_WEIGHT : int'(ramp);
+  endfunction
+
+  function automatic bit ref_split(input msa_cfg_t config_set);
+    return config_set.split && !config_set.linear_force;
+  endfunction
+
+  // c2 of a split frame ramps over CLIP2_LO to CLIP2_HI
+  function automatic int unsigned ref_clip2(input msa_cfg_t config_set, input msa_tap3_t taps);
+    msa_cfg_t thresholds;
+    thresholds = config_set;
+    if (ref_split(config_set)) begin
+      thresholds.clip_lo = config_set.clip2_lo;
+      thresholds.clip_hi = config_set.clip2_hi;
+      thresholds.clip_gain = config_set.clip2_gain;
+      thresholds.clip_shift = config_set.clip2_shift;
+    end
+    return ref_clip(thresholds, taps);
   endfunction
 
   function automatic longint unsigned ref_mean(input msa_tap3_t taps);
@@ -214,6 +245,12 @@ module tb_merge;
     else result.confidence = ref_clamp(ref_shifted(config_set, diff, noise));
     result.flicker1 = config_set.lfm && (mean_short_norm < mean_long) &&
         (result.confidence >= 1) && (result.confidence >= config_set.lfm_min);
+    // the staggered rule would have found motion here, which a split frame never takes
+    result.detector_masked = ref_split(config_set) && (result.confidence != 0 || result.flicker1);
+    if (ref_split(config_set)) begin
+      result.confidence = 0;
+      result.flicker1 = 0;
+    end
 
     if (meta.linear || meta.fill) result.weight1 = 0;
     else result.weight1 = ref_weight(result.clip, result.confidence,
@@ -239,7 +276,7 @@ module tb_merge;
     value = value1;
     combined = result.weight1;
     if (meta.triple) begin
-      result.clip2 = ref_clip(config_set, window.taps_short);
+      result.clip2 = ref_clip2(config_set, window.taps_short);
       vshort_norm = ref_norm(window.taps_vshort[1][1], config_set.ratio_vs);
       result.sat.vshort_px = window.taps_vshort[1][1];
       result.sat.vshort_norm = msa_out_t'(vshort_norm);
@@ -256,6 +293,11 @@ module tb_merge;
       else result.confidence2 = ref_clamp(result.shifted2);
       result.flicker2 = config_set.lfm && (mean_vshort_norm < mean_short_norm) &&
           (result.confidence2 >= 1) && (result.confidence2 >= config_set.lfm_min);
+      if (ref_split(config_set)) begin
+        if (result.confidence2 != 0 || result.flicker2) result.detector_masked = 1;
+        result.confidence2 = 0;
+        result.flicker2 = 0;
+      end
 
       if (result.weight1 == 0) result.weight2 = 0;
       else result.weight2 = ref_weight(result.clip2, result.confidence2,
@@ -288,10 +330,24 @@ module tb_merge;
     return result;
   endfunction
 
+  function automatic longint unsigned window_long_centre(input expected_t result);
+    return result.sat.long_px;
+  endfunction
+
   function automatic void count_outcome(input msa_cfg_t config_set, input expected_t result,
                                        input msa_meta_t meta, input msa_tap3_t window_short_taps);
     if (result.flicker1) hit_f1++;
     if (result.floor1_raised) hit_floor1_raised++;
+    if (ref_split(config_set) && !meta.fill) begin
+      if (result.detector_masked) hit_split_masked++;
+      if (result.clip == 0 && result.merged.value == msa_out_t'(window_long_centre(result))) begin
+        hit_split_long_exact++;
+      end
+      if (meta.triple && result.clip2 == FULL_WEIGHT) hit_split_c2_full++;
+      else if (meta.triple && result.clip2 != 0) hit_split_c2_ramp++;
+      if (meta.triple && result.weight1 == 0 && result.clip2 != 0) hit_split_w2_zero++;
+      return;
+    end
     if (!meta.triple) return;
     if (meta.fill) begin
       hit_fill_triple++;
@@ -352,7 +408,7 @@ module tb_merge;
     meta.channel = 2'($urandom);
     meta.row = msa_row_idx_t'($urandom);
     meta.col = msa_col_idx_t'($urandom);
-    meta.triple = (pixel_mode == MODE_TRIPLE);
+    meta.triple = (pixel_mode == MODE_TRIPLE) || (pixel_mode == MODE_SPLIT_TRIPLE);
     return meta;
   endfunction
 
@@ -406,6 +462,19 @@ module tb_merge;
     // short centre at the clip level now and then, for the stage-2 floor
     if ($urandom_range(0, 7) == 0) window.taps_short[1][1] = clip16(longint'(config_set.clip_hi) +
                                                                     $urandom_range(0, 2) - 1);
+    // in split frames, short taps on the ramp of CLIP2 and long taps below CLIP_LO now and then
+    if (pixel_mode == MODE_SPLIT_TRIPLE && $urandom_range(0, 3) == 0) begin
+      window.taps_short[$urandom_range(0, 2)][$urandom_range(0, 2)] =
+          msa_lin_t'($urandom_range(int'(config_set.clip2_lo), int'(config_set.clip2_hi)));
+    end
+    if ((pixel_mode == MODE_SPLIT_DUAL || pixel_mode == MODE_SPLIT_TRIPLE) &&
+        $urandom_range(0, 3) == 0) begin
+      for (int row = 0; row < 3; row++) begin
+        for (int col = 0; col < 3; col++) begin
+          if (window.taps_long[row][col] > config_set.clip_lo) window.taps_long[row][col] = config_set.clip_lo;
+        end
+      end
+    end
     return window;
   endfunction
 
@@ -415,8 +484,11 @@ module tb_merge;
     config_set = '0;
     config_set.enable = 1'b1;
     config_set.motion_en = ($urandom_range(0, 9) != 0);
-    config_set.triple = (pixel_mode == MODE_TRIPLE);
+    config_set.triple = (pixel_mode == MODE_TRIPLE) || (pixel_mode == MODE_SPLIT_TRIPLE);
     config_set.linear_force = (pixel_mode == MODE_LINEAR_FORCED);
+    // a split frame forced linear is a linear frame
+    config_set.split = (pixel_mode == MODE_SPLIT_DUAL) || (pixel_mode == MODE_SPLIT_TRIPLE) ||
+        ((pixel_mode == MODE_LINEAR_FORCED) && ($urandom_range(0, 1) == 0));
     config_set.ratio = 16'($urandom_range(16'h0080, 16'h2000));
     if ($urandom_range(0, 7) == 0) config_set.ratio = 16'h0080;
     if ($urandom_range(0, 7) == 0) config_set.ratio = 16'($urandom_range(16'h0080, 16'h8000));
@@ -457,6 +529,13 @@ module tb_merge;
     if ($urandom_range(0, 7) == 0) config_set.lean_level2 = '1;
     config_set.lfm = ($urandom_range(0, 2) != 0);
     config_set.lfm_min = ($urandom_range(0, 2) == 0) ? '0 : msa_conf_t'($urandom_range(1, 63));
+
+    config_set.clip2_hi = msa_lin_t'($urandom_range(16'h1000, 16'hFFFF));
+    width = $urandom_range(1, int'(config_set.clip2_hi));
+    config_set.clip2_lo = msa_lin_t'(int'(config_set.clip2_hi) - width);
+    config_set.clip2_shift = 5'($urandom_range(0, 16));
+    config_set.clip2_gain = 16'((longint'(256) << config_set.clip2_shift) / width);
+    if ($urandom_range(0, 3) == 0) config_set.clip2_gain = 16'($urandom);
     return config_set;
   endfunction
 
@@ -482,7 +561,8 @@ module tb_merge;
   endtask
 
   // run enables as the control block derives them from the pipeline set; a triple frame that
-  // fell back to dual keeps stage 2 enabled but sends no triple pixel
+  // fell back to dual keeps stage 2 enabled but sends no triple pixel. In split frames both
+  // detector enables are drawn at random, because the merge must stop the detectors on its own.
   task automatic start_segment(input mode_e segment_mode, input msa_cfg_t config_set);
     drain();
     mode = segment_mode;
@@ -490,8 +570,13 @@ module tb_merge;
     run_en = '0;
     run_en.merge = 1'b1;
     run_en.motion = (segment_mode != MODE_LINEAR_FORCED);
-    run_en.stage2 = (segment_mode == MODE_TRIPLE) ||
+    run_en.stage2 = (segment_mode == MODE_TRIPLE) || (segment_mode == MODE_SPLIT_TRIPLE) ||
         ((segment_mode == MODE_DUAL) && ($urandom_range(0, 1) == 0));
+    run_en.motion2 = (segment_mode == MODE_TRIPLE) || ((segment_mode == MODE_DUAL) && run_en.stage2);
+    if (segment_mode == MODE_SPLIT_DUAL || segment_mode == MODE_SPLIT_TRIPLE) begin
+      run_en.motion = 1'($urandom);
+      run_en.motion2 = 1'($urandom);
+    end
     @(negedge clk);
   endtask
 
@@ -633,6 +718,63 @@ module tb_merge;
     end
   endtask
 
+  // Staggered dual and triple frames with motion and LFM, each followed by a split frame of the
+  // same mode with the same scene and settings: the detectors end the staggered frame with large
+  // confidence and flicker flags, which the split frame must not take.
+  task automatic directed_split_after_motion();
+    msa_cfg_t    config_set;
+    msa_window_t window;
+    mode_e       staggered_mode;
+    mode_e       split_mode;
+    for (int pass = 0; pass < 4; pass++) begin
+      staggered_mode = (pass % 2 == 0) ? MODE_DUAL : MODE_TRIPLE;
+      split_mode = (pass % 2 == 0) ? MODE_SPLIT_DUAL : MODE_SPLIT_TRIPLE;
+      config_set = random_config(staggered_mode);
+      config_set.motion_en = 1'b1;
+      config_set.lfm = 1'b1;
+      config_set.lfm_min = 6'd1;
+      config_set.ratio = 16'h0800;
+      config_set.ratio_vs = 16'h2000;
+      config_set.clip_lo = 16'hC000;
+      config_set.clip_hi = 16'hE000;
+      config_set.clip_gain = 16'd1;
+      config_set.clip_shift = 5'd5;
+      config_set.clip2_lo = 16'h0800;
+      config_set.clip2_hi = 16'h0C00;
+      config_set.clip2_gain = 16'd1;
+      config_set.clip2_shift = 5'd4;
+      config_set.mot_gain.offset = 12'sd0;
+      config_set.mot_gain.gain = 8'd16;
+      config_set.mot_gain.shift = 4'd4;
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        config_set.mot_a[channel] = 24'h00_0100;
+        config_set.mot_b[channel] = 32'd16;
+        config_set.mot2_a[channel] = 24'h00_0100;
+        config_set.mot2_b[channel] = 32'd16;
+      end
+      for (int frame = 0; frame < 2; frame++) begin
+        config_set.split = (frame == 1);
+        config_set.triple = (pass % 2 == 1);
+        start_segment(frame == 0 ? staggered_mode : split_mode, config_set);
+        for (int index = 0; index < 120; index++) begin
+          window = scene_window(cfg, mode);
+          window.meta.fill = 1'b0;
+          // flat unclipped long, darker short and very short: LED flicker at both stages
+          for (int row = 0; row < 3; row++) begin
+            for (int col = 0; col < 3; col++) begin
+              window.taps_long[row][col] = msa_lin_t'(16'h4000 + (index % 7) * 16'h0800);
+              window.taps_short[row][col] = msa_lin_t'(window.taps_long[row][col] >> (5 + index % 3));
+              window.taps_vshort[row][col] = msa_lin_t'(window.taps_long[row][col] >> (8 + index % 4));
+            end
+          end
+          if (index % 4 == 3) window.taps_short[1][1] = 16'h0A00;
+          send(window);
+        end
+        if (frame == 1) hit_split_after_motion += 120;
+      end
+    end
+  endtask
+
   // checker
   always @(posedge clk) begin
     if (rst_n) begin
@@ -645,6 +787,8 @@ module tb_merge;
       end
 
       if (dut.u_stage2_gate.en === 1'b1) stage2_enables[mode]++;
+      if (dut.u_motion_gate.en !== 1'b0) motion_enables[mode]++;
+      if (dut.u_stage2_motion_gate.en !== 1'b0) motion2_enables[mode]++;
 
       if (sat_valid) begin
         if (sat_expected_q.size() == 0) begin
@@ -745,16 +889,26 @@ module tb_merge;
     rst_n = 1'b1;
     @(negedge clk);
 
+    // split frames first after reset, with the detectors never clocked: their outputs are
+    // unknown here, or random with a random start state
+    $display("detector outputs unknown before the first split frame: stage 1 %0b, stage 2 %0b",
+             $isunknown(dut.u_motion.motion), $isunknown(dut.u_motion2.motion));
+    segment(MODE_SPLIT_TRIPLE, 300);
+    segment(MODE_SPLIT_DUAL, 200);
+    hit_split_first = sent;
+    directed_split_after_motion();
     directed_w1_zero();
     directed_flicker();
     directed_clamp();
     directed_lean_level();
     for (int unsigned index = 0; index < segments; index++) begin
-      case ($urandom_range(0, 7))
+      case ($urandom_range(0, 9))
         0, 1, 2: segment(MODE_DUAL, $urandom_range(1, 400));
         3, 4, 5: segment(MODE_TRIPLE, $urandom_range(1, 400));
         6: segment(MODE_LINEAR_FORCED, $urandom_range(1, 200));
-        default: segment(MODE_LINEAR_AUTO, $urandom_range(1, 200));
+        7: segment(MODE_LINEAR_AUTO, $urandom_range(1, 200));
+        8: segment(MODE_SPLIT_DUAL, $urandom_range(1, 400));
+        default: segment(MODE_SPLIT_TRIPLE, $urandom_range(1, 400));
       endcase
     end
     drain();
@@ -763,9 +917,22 @@ module tb_merge;
              sent, sent_by_mode[MODE_DUAL], sent_by_mode[MODE_TRIPLE],
              sent_by_mode[MODE_LINEAR_FORCED], sent_by_mode[MODE_LINEAR_AUTO], checked, sat_checked,
              errors);
-    $display("stage-2 gate enables: dual %0d, triple %0d, linear %0d + %0d",
+    $display("split: dual %0d, triple %0d, first after reset %0d, after a moving frame %0d",
+             sent_by_mode[MODE_SPLIT_DUAL], sent_by_mode[MODE_SPLIT_TRIPLE], hit_split_first,
+             hit_split_after_motion);
+    $display("stage-2 gate enables: dual %0d, triple %0d, linear %0d + %0d, split dual %0d, split triple %0d",
              stage2_enables[MODE_DUAL], stage2_enables[MODE_TRIPLE],
-             stage2_enables[MODE_LINEAR_FORCED], stage2_enables[MODE_LINEAR_AUTO]);
+             stage2_enables[MODE_LINEAR_FORCED], stage2_enables[MODE_LINEAR_AUTO],
+             stage2_enables[MODE_SPLIT_DUAL], stage2_enables[MODE_SPLIT_TRIPLE]);
+    $display("detector gate enables: stage 1 dual %0d, triple %0d, split dual %0d, split triple %0d",
+             motion_enables[MODE_DUAL], motion_enables[MODE_TRIPLE],
+             motion_enables[MODE_SPLIT_DUAL], motion_enables[MODE_SPLIT_TRIPLE]);
+    $display("detector gate enables: stage 2 dual %0d, triple %0d, split dual %0d, split triple %0d",
+             motion2_enables[MODE_DUAL], motion2_enables[MODE_TRIPLE],
+             motion2_enables[MODE_SPLIT_DUAL], motion2_enables[MODE_SPLIT_TRIPLE]);
+    $display("split outcomes: detector masked %0d, value L %0d, c2 ramp %0d, c2 256 %0d, w2 0 with c2 set %0d",
+             hit_split_masked, hit_split_long_exact, hit_split_c2_ramp, hit_split_c2_full,
+             hit_split_w2_zero);
     $display("outcomes: w1 0 %0d (w2 forced to 0 %0d), c2 256 %0d, c2 ramp %0d, d2 0 %0d, v2 above 32 bits %0d",
              hit_w1_zero_triple, hit_w2_zero_forced, hit_c2_full, hit_c2_ramp, hit_d2_zero,
              hit_v2_wide);
@@ -784,15 +951,33 @@ module tb_merge;
              sat_checked);
     end
     if (stage2_enables[MODE_DUAL] != 0 || stage2_enables[MODE_LINEAR_FORCED] != 0 ||
-        stage2_enables[MODE_LINEAR_AUTO] != 0) begin
+        stage2_enables[MODE_LINEAR_AUTO] != 0 || stage2_enables[MODE_SPLIT_DUAL] != 0) begin
       errors++;
       $error("stage-2 clock gate enabled outside triple frames");
     end
-    if (stage2_enables[MODE_TRIPLE] == 0) begin
+    if (stage2_enables[MODE_TRIPLE] == 0 || stage2_enables[MODE_SPLIT_TRIPLE] == 0) begin
       errors++;
       $error("stage-2 clock gate never enabled");
     end
-    for (int index = 0; index < 4; index++) begin
+    if (motion_enables[MODE_SPLIT_DUAL] != 0 || motion_enables[MODE_SPLIT_TRIPLE] != 0 ||
+        motion2_enables[MODE_SPLIT_DUAL] != 0 || motion2_enables[MODE_SPLIT_TRIPLE] != 0 ||
+        motion2_enables[MODE_DUAL] != 0 || motion2_enables[MODE_LINEAR_FORCED] != 0 ||
+        motion2_enables[MODE_LINEAR_AUTO] != 0 || motion_enables[MODE_LINEAR_FORCED] != 0) begin
+      errors++;
+      $error("a motion detector clock gate enabled in a mode that stops it");
+    end
+    if (motion_enables[MODE_DUAL] == 0 || motion_enables[MODE_TRIPLE] == 0 ||
+        motion2_enables[MODE_TRIPLE] == 0) begin
+      errors++;
+      $error("a motion detector clock gate never enabled");
+    end
+    if (hit_split_first == 0 || hit_split_after_motion == 0 || hit_split_masked == 0 ||
+        hit_split_long_exact == 0 || hit_split_c2_ramp == 0 || hit_split_c2_full == 0 ||
+        hit_split_w2_zero == 0) begin
+      errors++;
+      $error("stimulus missed a split outcome");
+    end
+    for (int index = 0; index < MODES; index++) begin
       if (sent_by_mode[index] == 0) begin
         errors++;
         $error("stimulus missed mode %0d", index);
