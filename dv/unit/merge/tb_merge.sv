@@ -112,6 +112,7 @@ module tb_merge;
   int unsigned hit_split_w2_zero;
   int unsigned hit_split_after_motion;
   int unsigned hit_split_first;
+  int unsigned hit_split_stale;
 
   initial begin
     clk = 1'b0;
@@ -330,17 +331,13 @@ module tb_merge;
     return result;
   endfunction
 
-  function automatic longint unsigned window_long_centre(input expected_t result);
-    return result.sat.long_px;
-  endfunction
-
   function automatic void count_outcome(input msa_cfg_t config_set, input expected_t result,
                                        input msa_meta_t meta, input msa_tap3_t window_short_taps);
     if (result.flicker1) hit_f1++;
     if (result.floor1_raised) hit_floor1_raised++;
     if (ref_split(config_set) && !meta.fill) begin
       if (result.detector_masked) hit_split_masked++;
-      if (result.clip == 0 && result.merged.value == msa_out_t'(window_long_centre(result))) begin
+      if (result.clip == 0 && result.merged.value == msa_out_t'(result.sat.long_px)) begin
         hit_split_long_exact++;
       end
       if (meta.triple && result.clip2 == FULL_WEIGHT) hit_split_c2_full++;
@@ -756,6 +753,11 @@ module tb_merge;
         config_set.split = (frame == 1);
         config_set.triple = (pass % 2 == 1);
         start_segment(frame == 0 ? staggered_mode : split_mode, config_set);
+        // the detectors hold the last result of the staggered frame
+        if (frame == 1 && dut.u_motion.motion.confidence != 0 &&
+            (pass % 2 == 0 || dut.u_motion2.motion.confidence != 0)) begin
+          hit_split_stale++;
+        end
         for (int index = 0; index < 120; index++) begin
           window = scene_window(cfg, mode);
           window.meta.fill = 1'b0;
@@ -917,9 +919,9 @@ module tb_merge;
              sent, sent_by_mode[MODE_DUAL], sent_by_mode[MODE_TRIPLE],
              sent_by_mode[MODE_LINEAR_FORCED], sent_by_mode[MODE_LINEAR_AUTO], checked, sat_checked,
              errors);
-    $display("split: dual %0d, triple %0d, first after reset %0d, after a moving frame %0d",
+    $display("split: dual %0d, triple %0d, first after reset %0d, after a moving frame %0d (%0d of 4 with confidence held)",
              sent_by_mode[MODE_SPLIT_DUAL], sent_by_mode[MODE_SPLIT_TRIPLE], hit_split_first,
-             hit_split_after_motion);
+             hit_split_after_motion, hit_split_stale);
     $display("stage-2 gate enables: dual %0d, triple %0d, linear %0d + %0d, split dual %0d, split triple %0d",
              stage2_enables[MODE_DUAL], stage2_enables[MODE_TRIPLE],
              stage2_enables[MODE_LINEAR_FORCED], stage2_enables[MODE_LINEAR_AUTO],
@@ -971,7 +973,8 @@ module tb_merge;
       errors++;
       $error("a motion detector clock gate never enabled");
     end
-    if (hit_split_first == 0 || hit_split_after_motion == 0 || hit_split_masked == 0 ||
+    if (hit_split_first == 0 || hit_split_after_motion == 0 || hit_split_stale == 0 ||
+        hit_split_masked == 0 ||
         hit_split_long_exact == 0 || hit_split_c2_ramp == 0 || hit_split_c2_full == 0 ||
         hit_split_w2_zero == 0) begin
       errors++;
