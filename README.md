@@ -234,8 +234,3 @@ Every figure below was measured on release 1.1 unless the row says otherwise.
   the first three clocks after power-up. The testbenches switch assertions on only after that.
 - The filter's latency (`TNR_LATENCY`, 24 clocks) is stated both in `msa_tnr` and in the front top,
   which sizes the output FIFO from it. The filter refuses to elaborate when the two differ.
-- The split-pixel tests `top_front_split_basic`, `top_comp_split_basic`, `top_front_split_accuracy`,
-  `top_front_split_power` and `top_comp_split_power` fail and are listed in
-  `dv/known_failures.txt`, because the RTL of split frames is not yet in the tree. They fail on
-  PSLVERR from the new registers, output beats that differ from the model, a running stage-1
-  motion detector and a missing stage-2 detector gate (`u_stage2_motion_gate`).
