@@ -29,12 +29,35 @@ proc pin_middle {master} {
   error "[$master getName] has no pin on M4"
 }
 
-# The pins are 24 nm wide on M4. The column is moved left of the core edge until an M4 track
-# crosses the middle of every pin, because flush at the edge the track crossed them 1 nm from their
-# outer edge. This does not close the front top, whose router still reaches many of these pins
-# through M5 vias over the pin and leaves about 2,100 violations there. Every clean layout so far had
-# an M5 track 9 to 26 nm outside the outer edge of the pins, and the front has one 33 nm out.
-set m4_tracks [[$block findTrackGrid [[ord::get_db_tech] findLayer M4]] getGridX]
+# The pins are 24 nm wide on M4, and all of them start at the left edge of their macro. Two rules
+# set the column's x, because the router left hundreds to thousands of violations at these pins
+# where either was broken. An M4 track of the x grid must cross the middle of every pin (flush at the
+# core edge it crossed them 1 nm from their outer edge). The nearest M5 track left of the pins must
+# lie 9 to 26 nm from their outer edge, as in every layout that routed clean; at 33 and 44 nm an M5
+# track crosses the pins and the router reached many of them through vias from M5. Both grids repeat
+# every 0.144 um, and of the M4 positions that close to the core edge the one nearest the middle of
+# that range is taken.
+set tech [ord::get_db_tech]
+set m4_tracks [[$block findTrackGrid [$tech findLayer M4]] getGridX]
+set m5_tracks [[$block findTrackGrid [$tech findLayer M5]] getGridX]
+set m5_clear_min [expr {round(0.009 * $dbu)}]
+set m5_clear_max [expr {round(0.026 * $dbu)}]
+set m5_pitch [expr {[lindex $m5_tracks 1] - [lindex $m5_tracks 0]}]
+
+# distance from x to the nearest M5 track left of it
+proc m5_clearance {x tracks} {
+  set left ""
+  foreach track $tracks {
+    if { $track >= $x } {
+      break
+    }
+    set left $track
+  }
+  if { $left eq "" } {
+    error "no M5 track left of $x"
+  }
+  return [expr {$x - $left}]
+}
 
 set y [expr {double([$core yMin]) / $dbu + $halo_y}]
 foreach inst [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $regfiles] {
@@ -42,18 +65,47 @@ foreach inst [lsort -command {apply {{a b} {string compare [$a getName] [$b getN
   set height [expr {double([$master getHeight]) / $dbu}]
   set middle [pin_middle $master]
   set flush [expr {[$core xMax] - [$master getWidth] - round($halo_x * $dbu)}]
-  set track_x {}
+
+  set candidates {}
   foreach track $m4_tracks {
-    if { $track > $flush + $middle } {
+    set x [expr {$track - $middle}]
+    if { $x > $flush } {
       break
     }
-    set track_x $track
+    if { $x > $flush - $m5_pitch * 3 } {
+      lappend candidates $x
+    }
   }
-  if { $track_x eq "" } {
-    error "no M4 track left of [$inst getName]"
+
+  set best_x ""
+  set best_miss ""
+  foreach x $candidates {
+    set clearance [m5_clearance $x $m5_tracks]
+    if { $clearance < $m5_clear_min || $clearance > $m5_clear_max } {
+      continue
+    }
+    set miss [expr {abs(2 * $clearance - $m5_clear_min - $m5_clear_max)}]
+    if { $best_x eq "" || $miss < $best_miss } {
+      set best_x $x
+      set best_miss $miss
+    }
   }
-  set x [expr {double($track_x - $middle) / $dbu}]
+  if { $best_x eq "" } {
+    error "no column position for [$inst getName] with an M4 track through its pins and an M5 track\
+      $m5_clear_min to $m5_clear_max dbu outside them"
+  }
+
+  set x [expr {double($best_x) / $dbu}]
   place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0
   $inst setPlacementStatus FIRM
+
+  # place_macro may snap the location, so the placed one is checked
+  lassign [$inst getLocation] placed_x placed_y
+  set clearance [m5_clearance $placed_x $m5_tracks]
+  if { $clearance < $m5_clear_min || $clearance > $m5_clear_max } {
+    error "[$inst getName] was placed with an M5 track $clearance dbu outside its pins"
+  }
+  puts [format "register file %s at (%.3f, %.3f), M5 track %d dbu outside its pins" [$inst getName]\
+    [expr {double($placed_x) / $dbu}] [expr {double($placed_y) / $dbu}] $clearance]
   set y [expr {$y + $height + $gap}]
 }
