@@ -15,31 +15,33 @@ foreach inst [$block getInsts] {
   }
 }
 
-# middle of the first M4 pin of a master, from its left edge
-proc pin_middle {master} {
+# left and right edge of the first M4 signal pin of a master, from its left edge
+proc pin_edges {master} {
   foreach mterm [$master getMTerms] {
+    if { [$mterm getSigType] in {POWER GROUND} } {
+      continue
+    }
     foreach mpin [$mterm getMPins] {
       foreach box [$mpin getGeometry] {
         if { [[$box getTechLayer] getName] eq "M4" } {
-          return [expr {([$box xMin] + [$box xMax]) / 2}]
+          return [list [$box xMin] [$box xMax]]
         }
       }
     }
   }
-  error "[$master getName] has no pin on M4"
+  error "[$master getName] has no signal pin on M4"
 }
 
-# The pins are 24 nm wide on M4, and all of them start at the left edge of their macro. Two rules
-# set the column's x, because the router left hundreds to thousands of violations at these pins
-# where either was broken. An M4 track of the x grid must cross the middle of every pin (flush at the
-# core edge it crossed them 1 nm from their outer edge). The nearest M5 track left of the pins must
-# lie 9 to 26 nm from their outer edge, as in every layout that routed clean; at 33 and 44 nm an M5
-# track crosses the pins and the router reached many of them through vias from M5. Both grids repeat
-# every 0.144 um, and of the M4 positions that close to the core edge the one nearest the middle of
-# that range is taken.
+# The pins are 24 nm wide on M4 and all start at the left edge of their macro. The column stands
+# where an M4 track of the x grid crosses the middle of every pin (flush at the core edge it crossed
+# them 1 nm from their outer edge), and where the nearest M5 track left of the pins lies 9 to 26 nm
+# from their outer edge. At 33 and 44 nm an M5 track crosses the pins, and the router left about
+# twice as many violations there. Both grids repeat every 0.144 um, and of the M4 positions that close
+# to the core edge the one nearest the middle of that range is taken.
 set tech [ord::get_db_tech]
+set m5 [$tech findLayer M5]
 set m4_tracks [[$block findTrackGrid [$tech findLayer M4]] getGridX]
-set m5_tracks [[$block findTrackGrid [$tech findLayer M5]] getGridX]
+set m5_tracks [[$block findTrackGrid $m5] getGridX]
 set m5_clear_min [expr {round(0.009 * $dbu)}]
 set m5_clear_max [expr {round(0.026 * $dbu)}]
 set m5_pitch [expr {[lindex $m5_tracks 1] - [lindex $m5_tracks 0]}]
@@ -63,7 +65,8 @@ set y [expr {double([$core yMin]) / $dbu + $halo_y}]
 foreach inst [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $regfiles] {
   set master [$inst getMaster]
   set height [expr {double([$master getHeight]) / $dbu}]
-  set middle [pin_middle $master]
+  lassign [pin_edges $master] pin_outer pin_inner
+  set middle [expr {($pin_outer + $pin_inner) / 2}]
   set flush [expr {[$core xMax] - [$master getWidth] - round($halo_x * $dbu)}]
 
   set candidates {}
@@ -107,5 +110,17 @@ foreach inst [lsort -command {apply {{a b} {string compare [$a getName] [$b getN
   }
   puts [format "register file %s at (%.3f, %.3f), M5 track %d dbu outside its pins" [$inst getName]\
     [expr {double($placed_x) / $dbu}] [expr {double($placed_y) / $dbu}] $clearance]
+
+  # no M5 behind the pins
+  # The router reached most pins of fakeregfile_128x64 through vias from the M5 tracks over the
+  # macro, just behind the pins, and the M4 patches of those vias ran into the macro's supply rails,
+  # which start 24 nm behind its pins. M5 is therefore blocked for signal nets over a strip two M5
+  # tracks wide behind the pins, so that the pins are reached on M4 from the core side.
+  set strip_x [expr {$placed_x + $pin_inner}]
+  set obstruction [odb::dbObstruction_create $block $m5 $strip_x $placed_y \
+    [expr {$strip_x + 2 * $m5_pitch}] [expr {$placed_y + [$master getHeight]}]]
+  $obstruction setEffectiveWidth [$m5 getWidth]
+  $obstruction setExceptPGNetsObstruction
+
   set y [expr {$y + $height + $gap}]
 }
