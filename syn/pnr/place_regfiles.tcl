@@ -36,8 +36,8 @@ proc pin_edges {master} {
 # where an M4 track of the x grid crosses the middle of every pin (flush at the core edge it crossed
 # them 1 nm from their outer edge), and where the nearest M5 track left of the pins lies 9 to 26 nm
 # from their outer edge. At 33 and 44 nm an M5 track crosses the pins, and the router left about
-# twice as many violations there. Both grids repeat every 0.144 um, and of the M4 positions that close
-# to the core edge the one nearest the middle of that range is taken.
+# twice as many violations there. Both grids repeat every 0.144 um, and of the M4 positions that
+# close to the core edge the one nearest the middle of that range is taken.
 set tech [ord::get_db_tech]
 set m5 [$tech findLayer M5]
 set m4_tracks [[$block findTrackGrid [$tech findLayer M4]] getGridX]
@@ -112,7 +112,7 @@ foreach inst [lsort -command {apply {{a b} {string compare [$a getName] [$b getN
     [expr {double($placed_x) / $dbu}] [expr {double($placed_y) / $dbu}] $clearance]
 
   # no M5 behind the pins
-  # The router reached most pins of fakeregfile_128x64 through vias from the M5 tracks over the
+  # The router reached many pins of fakeregfile_128x64 through vias from the M5 tracks over the
   # macro, just behind the pins, and the M4 patches of those vias ran into the macro's supply rails,
   # which start 24 nm behind its pins. M5 is therefore blocked for signal nets over a strip two M5
   # tracks wide behind the pins, so that the pins are reached on M4 from the core side.
