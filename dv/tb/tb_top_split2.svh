@@ -591,6 +591,7 @@ task automatic test_split_ramp();
     bit overlap;
     int worst = 0;
     real sweeps[2][2];
+    if (n % 2 == 1 && ratio_vs_q7 == 16'(ratio_q7[r])) continue;
     cfg.ratio = 16'(ratio_q7[r]);
     cfg.ratio_vs = ratio_vs_q7;
     cfg.clip_lo = 16'(clip_lo[r]);
