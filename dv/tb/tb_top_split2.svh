@@ -451,9 +451,12 @@ task automatic test_split_rows();
   end
 endtask
 
-// clipped blocks in the high gain alone and in both gains, each touching a border
-function automatic void split_clip_scene(msa_frame f);
-  fill_split(f, SPLIT_FULL_WELL, 1, 0);
+// Clipped blocks in the high gain alone and in both gains, each touching a border, over a block
+// across the CLIP2 ramp. The scene is built without fill_split, whose random slopes can miss the
+// ramp for a given seed and simulator.
+function automatic void split_clip_scene(msa_frame f, int index);
+  split_fill_moving(f, index);
+  split_light_block(f);
   for (int row = 0; row < f.height; row++)
     for (int col = 0; col < f.width; col++) begin
       int i = row * f.width + col;
@@ -480,7 +483,7 @@ task automatic test_split_clip();
     cfg.ratio = (n % 2 == 0) ? 16'h0800 : 16'h0200;
     cfg.ratio_vs = (n % 2 == 0) ? 16'h8000 : 16'h1000;
     f = new($sformatf("split_clip_%s%0d", n >= 2 ? "t" : "d", n), cfg);
-    split_clip_scene(f);
+    split_clip_scene(f, n);
     f.send_vshort = f.triple;
     build_split_lines(f, slot_for(f.width), 4, f.send_vshort);
     f.vblank = 2 * slot_for(f.width);
