@@ -126,7 +126,7 @@ coverage:
 
 # outside CI: the throughput, traffic and power targets on whole 3840 x 2160 frames; TESTS= chooses
 # lines of dv/top/full_frame.list, which holds cut heights as well
-FULL_TESTS := full_front full_comp full_front_triple full_comp_triple
+FULL_TESTS := full_front full_comp full_front_triple full_comp_triple full_front_split full_comp_split
 
 fullframe:
 	@mkdir -p $(BUILD)/fullframe

@@ -7,6 +7,8 @@ localparam int FULL_STAGGER_VS = 8;
 // line time of a 2250-row frame at 60 frames per second and 575 MHz
 localparam int FULL_SLOT = 4259;
 localparam int FULL_ROW_KEYS = 8192;
+// low-gain full well in low-gain LSB, above CLIP2_HI
+localparam real FULL_SPLIT_WELL = 30000.0;
 
 class msa_full_row;
   msa_code_t code[];
@@ -21,6 +23,7 @@ class msa_full_frame;
   int width;
   int height;
   bit triple;
+  bit split;
   bit tnr;
   bit filter;
   msa_ref_frame ref_frame;
@@ -39,6 +42,8 @@ class msa_full_frame;
   longint unsigned flicker_pixels;
   longint unsigned short_floors;
   longint unsigned vshort_floors;
+  longint unsigned motion_if_running;
+  longint unsigned flicker_if_running;
 
   function new(string name, int index, msa_cfg_t pending);
     bit err;
@@ -50,6 +55,7 @@ class msa_full_frame;
     width = int'(cfg.width);
     height = int'(cfg.height);
     triple = cfg.triple && !cfg.linear_force;
+    split = msa_model_is_split(cfg);
     expected = new[width];
   endfunction
 endclass
@@ -125,6 +131,39 @@ function automatic msa_full_row full_scene_row(msa_scene scene, msa_full_frame f
   return line;
 endfunction
 
+// Split captures of one radiance: the rows of full_scene_row with the bar still, the high gain
+// clipping at its largest code and the low gain at its full well. The lamp clips both captures of
+// the large photodiode, and a disc lies in the CLIP2 ramp. The two LEDs stay, dark in the low gain
+// and in the small photodiode, so that a detector left running would see motion and flicker.
+function automatic msa_full_row full_split_row(msa_scene scenes[3], msa_full_frame f, int exposure, int row);
+  msa_full_row line = new;
+  real ratio = ratio_real(f.cfg);
+  real ratio_vs = ratio_vs_real(f.cfg);
+  int bar = 700 + 37 * f.index;
+  line.code = new[f.width];
+  for (int col = 0; col < f.width; col++) begin
+    int ch = int'(msa_model_channel(f.cfg, row, col));
+    real rad = 4000.0 + 20000.0 * real'(col) / real'(f.width) + 3000.0 * $sin(0.7 * col + 0.3 * row) +
+               1500.0 * $cos(0.011 * row);
+    real dx = real'(col % 960) - 480.0;
+    real dy = real'(row % 270) - 135.0;
+    real noise = (real'($urandom_range(0, 65535)) / 32768.0 - 1.0) * 1.7320508;
+    if (dx * dx + dy * dy <= 400.0) rad = 150000.0;
+    if (col >= bar && col < bar + 6) rad += 30000.0;
+    if (full_in_disc(row, col, 200, 20, 12)) rad = 2.0e6;
+    if (full_in_disc(row, col, 400, 20, 10)) rad = 420000.0;
+    if (full_in_disc(row, col, 600, 20, 8) && exposure != 1) rad = 1.5e6;
+    if (full_in_disc(row, col, 860, 20, 8) && exposure != 2) rad = 1.5e6;
+    if (exposure == 1) rad = rad / ratio;
+    if (exposure == 2) rad = rad / ratio_vs;
+    rad += noise * $sqrt(4.0 + rad / 16.0);
+    if (rad < 0.0) rad = 0.0;
+    if (exposure == 1 && rad > FULL_SPLIT_WELL) rad = FULL_SPLIT_WELL;
+    line.code[col] = scenes[exposure].code_for(ch, rad);
+  end
+  return line;
+endfunction
+
 // sensor
 
 task automatic full_beat(logic [47:0] data, int exposure, bit sof, bit last);
@@ -135,26 +174,37 @@ task automatic full_beat(logic [47:0] data, int exposure, bit sof, bit last);
   u_sensor.tlast <= last;
 endtask
 
-// the line order of build_lines: the lines of a slot spread evenly over it, very short, short, long
+// The line order of build_lines, with the lines of a slot spread evenly over it. A staggered slot
+// sends very short, short and long, a split slot the captures of one row in exposure order.
 task automatic full_send(msa_full_frame f, int vblank);
   msa_scene scene = new(f.cfg);
+  msa_scene captures[3];
   int stagger = int'(f.cfg.stagger);
-  int delay = stagger + (f.triple ? int'(f.cfg.stagger_vs) : 0);
+  int delay = f.split ? 0 : stagger + (f.triple ? int'(f.cfg.stagger_vs) : 0);
   longint unsigned start = cycle;
   bit first = 1;
+  if (f.split) for (int exposure = 0; exposure < 3; exposure++) captures[exposure] = new(f.cfg, exposure);
   for (int slot = 0; slot < f.height + delay; slot++) begin
     int exposures[$];
     int rows[$];
-    for (int exposure = 2; exposure >= 0; exposure--) begin
-      int row = slot - (exposure == 2 ? delay : exposure == 1 ? stagger : 0);
-      if (exposure == 2 && !f.triple) continue;
-      if (row < 0 || row >= f.height) continue;
-      exposures.push_back(exposure);
-      rows.push_back(row);
+    if (f.split) begin
+      for (int exposure = 0; exposure < (f.triple ? 3 : 2); exposure++) begin
+        exposures.push_back(exposure);
+        rows.push_back(slot);
+      end
+    end else begin
+      for (int exposure = 2; exposure >= 0; exposure--) begin
+        int row = slot - (exposure == 2 ? delay : exposure == 1 ? stagger : 0);
+        if (exposure == 2 && !f.triple) continue;
+        if (row < 0 || row >= f.height) continue;
+        exposures.push_back(exposure);
+        rows.push_back(row);
+      end
     end
     foreach (exposures[k]) begin
       longint offset = longint'(slot) * FULL_SLOT + (longint'(k) * FULL_SLOT) / exposures.size();
-      msa_full_row line = full_scene_row(scene, f, exposures[k], rows[k]);
+      msa_full_row line = f.split ? full_split_row(captures, f, exposures[k], rows[k]) :
+                                    full_scene_row(scene, f, exposures[k], rows[k]);
       full_code_rows[full_key(f.index, exposures[k], rows[k])] = line;
       if (full_code_rows.num() > full_peak_rows) full_peak_rows = full_code_rows.num();
       while (longint'(cycle - start) < offset) u_sensor.idle(1);
@@ -184,9 +234,28 @@ function automatic msa_full_row full_decoded(msa_full_frame f, int exposure, int
   if (line.lin.size() == 0) begin
     line.lin = new[f.width];
     for (int col = 0; col < f.width; col++)
-      line.lin[col] = msa_model_decode(f.cfg, line.code[col], msa_model_channel(f.cfg, row, col));
+      line.lin[col] = msa_model_decode(f.cfg, line.code[col], msa_model_channel(f.cfg, row, col), exposure);
   end
   return line;
+endfunction
+
+// A split frame forces m, m2, f1 and f2 to 0. Count the pixels where either detector, left running
+// with the frame's registers, would have given motion or flicker.
+function automatic void full_count_forced(msa_full_frame f, msa_model_pixel_t pixel);
+  logic signed [15:0] log_ratio;
+  msa_conf_t confidence;
+  msa_conf_t confidence2 = '0;
+  bit flicker;
+  bit flicker2 = 0;
+  confidence = msa_model_confidence(f.cfg, longint'(pixel.motion_diff), longint'(pixel.noise_var), log_ratio);
+  flicker = msa_model_flicker(f.cfg, longint'(pixel.mean_short_norm), longint'(pixel.mean_long), confidence);
+  if (f.triple) begin
+    confidence2 = msa_model_confidence(f.cfg, longint'(pixel.motion_diff2), longint'(pixel.noise_var2), log_ratio);
+    flicker2 = msa_model_flicker(f.cfg, longint'(pixel.mean_vshort_norm), longint'(pixel.mean_short_norm),
+                                 confidence2);
+  end
+  f.motion_if_running += (confidence != 0 || confidence2 != 0);
+  f.flicker_if_running += (flicker || flicker2);
 endfunction
 
 // expected beats and reference codes of one output row, from rows row - 2 to row + 2
@@ -225,6 +294,7 @@ function automatic void full_expect(msa_full_frame f, int row);
     end
     pixel = msa_model_pixel3(f.cfg, f.cfg.linear_force, f.triple, msa_model_channel(f.cfg, row, col), taps_long,
                              taps_short, taps_vshort);
+    if (f.split) full_count_forced(f, pixel);
     if (f.triple) begin
       f.stage2_changed += (pixel.value != pixel.value1);
       f.flicker_pixels += (pixel.flicker || pixel.flicker2);
@@ -426,10 +496,48 @@ function automatic msa_cfg_t full_triple_cfg(msa_cfg_t cfg);
   return cfg;
 endfunction
 
+// Split over the triple registers, with CTRL.MOTION and CTRL.LFM still set and LFM_MIN at 1.
+// STAGGER and STAGGER_VS keep their values, which a split frame ignores.
+function automatic msa_cfg_t full_split_cfg(msa_cfg_t cfg);
+  cfg.split = 1;
+  cfg.lfm_min = 6'd1;
+  cfg.clip2_lo = 16'd24000;
+  cfg.clip2_hi = 16'd28096;
+  cfg.clip2_gain = 16'd2;
+  cfg.clip2_shift = 5'd5;
+  for (int ch = 0; ch < 4; ch++) begin
+    cfg.black_level[ch] = 16'(64 + 4 * ch);
+    cfg.black_s[ch] = 16'(40 + 8 * ch);
+    cfg.black_vs[ch] = 16'(90 - 6 * ch);
+  end
+  return cfg;
+endfunction
+
+// Both motion detectors stay stopped through a run of split frames. Either gate missing fails.
+function automatic void full_motion_gates();
+  int stage1 = 0;
+  int stage2 = 0;
+  int stage2_merge = 0;
+  foreach (power_name[i]) begin
+    if (stage1_motion_gate(i) || stage2_motion_gate(i)) begin
+      if (stage1_motion_gate(i)) stage1++;
+      else stage2++;
+      $display("FIGURE full_motion_gate_enables %s %0d", power_name[i], power_window[i]);
+      tb_check(power_window[i] == 0, $sformatf("%s enabled for %0d clocks in split frames", power_name[i],
+                                               power_window[i]));
+    end
+    if (power_kind[i] == POWER_CLK_GATE && contains(power_name[i], "u_stage2_gate") && power_window[i] != 0)
+      stage2_merge++;
+  end
+  tb_check(stage1 != 0, "no stage-1 motion detector gate (u_motion_gate) found");
+  tb_check(stage2 != 0, "no stage-2 motion detector gate (u_stage2_motion_gate) found");
+  tb_check(stage2_merge != 0, "the stage-2 merge never ran in the split triple frames");
+endfunction
+
 // Front: two frames with TNR_EN, the second filtering against the reference the first wrote.
 // Companion: one frame. Read and write latency 50 to 1,000 clocks, sink ready 95%. Triple frames
-// run at STAGGER 24 and STAGGER_VS 8, the largest delay.
-task automatic test_full(bit triple);
+// run at STAGGER 24 and STAGGER_VS 8, the largest delay, and split frames are split triple.
+task automatic test_full(bit triple, bit split);
   int height;
   int frames = FRONT ? 2 : 1;
   int stagger = triple ? FULL_STAGGER_TRIPLE : FULL_STAGGER;
@@ -439,7 +547,14 @@ task automatic test_full(bit triple);
   if (!$value$plusargs("height=%d", height)) height = 2160;
   cfg = FRONT ? tnr_cfg(FULL_WIDTH, height, stagger) : base_cfg(FULL_WIDTH, height, stagger);
   cfg.stats_en = 1;
-  if (triple) begin
+  if (split) begin
+    cfg = full_split_cfg(full_triple_cfg(cfg));
+    $display("full frames: %0dx%0d, split triple, RATIO %04h, RATIO_VS %04h, MOTION and LFM on, LFM_MIN %0d, %0d frame(s)",
+             FULL_WIDTH, height, cfg.ratio, cfg.ratio_vs, cfg.lfm_min, frames);
+    $display("CLIP2_LO %0d, CLIP2_HI %0d, CLIP2_GAIN %0d, CLIP2 shift %0d, low-gain full well %0.0f", cfg.clip2_lo,
+             cfg.clip2_hi, cfg.clip2_gain, cfg.clip2_shift, FULL_SPLIT_WELL);
+    $display("read and write latency 50 to 1,000, sink ready 95%%");
+  end else if (triple) begin
     cfg = full_triple_cfg(cfg);
     $display("full frames: %0dx%0d, triple, STAGGER %0d, STAGGER_VS %0d, RATIO_VS %04h, LFM on, %0d frame(s)",
              FULL_WIDTH, height, cfg.stagger, cfg.stagger_vs, cfg.ratio_vs, frames);
@@ -464,6 +579,7 @@ task automatic test_full(bit triple);
     end
     tb_check(f.filter == (FRONT && n == 1),
              $sformatf("model: %s %s", f.name, f.filter ? "filters" : "does not filter"));
+    tb_check(f.split == split, $sformatf("model: %s %s", f.name, f.split ? "commits split" : "does not commit split"));
     tb_check(f.triple == triple && int'(f.cfg.stagger) == stagger &&
              (!triple || int'(f.cfg.stagger_vs) == FULL_STAGGER_VS),
              $sformatf("model: %s commits %s at STAGGER %0d, STAGGER_VS %0d", f.name, f.triple ? "triple" : "dual",
@@ -476,6 +592,8 @@ task automatic test_full(bit triple);
   full_checking = 1;
   throughput_enable = 1;
   start_cycle = cycle;
+  power_clear_window();
+  power_in_window = 1;
   write_cfg(full_frames[0].pending);
   foreach (full_frames[n]) begin
     longint unsigned sofs = in_sof_count;
@@ -496,6 +614,7 @@ task automatic test_full(bit triple);
   full_wait_output(total);
   throughput_enable = 0;
   if (FRONT) tnr_settle();
+  power_in_window = 0;
   full_checking = 0;
   $display("output checked at cycle %0d, %0d clocks after the first register write", cycle, cycle - start_cycle);
 
@@ -520,7 +639,14 @@ task automatic test_full(bit triple);
       $display("%s: the short floor is taken on %0d pixels and the very-short floor on %0d", f.name, f.short_floors,
                f.vshort_floors);
       tb_check(f.stage2_changed != 0, $sformatf("%s: stage 2 changes no pixel in the model", f.name));
-      tb_check(f.short_floors != 0 && f.vshort_floors != 0, $sformatf("%s: a flicker floor is never taken", f.name));
+      if (!f.split)
+        tb_check(f.short_floors != 0 && f.vshort_floors != 0, $sformatf("%s: a flicker floor is never taken", f.name));
+    end
+    if (f.split) begin
+      $display("%s: running detectors would give motion on %0d pixels and flicker on %0d", f.name,
+               f.motion_if_running, f.flicker_if_running);
+      tb_check(f.motion_if_running != 0 && f.flicker_if_running != 0,
+               $sformatf("%s: the scene cannot show that motion and flicker are forced to 0", f.name));
     end
   end
   tb_check(full_extra_beats == 0, $sformatf("%0d output beats outside the expected frames", full_extra_beats));
@@ -563,6 +689,7 @@ task automatic test_full(bit triple);
   // blanking
   power_report("full frames");
   full_power_figures();
+  if (split) full_motion_gates();
 
   expect_counter(MSA_CNT_FRAME, frames, frames);
   expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
@@ -574,8 +701,9 @@ endtask
 
 task automatic run_full_test(string name);
   case (name)
-    "full_frames": fork test_full(1'b0); join
-    "full_triple": fork test_full(1'b1); join
+    "full_frames": fork test_full(1'b0, 1'b0); join
+    "full_triple": fork test_full(1'b1, 1'b0); join
+    "full_split": fork test_full(1'b1, 1'b1); join
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
