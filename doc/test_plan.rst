@@ -212,8 +212,10 @@ Targets
      - ``top_*_throughput``, ``stagger_throughput``
    * - throughput, bit exactness, reference traffic and blanking power on whole 3840 x 2160 frames
      - ``full_front`` and ``full_comp`` (dual, STAGGER 32), ``full_front_triple`` and
-       ``full_comp_triple`` (triple, STAGGER 24 and STAGGER_VS 8, LFM on) of
-       ``dv/top/full_frame.list``, run by ``make fullframe`` outside ``make test``
+       ``full_comp_triple`` (triple, STAGGER 24 and STAGGER_VS 8, LFM on), ``full_front_split``
+       and ``full_comp_split`` (split triple with MOTION and LFM set, both motion detector clock
+       gates never enabled) of ``dv/top/full_frame.list``, run by ``make fullframe`` outside
+       ``make test``
    * - merge accuracy
      - ``top_front_accuracy``
    * - power: enables and SRAM accesses in blanking and in stopped units
