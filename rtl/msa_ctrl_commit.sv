@@ -232,8 +232,8 @@ module msa_ctrl_commit
   // verilog_format: off
   a_no_commit_in_reset :
   assert property (@(posedge clk) !apb_rst_early_n |-> !frame_load);
-  // aresetn is synchronized to clk, so its reset never passes between two edges of clk
 
+  // aresetn is synchronized to the ungated clk, so no reset slips between two edges
   a_commit_clamped :
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
       core_rst_n && frame_load
@@ -249,6 +249,7 @@ module msa_ctrl_commit
               && MSA_ROW_W'(frame_q.stagger) + MSA_ROW_W'(frame_q.stagger_vs) <= DELAY_MAX
               && MSA_ROW_W'(frame_q.stagger) + MSA_ROW_W'(frame_q.stagger_vs) < frame_q.height)));
 
+  // aresetn is synchronized to the ungated clk, so no reset slips between two edges
   a_split_stagger_unclamped :
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
       core_rst_n && frame_load && pending.split && !pending.linear_force
@@ -271,8 +272,8 @@ module msa_ctrl_commit
   a_commit_disabled_frame :
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
       commit_disabled |-> !frame_q.enable);
-  // aresetn is synchronized to clk, so its reset never passes between two edges of clk
 
+  // aresetn is synchronized to the ungated clk, so no reset slips between two edges
   a_ref_key_held :
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
       core_rst_n && !pipe_load |=> $stable(ref_key_same));

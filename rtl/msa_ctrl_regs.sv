@@ -637,17 +637,17 @@ module msa_ctrl_regs
   // Antecedents also carry the sampled reset, because disable iff sees the reset after the edge
   // that releases it.
   // verilog_format: off
-  // presetn is synchronized to clk, so its reset never passes between two edges of clk
+  // presetn is synchronized to the ungated clk, so no reset slips between two edges
   a_apb_setup_to_access :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
       apb_rst_n && psel && !apb_req_i.penable |=> psel && apb_req_i.penable);
-  // presetn is synchronized to clk, so its reset never passes between two edges of clk
 
+  // presetn is synchronized to the ungated clk, so no reset slips between two edges
   a_apb_address_held :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
       setup |=> $stable(apb_req_i.paddr) && $stable(pwrite));
-  // presetn is synchronized to clk, so its reset never passes between two edges of clk
 
+  // presetn is synchronized to the ungated clk, so no reset slips between two edges
   a_apb_stable_in_access :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
       apb_rst_n && access && !apb_rsp_o.pready
@@ -655,8 +655,8 @@ module msa_ctrl_regs
 
   a_response_in_access :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1) pready_q |-> access);
-  // presetn is synchronized to clk, so its reset never passes between two edges of clk
 
+  // presetn is synchronized to the ungated clk, so no reset slips between two edges
   a_response_one_clock :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1) pready_q |=> !pready_q);
 
@@ -675,14 +675,14 @@ module msa_ctrl_regs
   a_stats_req_in_access :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
       stats_req.valid |-> window_read && !pready_q && !status.blanking && !core_down);
-  // both resets are synchronized to clk, so neither passes between two edges of clk
 
+  // both resets are synchronized to the ungated clk, so none slips between two edges
   a_stats_req_held :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
       apb_rst_n && stats_req.valid && !stats_rsp.ready
       |=> stats_req.valid || window_abort || stopped || !apb_rst_early_n);
-  // both resets are synchronized to clk, so neither passes between two edges of clk
 
+  // both resets are synchronized to the ungated clk, so none slips between two edges
   a_inject_held :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
       apb_rst_n && inject_done == '0 |=> (inject_q & $past(inject_q)) == $past(inject_q));
@@ -691,9 +691,11 @@ module msa_ctrl_regs
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
       status_bits[STATUS_SPLIT] |-> status_bits[STATUS_HEAD_ACTIVE] && !status_bits[STATUS_LINEAR]);
 
+  // presetn is synchronized to the ungated clk, so no reset slips between two edges
   a_ctrl_split_read_back :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
-      apb_rst_n && write_fire && addr == MSA_REG_CTRL |=> pending_q.split == $past(write_value[CTRL_SPLIT]));
+      apb_rst_n && write_fire && addr == MSA_REG_CTRL
+      |=> pending_q.split == $past(write_value[CTRL_SPLIT]));
   // verilog_format: on
 
 endmodule
