@@ -512,8 +512,18 @@ module msa_tnr
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(valid_q))
   else $error("msa_tnr: valid pipe unknown");
 
+  // The forward latency check reads a history of inputs that the reset clears, because the gated
+  // clock can stop across a core reset, and a simulator that samples disable iff only at the clock
+  // would keep an attempt from before the reset.
+  logic [TNR_LATENCY-1:0] in_history_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_history_q <= '0;
+    else in_history_q <= {in_history_q[TNR_LATENCY-2:0], in_valid};
+  end
+
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##TNR_LATENCY out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) in_history_q[TNR_LATENCY-1] |-> out_valid)
   else $error("msa_tnr: no output %0d clocks after an input pixel", TNR_LATENCY);
 
   a_latency_back :
