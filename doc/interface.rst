@@ -1061,7 +1061,10 @@ Events and interrupt
      - DUAL: a triple frame fell back to dual
 
 Events are raised as follows. TRUNC_LINE and LONG_LINE are raised for every such line of an
-enabled frame, also after the frame has become bad. ORDER_ERR and GAP_ERR are raised for a frame's
+enabled frame, also after the frame has become bad. The order check keeps counting the lines of a
+bad frame until the next start of frame, so an extra row after the frame's last legal line still
+raises SOF_ERR, and a fallback whose line arrives after the frame has become bad still raises
+LINEAR or DUAL. ORDER_ERR and GAP_ERR are raised for a frame's
 first fault only. SOF_ERR is raised for every extra row and every early start of frame. OVERFLOW is
 raised when a frame that has not yet started in the pipeline is dropped. A frame committed with
 ``ENABLE`` 0 raises FRAME_START for its commit and no other event, but its start of frame still applies the early-start and drop rules to
