@@ -1,8 +1,3 @@
-// Arithmetic that the clip maps, the motion detectors and the stage-2 blend share: the binomial
-// 3 x 3 mean of same-colour taps, and the product of a linear value and a 16-bit factor. The
-// product is taken as byte times nibble pieces, summed by rows of one byte and then joined, one
-// step a stage, so that no multiplier is wider than 8 x 4 and no carry chain in a stage is longer
-// than 24 bits. Each step is one function, and the caller registers its result.
 package msa_arith_pkg;
   import msa_pkg::*;
 
@@ -11,6 +6,8 @@ package msa_arith_pkg;
   localparam int unsigned MSA_ROW_SUM_W = MSA_LIN_W + 2;
   localparam int unsigned MSA_KERNEL_SUM_W = MSA_LIN_W + 4;
 
+  // value times factor as byte x nibble pieces, summed by rows and joined one step a stage, so
+  // that no multiplier is wider than 8 x 4 and no carry chain is longer than 24 bits
   localparam int unsigned MSA_FACTOR_W = 16;
   localparam int unsigned MSA_PIECE_BYTE_W = 8;
   localparam int unsigned MSA_PIECE_NIBBLE_W = 4;
