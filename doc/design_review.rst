@@ -282,3 +282,49 @@ the specification as it then stood.
      - ``TREADY`` follows the synchronized core reset itself, so it rises with the release
        (interface "Reset").
      - ``top_*_triple_reset_core_beat``.
+
+Split-pixel input
+=================
+
+One reviewer who had no part in the plan read the requirements and the plan with its section on
+split-pixel dual-gain input. Slot use (at most two rows), the SRAM port load (0.75 in split dual,
+0.875 in split triple), lost lines in every other position of a row, the reference fetch ahead of
+the first output row and both merge stages with w1 = c and w2 = c2 were recomputed without fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 29
+     - A dual frame with LFM on ends with m = 40 and the short darker, and the next frame is split
+       dual. The stopped detector keeps presenting m = 40 and its flicker sign, so an unclipped
+       high-gain pixel gets w1 = 160 instead of 0 and leaves as a blend of L and Sn with MOTION
+       set. A split frame first after reset reads the detector's unreset registers.
+     - serious
+     - Both blend stages take m, m2 and both flicker flags as 0 from the pipeline set's split bit,
+       outside the stopped detectors, with an assertion on the forced zero in each stage
+       (interface "Motion confidence", "LED flicker" and "Stage 2").
+     - ``top_*_split_basic``, ``top_*_split_review``, ``top_*_split_review_random_init``, the
+       merge and blend unit tests.
+   * - 30
+     - Split dual with S0 lost (L0, L1, S1, ...). The frame falls back to linear at L1, and if
+       the later short lines were discarded as in a committed mode, the frame would complete good
+       with its highlights clipped. The same holds for VS0 in split triple.
+     - serious
+     - A line of an exposure that a fallback gave up is an order error, as in staggered frames,
+       so the frame is bad at S1 or VS1 (interface "Line order" and "Automatic fallback").
+     - ``top_*_split_drop_dual``, ``top_*_split_drop_triple``, ``top_*_split_fallback``, the order
+       unit tests and the line-order proof of ``make formal``.
+   * - 31
+     - The plan gave a split frame's drain as one line time, but after the last line the head
+       still sends the last row and the two mirrored rows, about 3.1 line times at 95% sink
+       ready.
+     - minor
+     - The plan states three to four line times, as for staggered frames.
+     - ``top_*_split_drain`` (a quiescence request right after the last line, with the drain
+       time printed).
