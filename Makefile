@@ -126,7 +126,7 @@ coverage:
 
 # outside CI: the throughput, traffic and power targets on whole 3840 x 2160 frames; TESTS= chooses
 # lines of dv/top/full_frame.list, which holds cut heights as well
-FULL_TESTS := full_front full_comp full_front_triple full_comp_triple
+FULL_TESTS := full_front full_comp full_front_triple full_comp_triple full_front_split full_comp_split
 
 fullframe:
 	@mkdir -p $(BUILD)/fullframe
@@ -145,8 +145,8 @@ msa_front_top.gate_f := dv/gate/front.f
 msa_companion_top.gate_f := dv/gate/companion.f
 msa_front_top.reset_f := dv/gate/reset_front.f
 msa_companion_top.reset_f := dv/gate/reset_companion.f
-msa_front_top.gate_tests := top_front_basic top_front_triple_lfm
-msa_companion_top.gate_tests := top_comp_basic top_comp_triple_lfm
+msa_front_top.gate_tests := top_front_basic top_front_triple_lfm top_front_split_basic
+msa_companion_top.gate_tests := top_comp_basic top_comp_triple_lfm top_comp_split_basic
 
 # synthesis as for make synth that also keeps the stages which guide the equivalence check
 gate-synth:
