@@ -569,7 +569,7 @@ typedef struct {
 } err2_status_trace_t;
 
 task automatic err2_probe_commit(msa_frame leading, msa_frame trailing, ref err2_status_trace_t trace,
-                                 input int phase);
+                                 input int phase, input logic [12:0] addr = MSA_REG_STATUS);
   msa_frame frames[$];
   int sampled[$];
   logic [31:0] values[$];
@@ -578,6 +578,7 @@ task automatic err2_probe_commit(msa_frame leading, msa_frame trailing, ref err2
   int out_base = out_beats.size();
   int leading_beats = leading.width * leading.height;
   trailing.lines[0].gap = 30;
+  if (addr == MSA_REG_EVENT) err_clear_events();
   write_cfg(leading.pending);
   fork
     u_sensor.send_frame_then_blank(leading);
@@ -596,8 +597,8 @@ task automatic err2_probe_commit(msa_frame leading, msa_frame trailing, ref err2
         bit slverr;
         if (out_beats.size() > out_base + leading_beats) reads_after++;
         sampled.push_back(int'(cycle) + 1);
-        u_apb.transfer(0, MSA_REG_STATUS, 0, 0, data, slverr, 1);
-        tb_check(!slverr && !$isunknown(data), $sformatf("STATUS read %08h, PSLVERR %0d", data, slverr));
+        u_apb.transfer(0, addr, 0, 0, data, slverr, 1);
+        tb_check(!slverr && !$isunknown(data), $sformatf("read of %03h gave %08h, PSLVERR %0d", addr, data, slverr));
         values.push_back(data);
       end
     end
@@ -615,30 +616,43 @@ function automatic string err2_mode_text(logic [2:0] mode);
   return $sformatf("SPLIT %0d TRIPLE %0d LINEAR %0d", mode[2], mode[1], mode[0]);
 endfunction
 
-// LINEAR, TRIPLE and SPLIT give the mode of the frame at the head after any fallback, read 0 while
-// HEAD_ACTIVE is 0, and change only where HEAD_ACTIVE changes or the head moves on to the next
-// frame. The head cannot take the trailing frame before the leading one has ended, so a run of
-// HEAD_ACTIVE that starts after that end holds the trailing frame alone.
+// LINEAR, TRIPLE and SPLIT give the mode of the frame at the head after any fallback and read 0 while
+// HEAD_ACTIVE is 0. They change where HEAD_ACTIVE changes or the head moves on to the next frame, and
+// at a fallback of the frame at the head in the clock in which its LINEAR or DUAL event is raised.
+// That clock is taken from three more passes that read EVENT instead of STATUS with the same timing,
+// so both registers are sampled alike. The head cannot take the trailing frame before the leading
+// one has ended, so a run of HEAD_ACTIVE that starts after that end holds the trailing frame alone.
 task automatic err2_status_case(string name, msa_frame leading[3], msa_frame trailing[3], logic [2:0] leading_mode,
-                                logic [2:0] trailing_mode);
+                                logic [2:0] trailing_mode, bit fallback = 0, logic [2:0] committed = 3'b000);
   err2_status_trace_t traces[3];
+  err2_status_trace_t event_traces[3];
   int rels[$];
   logic [31:0] status[int];
+  logic [31:0] events[int];
   int run_start;
   int run_end;
-  int changes = 0;
-  logic [2:0] mode_before;
+  int fallback_clock = -1000000;
+  bit head_moved;
+  logic [2:0] before_fallback = fallback ? committed : trailing_mode;
   string trace = "";
   for (int phase = 0; phase < 3; phase++) begin
     leading[phase].predict(FRONT);
     trailing[phase].predict(FRONT);
     err2_probe_commit(leading[phase], trailing[phase], traces[phase], phase);
   end
+  if (fallback)
+    for (int phase = 0; phase < 3; phase++)
+      err2_probe_commit(leading[phase], trailing[phase], event_traces[phase], phase, MSA_REG_EVENT);
   for (int phase = 0; phase < 3; phase++) begin
     tb_check(traces[phase].leading_end == traces[0].leading_end &&
              traces[phase].trailing_first == traces[0].trailing_first,
              $sformatf("%s: pass %0d ran with other timing", name, phase));
     foreach (traces[phase].seen[rel]) status[rel] = traces[phase].seen[rel];
+    if (!fallback) continue;
+    tb_check(event_traces[phase].leading_end == traces[0].leading_end &&
+             event_traces[phase].trailing_first == traces[0].trailing_first,
+             $sformatf("%s: EVENT pass %0d ran with other timing", name, phase));
+    foreach (event_traces[phase].seen[rel]) events[rel] = event_traces[phase].seen[rel];
   end
   foreach (status[rel]) rels.push_back(rel);
   if (rels.size() == 0) begin
@@ -647,6 +661,23 @@ task automatic err2_status_case(string name, msa_frame leading[3], msa_frame tra
   end
   for (int n = 1; n < rels.size(); n++)
     if (rels[n] != rels[n-1] + 1) tb_error($sformatf("%s: clock %0d was not read", name, rels[n-1] + 1));
+
+  // An event raised in clock t is first read in clock t + 1 (Access timing), while a live STATUS bit
+  // that changes in clock t reads new in that clock.
+  if (fallback) begin
+    foreach (rels[n]) begin
+      if (!events.exists(rels[n])) begin
+        tb_error($sformatf("%s: EVENT not read in clock %0d", name, rels[n]));
+        break;
+      end
+      if (events[rels[n]][15:14] != 2'b00) begin
+        fallback_clock = rels[n] - 1;
+        break;
+      end
+    end
+    tb_check(fallback_clock > -1000000, $sformatf("%s: no LINEAR or DUAL event read", name));
+    $display("%s: fallback event raised in clock %0d", name, fallback_clock);
+  end
 
   // every clock: the mode bits are 0 while HEAD_ACTIVE is 0, and the leading mode before the commit
   foreach (rels[n]) begin
@@ -674,19 +705,30 @@ task automatic err2_status_case(string name, msa_frame leading[3], msa_frame tra
   while (status.exists(run_start - 1) && status[run_start-1][1]) run_start--;
   run_end = traces[0].trailing_first;
   while (status.exists(run_end + 1) && status[run_end+1][1]) run_end++;
-  mode_before = status[run_start][7:5];
-  for (int rel = run_start + 1; rel <= run_end; rel++)
-    if (status[rel][7:5] != status[rel-1][7:5]) changes++;
+  head_moved = (run_start >= traces[0].leading_end);
+  if (head_moved) begin
+    logic [2:0] first = status[run_start][7:5];
+    logic [2:0] expected = (run_start < fallback_clock) ? before_fallback : trailing_mode;
+    tb_check(first == expected, $sformatf("%s: %s when the head takes the trailing frame in clock %0d, expected %s",
+                                          name, err2_mode_text(first), run_start, err2_mode_text(expected)));
+  end
+  for (int rel = run_start + 1; rel <= run_end; rel++) begin
+    logic [2:0] was = status[rel-1][7:5];
+    logic [2:0] now = status[rel][7:5];
+    if (now == was) continue;
+    if (rel == fallback_clock && was == before_fallback && now == trailing_mode) continue;
+    if (!head_moved && was == leading_mode && now == ((rel < fallback_clock) ? before_fallback : trailing_mode)) begin
+      head_moved = 1;
+      continue;
+    end
+    tb_error($sformatf("%s: the mode bits change from %s to %s in clock %0d, with HEAD_ACTIVE held from clock %0d%s",
+                       name, err2_mode_text(was), err2_mode_text(now), rel, run_start,
+                       fallback ? $sformatf(" and the fallback event in clock %0d", fallback_clock) : ""));
+  end
+  checks++;
   tb_check(status[run_end][7:5] == trailing_mode,
            $sformatf("%s: %s with the trailing frame at the head, expected %s", name, err2_mode_text(status[run_end][7:5]),
                      err2_mode_text(trailing_mode)));
-  if (run_start >= traces[0].leading_end)
-    tb_check(changes == 0, $sformatf("%s: the mode bits changed %0d times while the head ran the trailing frame", name,
-                                     changes));
-  else
-    tb_check(changes <= 1 && (changes == 0 || mode_before == leading_mode),
-             $sformatf("%s: the mode bits changed %0d times in one run of HEAD_ACTIVE from clock %0d, first %s", name,
-                       changes, run_start, err2_mode_text(mode_before)));
 endtask
 
 task automatic test_triple_status_commit();
@@ -739,7 +781,7 @@ task automatic test_triple_status_commit();
   err2_status_case("triple to forced linear with TRIPLE set", leading, trailing, ERR2_MODE_TRIPLE,
                    ERR2_MODE_LINEAR);
 
-  // fallbacks are decided before the head starts the frame
+  // fallbacks of the frame at the head
   for (int p = 0; p < 3; p++) begin
     leading[p] = make_frame($sformatf("status_dual_f%0d", p), dual, SCENE_NATURAL);
     trailing[p] = make_frame($sformatf("status_fell_to_dual%0d", p), triple, SCENE_NATURAL);
@@ -747,7 +789,8 @@ task automatic test_triple_status_commit();
     trailing[p].triple = 0;
     leading[p].vblank = 8;
   end
-  err2_status_case("dual to triple fed two exposures", leading, trailing, ERR2_MODE_DUAL, ERR2_MODE_DUAL);
+  err2_status_case("dual to triple fed two exposures", leading, trailing, ERR2_MODE_DUAL, ERR2_MODE_DUAL, 1,
+                   ERR2_MODE_TRIPLE);
 
   for (int p = 0; p < 3; p++) begin
     leading[p] = make_frame($sformatf("status_triple_g%0d", p), triple, SCENE_NATURAL);
@@ -757,7 +800,8 @@ task automatic test_triple_status_commit();
     trailing[p].linear = 1;
     leading[p].vblank = 8;
   end
-  err2_status_case("triple to triple fed the long exposure", leading, trailing, ERR2_MODE_TRIPLE, ERR2_MODE_LINEAR);
+  err2_status_case("triple to triple fed the long exposure", leading, trailing, ERR2_MODE_TRIPLE, ERR2_MODE_LINEAR, 1,
+                   ERR2_MODE_TRIPLE);
 endtask
 
 task automatic run_triple_err2_test(string name);

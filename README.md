@@ -157,11 +157,6 @@ Every figure below was measured on release 1.1 unless the row says otherwise.
   holds only two bursts, so look-ahead stops and the writes take fifteen entries, and
   `top_front_tnr_limits_demand_narrow` reaches the state (16 outstanding, 3 demand reads in the
   last entry per frame) and passes.
-- `top_front_triple_status_commit` and `top_comp_triple_status_commit` fail and are listed in
-  `dv/known_failures.txt`: a triple frame that falls back to dual or to linear reads STATUS.TRIPLE
-  1 from the clock after the previous frame ends, and its mode bits change at the fallback while
-  HEAD_ACTIVE stays 1, where the interface gives the mode after any fallback and no change while
-  the head runs one frame.
 - The front top does not pass `make pnr`. In both attempts that the layout rules allow, the router
   left DRC violations (2,927, then 2,124) at the pins of the 14 register files in the column at
   the core's right edge, mostly M4 spacing, short and end-of-line faults, and the second attempt
