@@ -540,6 +540,7 @@ module tb;
   `include "tb_top_triple_err.svh"
   `include "tb_top_triple_err2.svh"
   `include "tb_top_split.svh"
+  `include "tb_top_split_err.svh"
 
   initial begin
     string name;
@@ -568,6 +569,7 @@ module tb;
     else if (is_triple_test(name)) run_triple_test(name);
     else if (is_triple_err_test(name)) run_triple_err_test(name);
     else if (is_split_test(name)) run_split_test(name);
+    else if (is_split_err_test(name)) run_split_err_test(name);
     else run_test(name);
     test_done = 1;
     finish_test();

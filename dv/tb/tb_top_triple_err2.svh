@@ -603,7 +603,7 @@ task automatic err2_probe_commit(msa_frame leading, msa_frame trailing, ref err2
       end
     end
   join
-  drain(out_base + leading_beats + trailing.width * trailing.height - out_consumed, 2000);
+  err_drain(out_base + leading_beats + trailing.width * trailing.height - out_consumed, 2000, 100000);
   frames = '{leading, trailing};
   if (!check_output(frames, FRONT) || leading.out_start < 0 || trailing.out_start < 0) return;
   sof = int'(in_sof_cycles[in_sof_cycles.size()-1]);
