@@ -103,15 +103,20 @@ the double-precision model of ``dv/scripts/msa_double.py``.
        to dual, triple to forced linear with TRIPLE set, and to triple frames that fall back to dual
        and to linear: LINEAR, TRIPLE and SPLIT are 0 while HEAD_ACTIVE is 0, give the leading
        frame's mode before the commit and the trailing frame's mode after any fallback while the
-       head runs it, and change only where HEAD_ACTIVE changes or the head moves on to the next
-       frame. The clock of every change is printed
+       head runs it, and change only where HEAD_ACTIVE changes, the head moves on to the next
+       frame or, for a frame at the head that falls back, in the clock in which its LINEAR or DUAL
+       event is raised. The clock of every change is printed
      - ``top_*_triple_status_commit``
 
 The value of a pixel flagged by a double error is computed with data bits 0 and 1 of the word taken
 as the two low bits of the code of the word's first pixel, as in the pixel order of
 ``s_axis_tdata``, because the interface does not give the layout of a memory word. The head cannot
 take a frame before the previous frame has ended at the output, so the STATUS test holds the mode
-bits to the trailing frame alone in a run of HEAD_ACTIVE that starts after that end.
+bits to the trailing frame alone in a run of HEAD_ACTIVE that starts after that end. The clock of a
+fallback event is taken from three more passes that read EVENT in every clock with the same timing.
+An event raised in clock t is first read in clock t + 1, while a live STATUS bit that changes in
+clock t reads the new value in that clock, so the mode bits must first read new one clock before
+EVENT shows the fallback.
 
 The interior of an LED disc is the set of pixels whose nine same-colour taps all lie on the disc.
 The LED check takes the long exposure's decoded centre as the true radiance, because it is the
@@ -155,6 +160,98 @@ channel.
        lines, and the statistics of the kept captures, against hand-worked values. The model on the
        static split scenes meets the accuracy bound of ``top_front_split_accuracy``
      - ``model_split``
+
+Split-pixel errors and modes
+============================
+
+These tests send split dual and split triple frames of 64 x 12 pixels with the faults of the
+interface's line order, fallback, error and reset rules, and compare every output beat with the
+bit-exact model. Where a test says where a fault is reported, the interrupt is enabled for that one
+event, and the clock in which ``irq`` rises must fall between the first beat of the line that the
+rule names and the first beat of the line after it. A fallback event must raise ``irq`` within six
+clocks of the first beat of L1, and a gap error within six clocks of ``LINE_GAP_MAX`` after the last
+line's first beat. The model's line checks must read every faulty frame as the rule does. A bad
+frame must stop after whole exact rows or complete its row with fill pixels, and the good frame sent
+after it must be exact. The counters of order, gap, early start and bad frames are checked after
+each case. A bad frame accepts no more lines, so after an order error no event but one SOF_ERR at
+the next start of frame may follow. That SOF_ERR is allowed and not required, because the interface
+does not say whether a frame made bad by an order error still completes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - tests
+   * - L and S lost in the first, a middle and the last row of a split dual frame, and the last line
+       with the watchdog on. The line after the loss reports it, except a lost S0 (LINEAR at L1, then
+       ORDER_ERR at S1) and a lost L0 (S0 takes the start of frame and stands for L0, LINEAR at L1,
+       ORDER_ERR at S1). The last line is reported by SOF_ERR at the next start of frame, or by
+       GAP_ERR
+     - ``top_*_split_drop_dual``
+   * - L, S and VS lost at the same rows of a split triple frame. A lost VS0 gives DUAL at L1 and
+       ORDER_ERR at VS1, and a lost L0 or S0 gives ORDER_ERR at VS0
+     - ``top_*_split_drop_triple``
+   * - a line with exposure id 3 in the middle of a split dual and a split triple frame: ORDER_ERR
+       at that line. The same frames with id 3 on the start-of-frame beat are exact, with no order
+       error
+     - ``top_*_split_id3``
+   * - split dual and split triple frames fed the staggered order (STAGGER 4, STAGGER_VS 2): LINEAR
+       at L1, then ORDER_ERR at S0. Dual and triple frames at STAGGER 3 fed the split order:
+       ORDER_ERR at S0. A dual frame at STAGGER 1 fed the split dual order is exact. An extra L line
+       right after the last line of a split dual frame gives SOF_ERR and a bad frame, and an extra S
+       line in blanking after a split triple frame has left gives SOF_ERR with the frame exact
+     - ``top_*_split_order``
+   * - split dual and split triple frames fed the high gain alone run linear (LINEAR at L1), a
+       split triple frame fed two captures runs split dual (DUAL at L1), all exact. An S line after
+       the linear fallback and a VS line after the dual fallback give ORDER_ERR at that line
+     - ``top_*_split_fallback``
+   * - dual, split triple, triple, split dual, linear (with SPLIT set) and split triple frames with
+       eight clocks of blanking, each start of frame before the previous frame's last output beat:
+       every frame exact, no error or fallback event
+     - ``top_*_split_mode_seq``
+   * - split frames with STAGGER 0 and 63 and STAGGER_VS 0 and 15: exact, no ``CFG_ERR`` and a clamp
+       count of 0. RATIO_VS below RATIO and at 0xFFFF in split triple frames: one clamp and
+       ``CFG_ERR`` each. RATIO_VS 0x0100 in a split dual frame: no clamp. The pending registers read
+       back the values written
+     - ``top_*_split_stagger_fields``
+   * - random codes over the whole code range with BLACK_LEVEL, BLACK_S and BLACK_VS all 0, all
+       0xFFFF and mixed per channel, CLIP2_LO 0 with CLIP2_HI 0xFFFF, CLIP2_LO equal to and above
+       CLIP2_HI, CLIP2_GAIN 0 and 0xFFFF and CLIP2_GAIN.SHIFT 0 and 31, in split triple and split
+       dual frames: every beat exact
+     - ``top_*_split_black_clip``
+   * - line buffer errors armed before the frame: a double error in the long plane (with a single
+       one in the short plane when both bits are armed) and in the very-short plane, and single
+       errors in the long and very-short planes. The flagged pixels of rows 0 and 2, columns 0 to
+       9, carry ERROR and the value computed from the uncorrected code, which must change at least
+       one of them, every other pixel and the next frame are exact, and each word is counted twice
+     - ``top_*_split_ecc_lbuf``
+   * - stagger buffer errors armed in the gap before L6, S6 or VS6: a double error flags rows 4, 6
+       and 8 as above and is counted once by the stagger counter and not by the line buffer
+       counters, and a single error is corrected and counted once
+     - ``top_*_split_ecc_stagger``
+   * - ``aresetn`` alone at S8 of a split dual and a split triple frame: STATUS ends with PSLVERR
+       while other registers work, a STATUS read and the next start-of-frame beat in the first clock
+       after the release are taken, the cut frame is exact up to the cut, and the next frame is exact
+     - ``top_*_split_reset_core``
+   * - ``presetn`` alone at L8 of the same frames, twice: a read in the reset completes after the
+       release, a CTRL read and a beat fall in the first clock after it, the running frame is exact,
+       the counters, EVENT, CTRL, CLIP2_LO, CLIP2_HI, CLIP2_GAIN, BLACK_S and BLACK_VS read their
+       reset values, the next frame is dropped (ENABLE 0) and the one after it is exact
+     - ``top_*_split_reset_apb``
+   * - a split triple frame of 512 x 10 pixels with lines at the budget's line time scaled to the
+       row width (568 clocks), sink ready 95%: a quiescence request right after the last input beat
+       is denied, and repeated requests are accepted only after the last output beat and within
+       four line times of the last input beat. The drain in clocks and line times is printed
+     - ``top_*_split_drain``
+   * - the STATUS check of ``top_*_triple_status_commit`` from dual to split dual, split triple to
+       triple, split dual to split triple, split triple to forced linear with SPLIT set, and split
+       frames that fall back: split triple fed two captures (DUAL), split dual and split triple fed
+       the high gain alone (LINEAR). Two of the fallbacks are repeated with the previous frame ended
+       in blanking, so that the head holds the split frame when L1 decides its fallback
+     - ``top_*_split_status_commit``
+
+An armed line buffer double error goes to the long word, so the short plane is checked with a
+single error only (see `Cover points`_).
 
 Corner cases
 ============

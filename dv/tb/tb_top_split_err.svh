@@ -903,13 +903,13 @@ localparam logic [2:0] SPLIT_ERR_MODE_TRIPLE = 3'b110;
 
 task automatic split_err_status(string name, msa_cfg_t leading_cfg, msa_cfg_t trailing_cfg, int feed,
                                 logic [2:0] leading_mode, logic [2:0] trailing_mode, bit fallback = 0,
-                                logic [2:0] committed = 3'b000);
+                                logic [2:0] committed = 3'b000, int leading_blank = 8);
   msa_frame leading[3];
   msa_frame trailing[3];
   for (int p = 0; p < 3; p++) begin
     leading[p] = split_err_frame($sformatf("%s_lead%0d", name, p), leading_cfg, SCENE_NATURAL);
     trailing[p] = split_err_frame($sformatf("%s_trail%0d", name, p), trailing_cfg, SCENE_NATURAL);
-    leading[p].vblank = 8;
+    leading[p].vblank = leading_blank;
     if (feed == 1) begin
       err_rebuild_lines(trailing[p], 0, -1, 1);
       trailing[p].linear = 1;
@@ -942,6 +942,13 @@ task automatic test_split_status_commit();
                    SPLIT_ERR_MODE_TRIPLE, ERR2_MODE_LINEAR, 1, SPLIT_ERR_MODE_DUAL);
   split_err_status("triple to split triple fed the high gain", triple, split_triple, 1, ERR2_MODE_TRIPLE,
                    ERR2_MODE_LINEAR, 1, SPLIT_ERR_MODE_TRIPLE);
+
+  // The previous frame ends in blanking, so the head takes the split frame at its start of frame and
+  // the fallback at L1 changes the mode bits of the frame at the head.
+  split_err_status("split dual to split triple fed two captures at the head", split_dual, split_triple, 2,
+                   SPLIT_ERR_MODE_DUAL, SPLIT_ERR_MODE_DUAL, 1, SPLIT_ERR_MODE_TRIPLE, 1500);
+  split_err_status("split triple to split dual fed the high gain at the head", split_triple, split_dual, 1,
+                   SPLIT_ERR_MODE_TRIPLE, ERR2_MODE_LINEAR, 1, SPLIT_ERR_MODE_DUAL, 1500);
 endtask
 
 task automatic run_split_err_test(string name);
