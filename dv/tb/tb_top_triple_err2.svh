@@ -638,11 +638,18 @@ task automatic err2_status_case(string name, msa_frame leading[3], msa_frame tra
   for (int phase = 0; phase < 3; phase++) begin
     leading[phase].predict(FRONT);
     trailing[phase].predict(FRONT);
-    err2_probe_commit(leading[phase], trailing[phase], traces[phase], phase);
   end
-  if (fallback)
-    for (int phase = 0; phase < 3; phase++)
-      err2_probe_commit(leading[phase], trailing[phase], event_traces[phase], phase, MSA_REG_EVENT);
+
+  // one call site, so that the simulator used for coverage can inline the probe
+  for (int pass = 0; pass < (fallback ? 6 : 3); pass++) begin
+    err2_status_trace_t probe;
+    probe.seen.delete();
+    probe.leading_end = 0;
+    probe.trailing_first = 0;
+    err2_probe_commit(leading[pass%3], trailing[pass%3], probe, pass % 3, pass < 3 ? MSA_REG_STATUS : MSA_REG_EVENT);
+    if (pass < 3) traces[pass%3] = probe;
+    else event_traces[pass%3] = probe;
+  end
   for (int phase = 0; phase < 3; phase++) begin
     tb_check(traces[phase].leading_end == traces[0].leading_end &&
              traces[phase].trailing_first == traces[0].trailing_first,
@@ -725,7 +732,6 @@ task automatic err2_status_case(string name, msa_frame leading[3], msa_frame tra
                        name, err2_mode_text(was), err2_mode_text(now), rel, run_start,
                        fallback ? $sformatf(" and the fallback event in clock %0d", fallback_clock) : ""));
   end
-  checks++;
   tb_check(status[run_end][7:5] == trailing_mode,
            $sformatf("%s: %s with the trailing frame at the head, expected %s", name, err2_mode_text(status[run_end][7:5]),
                      err2_mode_text(trailing_mode)));
