@@ -173,9 +173,12 @@ clocks of the first beat of L1, and a gap error within six clocks of ``LINE_GAP_
 line's first beat. The model's line checks must read every faulty frame as the rule does. A bad
 frame must stop after whole exact rows or complete its row with fill pixels, and the good frame sent
 after it must be exact. The counters of order, gap, early start and bad frames are checked after
-each case. A bad frame accepts no more lines, so after an order error no event but one SOF_ERR at
-the next start of frame may follow. That SOF_ERR is allowed and not required, because the interface
-does not say whether a frame made bad by an order error still completes.
+each case. The order check keeps counting the lines of a bad frame until the next start of frame.
+The testbench counts every line of an exposure that the committed mode keeps, the faulty ones
+included, decides each fallback on these counts when its line arrives and takes a kept line after
+the last legal line as an extra row. The LINEAR and DUAL events after the first fault and the
+SOF_ERR count (one for each extra row, and one for the next start of frame when the frame never
+completes) are taken from this count.
 
 .. list-table::
    :header-rows: 1
@@ -189,14 +192,15 @@ does not say whether a frame made bad by an order error still completes.
        GAP_ERR
      - ``top_*_split_drop_dual``
    * - L, S and VS lost at the same rows of a split triple frame. A lost VS0 gives DUAL at L1 and
-       ORDER_ERR at VS1, and a lost L0 or S0 gives ORDER_ERR at VS0
+       ORDER_ERR at VS1, and a lost L0 or S0 gives ORDER_ERR at VS0, then LINEAR at L1 and two extra
+       rows (S11 and VS11)
      - ``top_*_split_drop_triple``
    * - a line with exposure id 3 in the middle of a split dual and a split triple frame: ORDER_ERR
        at that line. The same frames with id 3 on the start-of-frame beat are exact, with no order
        error
      - ``top_*_split_id3``
    * - split dual and split triple frames fed the staggered order (STAGGER 4, STAGGER_VS 2): LINEAR
-       at L1, then ORDER_ERR at S0. Dual and triple frames at STAGGER 3 fed the split order:
+       at L1, then ORDER_ERR at S0, and the lines after L11 are extra rows. Dual and triple frames at STAGGER 3 fed the split order:
        ORDER_ERR at S0. A dual frame at STAGGER 1 fed the split dual order is exact. An extra L line
        right after the last line of a split dual frame gives SOF_ERR and a bad frame, and an extra S
        line in blanking after a split triple frame has left gives SOF_ERR with the frame exact

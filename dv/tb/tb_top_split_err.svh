@@ -101,6 +101,47 @@ task automatic split_err_check_window(string what, longint seen, longint from, l
   tb_check(seen >= from && seen <= to, $sformatf("%s: irq rose in clock %0d, outside %0d to %0d", what, seen, from, to));
 endtask
 
+// The order check keeps counting the lines of a bad frame until the next start of frame. Every line
+// of an exposure that the committed mode keeps is counted, the faulty ones included, a fallback is
+// decided on these counts when its line arrives, and a kept line after the last legal line is an
+// extra row. This gives the LINEAR and DUAL events after the first fault and the SOF_ERR count.
+function automatic msa_model_order_t split_err_counted_order(msa_frame f);
+  msa_model_order_t result;
+  msa_model_mode_e committed = msa_model_committed_mode(f.cfg);
+  bit split = msa_model_is_split(f.cfg);
+  int stagger = split ? 1 : int'(f.cfg.stagger);
+  int count[3] = '{0, 0, 0};
+  result.mode = committed;
+  result.linear_event = 0;
+  result.dual_event = 0;
+  result.complete = 0;
+  result.extra_rows = 0;
+  foreach (f.lines[i]) begin
+    int exposure = (i == 0) ? 0 : line_exposure(f.lines[i]);
+    bit done = 1;
+    if (exposure == 3 || !msa_model_keeps(committed, exposure)) continue;
+    if (result.complete) begin
+      result.extra_rows++;
+      continue;
+    end
+    if (result.mode != MSA_MODEL_LINEAR && exposure == 0 && count[0] == stagger && count[1] == 0) begin
+      result.mode = MSA_MODEL_LINEAR;
+      result.linear_event = 1;
+    end else if (split && result.mode == MSA_MODEL_TRIPLE && exposure == 0 && count[0] == 1 && count[2] == 0) begin
+      result.mode = MSA_MODEL_DUAL;
+      result.dual_event = 1;
+    end else if (!split && result.mode == MSA_MODEL_TRIPLE && exposure == 1 && count[1] == int'(f.cfg.stagger_vs) &&
+                 count[2] == 0) begin
+      result.mode = MSA_MODEL_DUAL;
+      result.dual_event = 1;
+    end
+    count[exposure]++;
+    for (int e = 0; e < 3; e++) if (msa_model_keeps(result.mode, e) && count[e] < f.height) done = 0;
+    result.complete = done;
+  end
+  return result;
+endfunction
+
 // The expectation comes from the rules of the specification, given by the caller, and the model's
 // line checks must read the frame alike. The interface gives no clock for an order error, so it must
 // come between the first beat of its line and that of the next line. fault_line is the line of the faulty frame that carries an
@@ -110,6 +151,8 @@ task automatic split_err_run(msa_frame bad, msa_frame next, split_err_detect_e d
                              bit leaves_before_extra = 0);
   msa_frame frames[$];
   msa_model_order_t order;
+  msa_model_order_t counted;
+  int early_starts;
   logic [31:0] masks[$];
   longint rises[$];
   int base;
@@ -135,6 +178,10 @@ task automatic split_err_run(msa_frame bad, msa_frame next, split_err_detect_e d
                                    order.extra_rows, order.linear_event, order.dual_event,
                                    split_err_detect_name(detect), fault_line));
   // an extra row makes the frame bad unless it has left the pipeline
+  counted = split_err_counted_order(bad);
+  early_starts = counted.extra_rows + !counted.complete;
+  $display("%s: the order check counts %0d extra rows, complete %0d, LINEAR %0d, DUAL %0d",
+           bad.name, counted.extra_rows, counted.complete, counted.linear_event, counted.dual_event);
   if (detect == SPLIT_ERR_NONE) bad.expect_kind = EXPECT_GOOD;
   if (detect == SPLIT_ERR_EXTRA) bad.expect_kind = leaves_before_extra ? EXPECT_GOOD : EXPECT_BAD;
   bad.predict(FRONT);
@@ -192,18 +239,16 @@ task automatic split_err_run(msa_frame bad, msa_frame next, split_err_detect_e d
     tb_check(bad_seen, $sformatf("%s: the frame was sent whole", bad.name));
   expect_counter(MSA_CNT_ORDER, detect == SPLIT_ERR_ORDER, detect == SPLIT_ERR_ORDER);
   expect_counter(MSA_CNT_GAP, detect == SPLIT_ERR_GAP, detect == SPLIT_ERR_GAP);
-  // Whether a frame made bad by an order error completes, so that the next start of frame is not
-  // early, is left open by the interface, so SOF_ERR may or may not follow an order error.
-  if (detect == SPLIT_ERR_ORDER) expect_counter(MSA_CNT_SOF_ERR, 0, 1);
-  else expect_counter(MSA_CNT_SOF_ERR, detect != SPLIT_ERR_NONE, detect != SPLIT_ERR_NONE);
+  expect_counter(MSA_CNT_SOF_ERR, early_starts, early_starts);
   expect_counter(MSA_CNT_BAD_FRAME, bad_seen, bad_seen);
   expect_counter(MSA_CNT_FRAME, 1 + bad_done, 1 + bad_done);
-  if (detect != SPLIT_ERR_NONE) set_mask |= event_bit(split_err_detect_event(detect)) | event_bit(MSA_EV_SOF_ERR);
-  if (detect == SPLIT_ERR_ORDER) set_mask &= ~event_bit(MSA_EV_SOF_ERR);
+  if (detect != SPLIT_ERR_NONE) set_mask |= event_bit(split_err_detect_event(detect));
+  if (early_starts != 0) set_mask |= event_bit(MSA_EV_SOF_ERR);
   if (bad_seen) set_mask |= event_bit(MSA_EV_FRAME_BAD);
   if (fallback) set_mask |= event_bit(fallback_event);
+  if (counted.linear_event) set_mask |= event_bit(MSA_EV_LINEAR);
+  if (counted.dual_event) set_mask |= event_bit(MSA_EV_DUAL);
   clear_mask = (ERROR_EVENTS | ERR_FALLBACK_EVENTS | event_bit(MSA_EV_FRAME_BAD)) & ~set_mask;
-  if (detect == SPLIT_ERR_ORDER) clear_mask &= ~event_bit(MSA_EV_SOF_ERR);
   expect_events(set_mask | event_bit(MSA_EV_FRAME_DONE), clear_mask);
 endtask
 

@@ -157,13 +157,6 @@ Every figure below was measured on release 1.1 unless the row says otherwise.
   holds only two bursts, so look-ahead stops and the writes take fifteen entries, and
   `top_front_tnr_limits_demand_narrow` reaches the state (16 outstanding, 3 demand reads in the
   last entry per frame) and passes.
-- `top_front_split_drop_triple`, `top_comp_split_drop_triple`, `top_front_split_order` and
-  `top_comp_split_order` fail and are listed in `dv/known_failures.txt`. A split frame that an
-  order error has made bad goes on following the line order: a split triple frame that lost L0 or
-  S0 raises LINEAR at L1 after its order error at VS0, and a split frame fed the staggered order
-  counts the lines after its last long line as extra rows (one SOF_ERR each). The interface says
-  that a bad frame accepts no more lines until the next start of frame, so these tests expect no
-  event after the order error other than at most one SOF_ERR at the next start of frame.
 - The front top does not pass `make pnr`. In both attempts that the layout rules allow, the router
   left DRC violations (2,927, then 2,124) at the pins of the 14 register files in the column at
   the core's right edge, mostly M4 spacing, short and end-of-line faults, and the second attempt
