@@ -206,10 +206,10 @@ Every figure below was measured on release 1.1 unless the row says otherwise.
 - No cover point sees an ECC error in a very-short stagger slot, because no signal at a unit port
   tells which exposure a corrected stagger word belongs to. `top_*_triple_ecc_stagger` checks such
   errors through the counters and the ERROR flags of the affected pixels.
-- The triple error tests reset each domain at one point of a frame only, check the double-error
-  cases through the ERROR flag alone, and send no id-3 line on a start-of-frame beat. The bit-exact
-  model's line order does not cover line lengths or gaps, and the timing of STATUS.TRIPLE is not
-  checked.
+- The bit-exact model's line order does not cover line lengths or gaps. In the ECC tests only one
+  flagged pixel per case has a value that depends on the inverted bits (the pixel whose centre tap
+  reads the code), so the other flagged pixels are checked for their ERROR flag and exact value
+  only.
 - At a constant 1,000-clock latency on both channels the head keeps 0.9887 pixel per clock with an
   always-ready sink. The unit testbench of the DMA, whose head takes pixels with no row gaps,
   measures 0.91 pixel per clock in the same condition. Both are above the sensor's line rate, so no
