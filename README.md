@@ -2,7 +2,8 @@
 
 Meissa-ISP is a staggered-HDR merge and temporal noise-reduction subsystem for an 8.3-megapixel
 automotive front camera (3840 x 2160 at 60 frames per second). It pairs the long and short lines
-of a staggered sensor, and in triple frames a third, very short exposure, decodes the
+of a staggered sensor, and in triple frames a third, very short exposure, or the two or three
+captures of each row of a split-pixel sensor with dual conversion gain, decodes the
 piecewise-linear companding of each, and merges each pixel by saturation, motion and LED flicker
 into 24-bit linear, one pixel per clock at 575 MHz. The design is written in
 SystemVerilog for the ASAP7 reference flow. In the front variant each merged pixel is then filtered
@@ -14,7 +15,7 @@ back in place.
  s_axis (48b) ------>| msa_rx --> msa_stagger ---------> msa_lbuf ------> msa_merge:              |
  4 codes/beat,       |            (SRAM ring, 44 lines,  (line SRAMs of  msa_sat -----+           |
  L, S, VS lines      |             order check, rows of   three planes,  (clip maps,  v           |
-                     |             2 or 3 lines, head,    PWL decode,    Sn, VSn)  msa_motion    |
+ (staggered or split)|             2 or 3 lines, head,    PWL decode,    Sn, VSn)  msa_motion    |
                      |             credits)               3x3 taps)      msa_blend (stage 1)      |--+
                      |                                                   msa_motion2, msa_blend2  |  |
                      |                                                   (stage 2, triple frames) |  |
@@ -42,8 +43,12 @@ back in place.
 - LED-flicker mitigation: a pixel whose shorter exposure is darker with enough confidence leans to
   the longer exposure, and where the longer exposure's own value is clipped, the shorter one is
   raised to its clip floor, in each stage.
+- Split-pixel frames: the high-gain, low-gain and small-photodiode captures of each row, taken over
+  one exposure window, arrive row by row in the three exposure slots and are merged by the clip
+  ramps of the same cascade, with a black level per capture and CFA channel and clip thresholds of
+  their own for the low-gain capture. Both motion detectors stop in these frames.
 - Automatic and forced linear mode for single-exposure frames, and automatic dual mode for triple
-  frames that arrive without the very short exposure.
+  and split triple frames that arrive without the very short exposure or small photodiode.
 - Piecewise-linear decode of up to 16 segments, exact to 16-bit linear, with black level per CFA
   channel and a programmable 2x2 phase (RGGB, RCCB).
 - Line buffers that hold the 12-bit codes, with SECDED, mirrored borders and SRAM sleep.
@@ -61,7 +66,8 @@ back in place.
   error bypasses the filter for the rest of the frame.
 - AMBA Q-channel for quiescence between frames.
 - A clock gate per unit, and enables on every pipeline register. The very-short plane, stage 2
-  and the very-short histogram's update path stop outside triple frames.
+  and the very-short histogram's update path stop outside triple and split triple frames, and both
+  motion detectors stop in split frames.
 
 The specification of the ports, registers and arithmetic is [doc/interface.rst](doc/interface.rst),
 and the review of the architecture with the test of each finding is
