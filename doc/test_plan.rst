@@ -598,11 +598,11 @@ the output encoder only in the companion build. Every point must be hit by the c
    * - ``split_fallback_linear``, ``split_fallback_dual``
      - the LINEAR event in a split frame, and the DUAL event in a split triple frame (at the ports
        of ``msa_ctrl``, with the frame set's SPLIT and TRIPLE)
-     - ``top_*_split_cover``
+     - ``top_*_split_cover``, ``top_*_split_fallback``, ``top_*_split_drop_triple``
    * - ``split_lost_long``, ``split_lost_short``, ``split_lost_vshort``
      - an order error in a split frame that has not fallen back, on the line that follows a lost
        long, short or very-short line. The exposure of that line is taken from the input port
-     - ``top_*_split_cover``
+     - ``top_*_split_cover``, ``top_*_split_drop_triple``
    * - ``status_split_dual``, ``status_split_triple``, ``status_split_clear``
      - the core status that STATUS reads with HEAD_ACTIVE set: SPLIT 1 and TRIPLE 0, SPLIT 1 and
        TRIPLE 1, and SPLIT 0 (at the ports of ``msa_ctrl``)
