@@ -75,18 +75,16 @@ and the review of the architecture with the test of each finding is
 
 ## Release
 
-This is release 1.1, release 1.0 with three exposures and LED-flicker mitigation. It has every
-feature above, and no known data corruption or hang. Dual frames with LFM off give the output of
-release 1.0 bit for bit. It passed `make ci` (lint, simulation tests, elaboration, coverage,
-planted faults and proofs), `make synth` (three runs), `make lec` on the synthesized and routed
-netlists with RTL x values held free, `make gates` on the synthesized and routed netlists, and
-`make fullframe` with dual and triple frames. `make pnr` passed for the companion top on the final RTL. The front top did not pass `make pnr`:
-after the two attempts that the layout rules allow, the router left 2,124 DRC violations at the
-pins of its register files, so the front is not signed off at layout (known issues). Those two
-attempts, the routed front netlist that `make lec` and `make gates` passed, and the `make
-fullframe` runs are of the RTL before its last two changes (a module shared by the two motion detectors, and the RAM wrapper's
-macro enable), which change no behaviour. No gate-level simulation with timing was run, and only the basic test and one triple
-test with LFM on of each variant run on the netlists.
+This is release 1.2, release 1.1 with split-pixel dual-gain input. It has every feature above, and
+no known data corruption or hang. Dual, triple and linear frames give the output of release 1.1 bit
+for bit, and every test of release 1.1 passes unchanged. It passed `make ci` (lint, simulation
+tests, elaboration, coverage, planted faults and proofs), `make synth` (three runs), `make pnr` for
+both tops, `make lec` on the synthesized and routed netlists of both tops with RTL x values held
+free, `make gates` on those four netlists, and `make fullframe` with dual, triple and split triple
+frames. The sign-off runs (`make synth`, `make pnr`, `make lec`, `make gates` and `make fullframe`)
+used the RTL of commit e469e3e, which differs from the released RTL only in the comments of
+`rtl/msa_arith_pkg.sv`. No gate-level simulation with timing was run, and only the basic, triple
+LFM and split basic tests of each variant run on the netlists.
 
 ## Repository
 
@@ -119,40 +117,45 @@ at least 32 minutes on two cores).
 | `make formal` | SymbiYosys proofs of the line order, slot ownership, pair release, the reference tracker and the demand read at small sizes ([dv/formal/README.rst](dv/formal/README.rst)), side by side |
 | `make synth` | synthesis of each top at the ASAP7 slow corner against `syn/msa.sdc` (not in CI) |
 | `make pnr` | synthesis, then place and route of each top under OpenROAD-flow-scripts from `syn/pnr/TOP/config.mk`, failing on an unrouted net, a router DRC violation or negative setup or hold slack at the WC or BC corner (not in CI) |
-| `make gate-synth`, `make lec`, `make gates` | synthesis that keeps the stages for the equivalence check, the equivalence of each netlist to its RTL, and each netlist from unknown values through reset and through the basic test and a triple LFM test of its variant; `NETLIST=routed` takes the netlists of `make pnr` (not in CI) |
-| `make fullframe` | the targets on whole 3840 x 2160 frames, dual with 32-line stagger and triple with STAGGER 24 and STAGGER_VS 8, from `dv/top/full_frame.list` (not in CI) |
+| `make gate-synth`, `make lec`, `make gates` | synthesis that keeps the stages for the equivalence check, the equivalence of each netlist to its RTL, and each netlist from unknown values through reset and through the basic, triple LFM and split basic tests of its variant; `NETLIST=routed` takes the netlists of `make pnr` (not in CI) |
+| `make fullframe` | the targets on whole 3840 x 2160 frames, dual with 32-line stagger, triple with STAGGER 24 and STAGGER_VS 8, and split triple, from `dv/top/full_frame.list` (not in CI) |
 
 Python 3 with NumPy generates the scenes. The tools used are listed in tools/README.rst.
 
 ## Measured results
 
-Every figure below was measured on release 1.1 unless the row says otherwise.
+Every figure below was measured on release 1.2 unless the row says otherwise.
 
 | figure | target | result | measured by |
 | --- | --- | --- | --- |
-| throughput, full 3840 x 2160 dual frames, STAGGER 32 (blanking cut to 8 line times), read latency uniform in 50 to 1,000 clocks, sink ready 95% | one pixel per clock on every active line, no input loss | 1.0000 pixel per ready clock on every one of 4,320 front rows (two frames, the filter on in the second) and 2,160 companion rows, 0 beats lost | `make fullframe` |
-| throughput, full 3840 x 2160 triple frames, STAGGER 24, STAGGER_VS 8, LFM on, otherwise as above | as above | 1.0000 pixel per ready clock on every one of 4,320 front rows (two frames, the filter on in the second) and 2,160 companion rows, 0 of 12,441,600 and 6,220,800 beats lost | `make fullframe` |
-| bit exactness, full frames | every output beat equal to the bit-exact model | dual: 16,588,800 front beats and 16,588,800 reference codes, 8,294,400 companion beats, 0 differ. Triple: the same counts, 0 differ | `make fullframe` |
-| reference traffic, full frames | 2 bytes read and 2 written per pixel of a filtering frame | 2.0000 read and 2.0000 written (16,588,800 bytes each) in dual and triple frames; the first frame, which has no valid reference, 0 read and 2.0000 written | `make fullframe` |
-| power, blanking, full frames | zero enables and SRAM accesses | zero enables, SRAM accesses and SRAM awake clocks in both variants, dual and triple | `make fullframe` |
+| throughput, full 3840 x 2160 dual frames, STAGGER 32 (blanking cut to 8 line times), read latency uniform in 50 to 1,000 clocks, sink ready 95% | one pixel per clock on every active line, no input loss | 1.0000 pixel per ready clock on every one of 4,320 front rows (two frames, the filter on in the second) and 2,160 companion rows, 0 of 8,294,400 and 4,147,200 beats lost | `make fullframe` |
+| throughput, full 3840 x 2160 triple frames, STAGGER 24, STAGGER_VS 8, LFM on, otherwise as above | as above | 1.0000 pixel per ready clock on every row, 0 of 12,441,600 and 6,220,800 beats lost | `make fullframe` |
+| throughput, full 3840 x 2160 split triple frames, CTRL.MOTION and LFM set, split black levels and CLIP2 thresholds set, otherwise as above | as above | 1.0000 pixel per ready clock on every row, 0 of 12,441,600 and 6,220,800 beats lost | `make fullframe` |
+| bit exactness, full frames | every output beat equal to the bit-exact model | dual, triple and split triple: 16,588,800 front beats and 16,588,800 reference codes, 8,294,400 companion beats, 0 differ in each | `make fullframe` |
+| reference traffic, full frames | 2 bytes read and 2 written per pixel of a filtering frame | 2.0000 read and 2.0000 written (16,588,800 bytes each) in dual, triple and split triple frames; the first frame, which has no valid reference, 0 read and 2.0000 written | `make fullframe` |
+| power, blanking and stopped detectors, full frames | zero enables and SRAM accesses | zero enables, SRAM accesses and SRAM awake clocks in blanking in both variants and every mode, and zero enables of both motion detectors in the split runs | `make fullframe` |
 | throughput, 3840-wide rows cut to 40 | as above | 1.0000 pixel per ready clock, 0 beats lost, both variants; with the filter on, no bubble in 120 rows | `make test TESTS='top_*_throughput'` |
 | throughput, triple frames, 3840-wide rows cut to 40, STAGGER 24, STAGGER_VS 8 | as above | 1.0000 pixel per ready clock, 0 beats lost, both variants; with the filter on, no bubble in 72 rows | `make test TESTS='top_*_triple_throughput top_front_triple_tnr_throughput'` |
-| merge accuracy, noise-free static scenes | within 1 LSB or 2^-12 relative for 99.9% of pixels | dual: 100% of 121,856 pixels. Triple: 100% of 44,544 pixels | `make test TESTS='top_front_accuracy top_front_triple_accuracy'` |
+| throughput, split dual and split triple frames, 3840-wide rows cut to 24 | as above | 1.0000 pixel per ready clock, no bubble in 48 rows, 0 beats lost, both variants; with the filter on, no bubble in 72 rows | `make test TESTS='top_*_split_targets top_front_split_tnr_targets'` |
+| merge accuracy, noise-free static scenes | within 1 LSB or 2^-12 relative for 99.9% of pixels | dual: 100% of 121,856 pixels. Triple: 100% of 44,544 pixels. Split dual and split triple: 100% of 47,104 pixels | `make test TESTS='top_front_accuracy top_front_triple_accuracy top_front_split_accuracy'` |
 | LED flicker, PWM LED scene over 8 frames | with LFM on, no interior LED pixel that the long exposure saw lit darker than its radiance or CLIP_HI | LFM on: 0 of 856 interior LED pixels dark. LFM off: 598 of 856 dark | `make test TESTS=top_front_triple_lfm_led` |
 | monotone ramp through both transitions, RATIO 1, 16 and 256, RATIO_VS at RATIO and 256 | the drop bounds of the specification | largest drops 0, 2, 0, 0 and 0 LSB against bounds of 2, 66, 1, 5 and 128 | `make test TESTS=top_front_triple_ramp` |
+| monotone ramp through both transitions in split triple frames, RATIO 1, 4, 16 and 256, RATIO_VS at RATIO and 256 | the drop bounds of the specification | largest drops 0, 2, 0, 0, 0, 0 and 0 LSB against bounds of 2, 66, 1, 17, 1, 5 and 128 (RATIO 1, 1/256, 4, 4/256, 16, 16/256, 256) | `make test TESTS=top_front_split_ramp` |
+| frame drain after the last input line of a split triple frame, sink ready 95% | within blanking (about four line times) | last output beat 2.93 line times (front) and 2.98 (companion) after the last input beat, quiescence accepted after 2.95 and 2.98 | `make test TESTS='top_*_split_drain'` |
 | head rate at a constant 1,000-clock latency on both channels, 3840 wide | measured and stated (the architecture estimates about 0.94) | 0.9887 pixel per clock with the sink always ready, 0.9493 with the sink ready 95% (the sink's own limit), 0 beats lost | `make test TESTS='top_front_tnr_rate_1000*'` |
 | denoising, static noisy scene, k = 1/4 (K_MIN = K_MAX = 64), 16 frames, 3840 x 40 | residual within 10% of sqrt(k / (2 - k)) = 0.378 of the input noise | 0.381 (ratio 1.008) | `make test TESTS=top_front_tnr_denoise` |
-| power, stopped units in linear and dual frames, and the filter and DMA in frames without TNR_EN and in the companion | zero enables and SRAM accesses | zero, including the very-short plane, stage 2 and the very-short histogram in dual and linear frames fed three exposures | `make test TESTS='top_*_power top_*_tnr_power top_*_triple_scene_power top_*_triple_vs_in_dual'` |
-| planted faults | every fault killed or proved equivalent, at most two waived | 38 rows (30 of release 1.0 less two whose lines are gone, two to top up, eight over the lines of three exposures): 33 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| RTL line and branch coverage in Verilator, both variants, 67 top-level tests | 90% each | line 97.0% (710 of 732 points), branch 96.6% (1,238 of 1,281), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
-| cover points of the test plan | every point hit | 126 of 126 hit | `make coverage` |
-| synthesis at 575 MHz, ASAP7 slow corner, ideal clock, three runs | no negative slack | front +313.9 ps in each run (173,787 cells, 75 SRAM macros), companion +155.1 ps in each run (143,238 cells, 69 macros); the worst path of both from `m_axis_tready` into the statistics unit | `make synth` |
-| layout at 575 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | companion: 158,088 cells without macros (1,702 hold buffers) and 69 macros, 172,403 um² in a 309,118 um² core, setup +319.6 ps WC and +523.9 ps BC, hold +43.5 ps WC and +7.9 ps BC, 0 DRC, 0 of 164,937 nets unrouted (on its first run on the final RTL, without the hold repair margin, BC hold missed by 0.8 ps). Front: failed (known issues) | `make pnr` |
-| the combinational qactive path after layout, companion, RTL before its last two changes | within the 40% of the period that the port budgets leave | +369.8 ps from `s_axis_tvalid` and +420.5 ps from PSEL at WC setup, +70.6 ps at BC hold | `make pnr` |
+| power, stopped units in linear, dual and split frames, and the filter and DMA in frames without TNR_EN and in the companion | zero enables and SRAM accesses | zero, including the very-short plane, stage 2 and the very-short histogram in dual, split dual and linear frames fed three exposures, and both motion detectors in split frames | `make test TESTS='top_*_power top_*_tnr_power top_*_triple_scene_power top_*_triple_vs_in_dual top_*_split_power top_*_split_targets'` |
+| planted faults | every fault killed or proved equivalent, at most two waived | 46 rows (38 of release 1.1 and eight over the lines of split-pixel frames): 41 killed, 3 proved equivalent, 2 waived; the eight new rows all killed | `make mutants` |
+| RTL line and branch coverage in Verilator, both variants, 76 top-level tests | 90% each | line 97.1% (696 of 717 points), branch 96.8% (1,271 of 1,313), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
+| cover points of the test plan | every point hit | 142 of 142 hit | `make coverage` |
+| synthesis at 575 MHz, ASAP7 slow corner, ideal clock, three runs | no negative slack | front +350.0 ps in each run (174,444 cells, 75 SRAM macros), worst path the stagger RAM's write enable; companion +305.8 ps in each run (145,853 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit | `make synth` |
+| synthesis after the shared arithmetic package, release 1.1 RTL with only that change, three runs | slack unchanged by a change that changes no logic | front +313.9 ps and companion +155.1 ps in each run, netlists identical to those before the change | `make synth` |
+| layout at 575 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | front: 194,950 cells without macros (2,363 hold buffers) and 75 macros, 183,735 um² in a 328,632 um² core, setup +250.6 ps WC and +506.8 ps BC, hold +40.2 ps WC and +7.3 ps BC, 0 DRC, 0 of 203,377 nets unrouted. Companion: 160,450 cells (1,839 hold buffers) and 69 macros, 172,637 um² in a 310,080 um² core, setup +230.7 ps and +496.3 ps, hold +38.2 ps and +12.5 ps, 0 DRC, 0 of 167,189 nets unrouted | `make pnr` |
+| the combinational qactive path after layout, companion, release 1.1 RTL before its last two changes | within the 40% of the period that the port budgets leave | +369.8 ps from `s_axis_tvalid` and +420.5 ps from PSEL at WC setup, +70.6 ps at BC hold | `make pnr` |
 | hold buffers from the port timing model, release 1.0 RTL | ports timed as the flops behind them see the clock | front 34,981 with the ports on the ideal clock, 807 with the ports timed from the block's own tree (146,870 cells); companion 34,659 and 1,454 (113,951 cells) | `make pnr` |
 | equivalence of each netlist to its RTL, whole tops | proved | synthesized and routed netlists of both tops proved equivalent (exit 0), with RTL x values held free and the clock and reset glitch rule off (tools/README.rst) | `make lec`, `make lec NETLIST=routed` |
 | netlists from unknown values through reset | every control output known | pass for the synthesized and routed netlists of both tops | `make gates`, `make gates NETLIST=routed` |
-| basic test and a triple LFM test on the netlists | pass | `top_*_basic` and `top_*_triple_lfm` pass on the synthesized and routed netlists of both tops, with the ASAP7 cell models and no timing | `make gates`, `make gates NETLIST=routed` |
+| basic, triple LFM and split basic tests on the netlists | pass | `top_*_basic`, `top_*_triple_lfm` and `top_*_split_basic` pass on the synthesized and routed netlists of both tops, with the ASAP7 cell models and no timing | `make gates`, `make gates NETLIST=routed` |
 
 ## Known issues
 
@@ -163,23 +166,13 @@ Every figure below was measured on release 1.1 unless the row says otherwise.
   holds only two bursts, so look-ahead stops and the writes take fifteen entries, and
   `top_front_tnr_limits_demand_narrow` reaches the state (16 outstanding, 3 demand reads in the
   last entry per frame) and passes.
-- The front top does not pass `make pnr`. In both attempts that the layout rules allow, the router
-  left DRC violations (2,927, then 2,124) at the pins of the 14 register files in the column at
-  the core's right edge, mostly M4 spacing, short and end-of-line faults, and the second attempt
-  then stopped at parasitic extraction. Its best figures, from that attempt and estimated from
-  placement parasitics: 194,422 cells (2,395 hold buffers) and 75 macros, 183,820 um² in a
-  328,106 um² core, setup +91.8 ps WC and +443.7 ps BC, hold +18.4 ps WC and +8.1 ps BC. The
-  companion, with the same column rule, passes. The cause is thought to be the distance from the
-  pin edges to the nearest M5 track (9 to 26 nm in the layouts that routed clean, 33 and 44 nm in
-  the failing ones), which was not tested (tools/README.rst, "Layout").
-- The routed front netlist that `make lec NETLIST=routed` and `make gates NETLIST=routed` passed is
-  that of the failed layout.
 - `make synth` is sensitive to changes of the RTL that change no logic. Sharing the confidence
   stages of the two motion detectors moved the front from +361.0 ps to -218.9 ps, on the write
   enable of the stagger RAM, whose fan-out to 33 macros the synthesizer had left unbuffered on the
-  enable path. The RAM wrapper now builds the macro enables without the write enable, and the
-  front gives +313.9 ps, but why the synthesizer buffers such a net in one build and not in another
-  was not found.
+  enable path. The RAM wrapper now builds the macro enables without the write enable, but why the
+  synthesizer buffers such a net in one build and not in another was not found. In release 1.2 the
+  front's worst path is again that write enable, driven into all 33 macros by one inverter
+  (+350.0 ps), so the margin rests on the same unbuffered net.
 - The hold-buffer counts of release 1.0 (34,981 and 34,659) were read from that release's layout
   as timing-repair buffers, and the later counts are the instances named `hold*` in the routed
   netlist, so the comparison is not strictly like for like.
@@ -188,8 +181,14 @@ Every figure below was measured on release 1.1 unless the row says otherwise.
   tree, and the 80 to 100 ps of spread across the tree is covered only by the clock uncertainty.
   Synthesis reads the reference pin as the clock port itself, and a reference that it cannot find
   would only be a warning there (the layout stops on it).
-- The gate-level runs use no timing (no SDF), and only the basic test and one triple-frame test
-  with LFM on of each variant run on the netlists.
+- The gate-level runs use no timing (no SDF), and only the basic, triple LFM and split basic tests
+  of each variant run on the netlists.
+- The front's layout closes with a signal-net blockage on M5 over a strip behind the pins of every
+  register file (tools/README.rst, "Layout"). The position of the column alone, with the nearest M5
+  track 21 nm outside the pins, still left 1,071 router DRC violations on the RTL of release 1.1,
+  so the 9 to 26 nm rule of the earlier layouts did not explain them. Only the layout with the strip
+  has closed, so whether the strip alone suffices was not tested. The front's BC hold slack is
+  +7.3 ps, below the 15 ps that the hold repair aims for.
 - Planted faults M03 and M22 survive and are waived with reasons (dv/mutants/waived.tsv); no proof
   of their equivalence was run.
 - The tracker's safety and progress are proved unbounded at 8 entries and bounded to depth 10 at
@@ -199,11 +198,15 @@ Every figure below was measured on release 1.1 unless the row says otherwise.
   3 slots (at 4 slots the prover gave no answer in 21 minutes). The line-gap watchdog is outside
   the proofs. The bounds at full width and the real pipeline latency are covered by simulation
   only.
-- Verilator checks `disable iff` only at the assertion's own clock, so an assertion with `|=>` in a
-  unit whose clock was stopped across a core reset can fail in the coverage build on an attempt
-  from before the reset. The three that did so in the coverage set (two in `msa_stagger_slots`,
-  one in `msa_out_stage`) were rewritten to start from registered antecedents. About 25 others of
-  the same form remain and may still do this in tests outside the coverage set.
+- Verilator checks `disable iff` only at the assertion's own clock, so a multi-clock assertion in a
+  unit whose clock can stop across a core reset can fail in the coverage build on an attempt from
+  before the reset. Every assertion with `|=>` in such a unit, and the forward latency check of
+  `msa_tnr` (`|-> ##24`), now starts from registered antecedents that the reset clears. Those of
+  the control unit and of `msa_refdma_valid`, which run on the ungated clock, keep their form with a
+  comment. The coverage build passed all 23 tests that reset a domain in mid-traffic, and
+  `top_front_stress_tnr_s3` once the filter's check was rewritten. Assertions with `$past` or
+  `$stable` on gated clocks (`msa_lbuf_plane`, `msa_tnr`, `msa_blend2`, `msa_motion*`) were not
+  examined for the same hazard.
 - Lines carry no row number, so a lost long line in forced linear mode, a lost short line in the
   short-only tail of a dual frame and a lost very-short line in the very-short-only tail of a
   triple frame are found only at the next start of frame or by the line-gap watchdog. Rows built
@@ -226,8 +229,10 @@ Every figure below was measured on release 1.1 unless the row says otherwise.
 - Every register access takes one wait state, because the APB response is registered. `qactive`
   stays combinational from `s_axis_tvalid` and `PSEL`, for the reason given in the specification's
   Q-channel section.
-- The unit tests of `msa_ctrl`, `msa_rx` and `msa_stagger`, and those added for three exposures to
-  `msa_lbuf`, `msa_stats` and the merge units, were written by their designers. The top-level tests, written from the specification alone, are the independent
+- The unit tests of `msa_ctrl`, `msa_rx` and `msa_stagger`, and those added for three exposures
+  and for split-pixel frames to `msa_lbuf`, `msa_stats`, the order checker and the merge units,
+  were written by their designers. The split register map of the top-level register tests was also
+  updated by the designer of the control unit. The top-level tests, written from the specification alone, are the independent
   check of these units.
 - Counter saturation at 0xFFFF and a counter access in the clock of an increment are checked only
   in the control unit test, not at the top level.
@@ -235,3 +240,20 @@ Every figure below was measured on release 1.1 unless the row says otherwise.
   the first three clocks after power-up. The testbenches switch assertions on only after that.
 - The filter's latency (`TNR_LATENCY`, 24 clocks) is stated both in `msa_tnr` and in the front top,
   which sizes the output FIFO from it. The filter refuses to elaborate when the two differ.
+- `top_front_triple_basic` and `top_comp_triple_basic` fail in the Verilator build on their own
+  stimulus check ("LFM changes no pixel"), as they did in release 1.1, and pass in the simulator of
+  record. They are not in the coverage set. `top_front_triple_tnr_throughput` depends on the random
+  stream of the whole testbench: in one build of the testbench between two changes of this release
+  its second frame came out with no pixel that the model's filter changes, and its own check failed
+  the run. It passes in the released testbench, but its stimulus is not pinned.
+- In a split triple frame the stage-2 clip floor and F2 still use `CLIP_HI`, not `CLIP2_HI`. This
+  has no effect because f2 is 0 in split frames, as the specification states.
+- After a fallback from triple to dual, or from split triple to split dual, the run enables of the
+  very-short plane, stage 2 and the stage-2 detector stay set from the pipeline set, as in
+  release 1.1. Their clock gates stay closed because no pixel of the frame enters them, and the
+  power tests count zero enables there.
+- The scenes of `top_*_split_basic` and `top_*_split_power` come from a random scene filler; under
+  Verilator one such scene left c2 outside its ramp, so the clip test now uses a fixed scene.
+- The split-pixel statistics are checked at top level in split triple and split dual frames of one
+  size, and the full-frame split runs cover split triple frames only (split dual at full size was
+  not run).
