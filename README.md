@@ -103,9 +103,9 @@ The test command is `make ci`, which runs `make lint`, `make test`, `make elab`,
 `make formal` and `make coverage` and ends with a line `N passed, N failed`. Known failures are
 listed in `dv/known_failures.txt` (simulation) and `dv/coverage/known_failures.txt` (coverage runs)
 with their reasons. They run, are named on the line before the totals, and do not fail the run.
-`.ci/run` installs what is missing and calls `make ci`. On an 8-core machine `.ci/run` took
-15 minutes 41 seconds in a clean clone with an empty HOME, beside other jobs (64 CPU-minutes, so
-at least 32 minutes on two cores).
+`.ci/run` installs what is missing and calls `make ci`. On an otherwise idle 8-core machine
+`.ci/run` took 23 minutes 51 seconds in a clean clone with an empty HOME (642 checks, 125 CPU-minutes,
+so about an hour on two cores).
 
 | target | what it does |
 | --- | --- |
