@@ -257,3 +257,11 @@ Every figure below was measured on release 1.2 unless the row says otherwise.
 - The split-pixel statistics are checked at top level in split triple and split dual frames of one
   size, and the full-frame split runs cover split triple frames only (split dual at full size was
   not run).
+- The tests place the LINEAR and DUAL events of a fallback only within a window of 8 clocks. The
+  interrupt rises five clocks after the first beat of the line that caused the fallback, which puts
+  the event three clocks after that beat, where the specification says the clock after the line
+  starts (it counts the line's start inside the block). Release 1.1 behaves the same. The exact
+  clock is not checked.
+- Once, on the RTL before the split changes, a presetn pulse at long line 8 of a dual frame at
+  STAGGER 1 left the frames-done counter at 0 in a test under development. A rerun of the same
+  case passed, and the case was not reproduced.
