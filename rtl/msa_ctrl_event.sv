@@ -54,6 +54,7 @@ module msa_ctrl_event
     event_raw[MSA_EV_Q_DENY]      = q_deny;
     event_raw[MSA_EV_LINEAR]      = events.linear_auto;
     event_raw[MSA_EV_DUAL]        = events.dual_auto;
+    event_raw[MSA_EV_REF_FMT]     = events.ref_fmt_err;
   end
 
   // counter increments
@@ -74,6 +75,7 @@ module msa_ctrl_event
     increment_raw[MSA_CNT_AXI_RD]    = INC_W'(events.axi_rd_err);
     increment_raw[MSA_CNT_AXI_WR]    = INC_W'(events.axi_wr_err);
     increment_raw[MSA_CNT_CFG]       = INC_W'(clamp_count);
+    increment_raw[MSA_CNT_REF_FMT]   = INC_W'(events.ref_fmt_err);
   end
 
   // Captures stop while the core is entering reset, because its pulses are not trustworthy then.

@@ -207,8 +207,7 @@ module msa_ctrl_regs
   assign seg_high = addr[2];
   assign channel = addr[CHANNEL_LSB-1:2];
 
-  // the unused last counter slot reads as zero
-  assign counter_words = {MSA_CNT_W'(0), counters};
+  assign counter_words = counters;
 
   // register read image
   always_comb begin

@@ -64,6 +64,15 @@ package msa_pkg;
   localparam int unsigned MSA_REF_RD_SLOTS = 2 * MSA_REF_BURSTS_PER_ROW;
   localparam int unsigned MSA_REF_WR_SLOTS = 4;
 
+  // reference compression: blocks of 8 codes, a 5-bit width, rows of at most W/8 beats
+  localparam int unsigned MSA_REF_BLOCK = 8;
+  localparam int unsigned MSA_REF_WIDTH_FIELD_W = 5;
+  localparam int unsigned MSA_REF_MAX_WIDTH = 16;
+  localparam int unsigned MSA_REF_BLOCKS_PER_ROW = MSA_MAX_WIDTH / MSA_REF_BLOCK;
+  localparam int unsigned MSA_REF_BEATS_W = $clog2(MSA_REF_BLOCKS_PER_ROW + 1);
+  localparam int unsigned MSA_REF_TABLE_DEPTH = MSA_MAX_HEIGHT;
+  localparam int unsigned MSA_REF_WR_BEATS = MSA_REF_WR_SLOTS * MSA_BURST_BEATS;
+
   typedef logic [MSA_CODE_W-1:0] msa_code_t;
   typedef logic [MSA_LIN_W-1:0] msa_lin_t;
   typedef logic [MSA_OUT_W-1:0] msa_out_t;
@@ -172,7 +181,18 @@ package msa_pkg;
     logic [MSA_LIN_W-1:0]         clip2_hi;
     logic [15:0]                  clip2_gain;
     logic [4:0]                   clip2_shift;
+    // reference compression
+    logic                         ref_comp;
   } msa_cfg_t;
+
+  // length table entry of one reference row: its length in beats and the block at which plain
+  // codes start (W/8 where every block is coded)
+  typedef struct packed {
+    logic [MSA_REF_BEATS_W-1:0] raw_start;
+    logic [MSA_REF_BEATS_W-1:0] beats;
+  } msa_ref_len_t;
+
+  localparam int unsigned MSA_REF_LEN_W = $bits(msa_ref_len_t);
 
   // register map, byte addresses
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_ID = 13'h000;
@@ -246,10 +266,11 @@ package msa_pkg;
     MSA_EV_CFG_ERR     = 12,
     MSA_EV_Q_DENY      = 13,
     MSA_EV_LINEAR      = 14,
-    MSA_EV_DUAL        = 15
+    MSA_EV_DUAL        = 15,
+    MSA_EV_REF_FMT     = 16
   } msa_event_e;
 
-  localparam int unsigned MSA_NUM_EVENTS = 16;
+  localparam int unsigned MSA_NUM_EVENTS = 17;
 
   // counters, in address order from MSA_REG_CNT0
   typedef enum int unsigned {
@@ -267,10 +288,11 @@ package msa_pkg;
     MSA_CNT_LBUF_DED  = 11,
     MSA_CNT_AXI_RD    = 12,
     MSA_CNT_AXI_WR    = 13,
-    MSA_CNT_CFG       = 14
+    MSA_CNT_CFG       = 14,
+    MSA_CNT_REF_FMT   = 15
   } msa_counter_e;
 
-  localparam int unsigned MSA_NUM_COUNTERS = 15;
+  localparam int unsigned MSA_NUM_COUNTERS = 16;
   localparam int unsigned MSA_CNT_W = 16;
 
   // one-clock event pulses from the units to msa_ctrl
@@ -292,6 +314,7 @@ package msa_pkg;
     logic       axi_wr_err;
     logic       linear_auto;
     logic       dual_auto;
+    logic       ref_fmt_err;
   } msa_events_t;
 
   // ecc error injection, held by msa_ctrl until the unit acknowledges
@@ -319,6 +342,8 @@ package msa_pkg;
     logic lbuf_vshort;
     logic stage2;
     logic motion2;
+    logic ref_enc;
+    logic ref_dec;
   } msa_unit_en_t;
 
   // live core state seen by msa_ctrl
@@ -506,6 +531,14 @@ package msa_pkg;
                                              input msa_col_idx_t col);
     return {row[0] ^ phase[1], col[0] ^ phase[0]};
   endfunction
+
+  // a split frame: SPLIT without LINEAR, which wins over it
+  // lint_off: the predicate reads two fields of the set
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic msa_split_frame(input msa_cfg_t cfg);
+    return cfg.split & ~cfg.linear_force;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // log2 with a four-bit mantissa: 16 x leading-one position + the next four bits
   function automatic logic [9:0] msa_log2q4(input logic [47:0] value);
