@@ -612,7 +612,8 @@ Every output pixel of a frame whose ``TNR_EN`` is set is written to the referenc
 included: the code is the reference encode of ``out4`` (see `Temporal filter (front)`_). A frame
 that filters reads every burst of its rows exactly once before it writes it, so such a frame reads
 and writes exactly 2 bytes per output pixel, and a frame with ``TNR_EN`` set that does not filter
-writes 2 bytes per output pixel and reads nothing. A frame with ``TNR_EN`` 0 makes no access.
+writes 2 bytes per output pixel and reads nothing. A frame with ``TNR_EN`` 0 makes no access. A frame
+with ``CTRL.REF_COMP`` set stores its rows compressed instead (see `Reference compression (front)`_).
 
 Reference DMA (front)
 =====================
@@ -670,7 +671,7 @@ against the ending frame.
 
 A frame filters when it enters the pipeline with ``ENABLE`` and ``TNR_EN`` set and ``REF_VALID``
 set, when it is not already bad, and when its ``WIDTH``, ``HEIGHT``, ``REF_BASE``, ``REF_STRIDE``,
-``PWL_NSEG.REF`` and ``REF`` table equal those of the frame before it in the pipeline. A frame that
+``PWL_NSEG.REF``, ``REF`` table and ``CTRL.REF_COMP`` equal those of the frame before it in the pipeline. A frame that
 filters stops filtering for the rest of the frame when a read or write error response arrives or
 the frame becomes bad. Pixels that enter the pipeline from the clock after the one in which the
 error response is taken carry BYPASS, and no new read is requested from that clock on. Every pixel
@@ -695,6 +696,158 @@ release, so the system must either reset the AXI slave side together with ``ares
 No response for a burst issued before the reset may reach the master after the release. The
 reference is invalid after a core reset.
 
+Reference compression (front)
+=============================
+
+With ``CTRL.REF_COMP`` set, a frame stores its reference rows in a lossless compressed format and
+reads the stored frame's rows in the same format. The codes that the filter reads and writes, and
+so the output stream, are the same as in an uncompressed frame. Only the layout of each row in DRAM,
+the lengths of the bursts and the flow control of the head change. A frame with ``REF_COMP`` 0
+behaves as described in `Reference frame`_ and `Reference DMA (front)`_. ``REF_COMP`` has no effect
+on the companion variant or on a frame with ``TNR_EN`` 0.
+
+Row format
+----------
+
+Each row of ``WIDTH`` reference codes c(0) to c(W - 1) is coded alone, so any row can be decoded
+without the others. The row is cut into B = W / 8 blocks, block k holding columns 8k to 8k + 7.
+Every code from column 2 on is predicted by the code two columns to its left, which has the same
+CFA colour::
+
+    e(i) = (c(i) - c(i - 2)) mod 2^16, read as a signed 16-bit value    for i >= 2
+    u(i) = 2 e(i)          when e(i) >= 0
+    u(i) = -2 e(i) - 1     when e(i) < 0
+
+so u(i) is a 16-bit unsigned value. ``bitlen(0)`` is 0 and ``bitlen(x)`` is the position of the
+leading one of x plus one, so it is 0 to 16.
+
+A coded block starts with a 5-bit width n, the largest ``bitlen(u)`` of the block's predicted
+pixels. Block 0 then holds c(0) and c(1) as plain 16-bit codes, followed by u(2) to u(7) in n bits
+each. Every other coded block holds its eight u values in n bits each. A block of width 0 therefore
+takes 5 bits, and every pixel of it equals its prediction. The sizes are::
+
+    size of coded block 0      = 5 + 32 + 6 n
+    size of coded block k > 0  = 5 + 8 n
+
+A plain block holds its eight codes as 16-bit fields, with no width. The fields of a row follow one
+another in column order, with no gap, from bit position 0 of the row. A field of m bits with value
+v placed at position p occupies positions p to p + m - 1, bit j of v at position p + j. Position p
+lies in beat ``p / 128`` of the row (integer division), at bit ``p mod 128`` of that beat's data,
+where data bit b of a beat is bit ``b mod 8`` of byte ``b / 8``, so the row is stored LSB first and
+little-endian, as an uncompressed row is.
+
+The encoder keeps P, the row's length in bits so far, starting at 0. Block k (from 0) is coded when
+P plus its coded size is at most 128 (k + 1). Otherwise block k and every later block of the row
+are plain, and k is the row's raw start R. R is B when every block is coded. A row therefore never
+exceeds W / 8 beats, its uncompressed length, and a row whose raw start is 0 is stored exactly as
+an uncompressed row. After the last block the row is padded with zero bits up to a whole beat. Its
+length L in beats is ``ceil(P / 128)``, from 1 to B.
+
+The length and raw start of each row of the last frame written with ``REF_COMP`` set are kept on
+chip in a length table of 4,094 entries, one per row, which no register shows. The entry of row r
+holds L(r) and R(r) in 9 bits each. It is written when the row's last beat has been packed, and it
+keeps its value through blanking, the stopped state of the Q-channel and a core reset, until a
+later compressed frame writes row r again.
+
+Transfers
+---------
+
+Row r stays at ``REF_BASE + r x REF_STRIDE`` and is updated in place. It is moved in
+``ceil(L(r) / 16)`` INCR bursts. Burst j of the row starts at the row's address plus 256 j and holds
+16 beats, except the last, which holds the remaining ``L(r) - 16 j`` beats. Every burst is therefore
+256-byte aligned and within one 4 KB page. ``AxLEN`` is one less than the burst's beats and every
+``WSTRB`` bit is set, as in uncompressed frames.
+
+A compressed frame that filters reads the rows of the stored frame with the lengths in the table,
+each burst exactly once, and a compressed frame with ``TNR_EN`` set writes each of its own rows.
+The traffic of such a frame is therefore::
+
+    bytes read    = 16 x sum of L(r) over the rows of the stored frame (when it filters)
+    bytes written = 16 x sum of L(r) over the rows of the frame itself
+
+The reads of row r start with a look-up of its table entry, before any write of the same frame to
+that entry, so a frame always reads the lengths of the frame it filters against. Reads run in raster
+order of bursts, into the places of the read buffer (two rows of uncompressed bursts at the frame's
+width), and only into a free place. A burst of row r is requested only when r is at most two rows
+after the row of the next pixel that the head issues. A place is freed when the decoder has taken
+the burst's last beat.
+
+The decoder takes the beats of each row in order and rebuilds one code per clock, through block,
+beat, raw-start and row boundaries, into a queue of decoded codes that runs ahead of the head. The
+codes are the ones that the encoder was given, so a compressed frame filters exactly as an
+uncompressed frame does.
+
+Flow control
+------------
+
+A compressed frame that filters adds two conditions to the head. The first pixel of an output row
+enters the pipeline only when every read burst of that row has returned, and every pixel enters
+only when its decoded code is in the queue. Every write burst of row r is therefore issued after
+every read burst of row r has returned, whatever the lengths of the old and new row. Neither
+condition applies once the frame has stopped filtering.
+
+The output waits for reference data while the frame filters and the next pixel that the head issues
+is held by either condition. While it waits, the oldest read not yet requested is the demand read,
+and it may take the entry of the tracker that no look-ahead read or write takes. It is a burst of
+the row that the output is in or waits to start, or, when every burst of that row has been
+requested, a burst of a later row. Every other read is a look-ahead read, limited by
+``DMA_LIMIT.LA_MAX`` as in uncompressed frames.
+
+A compressed frame with ``TNR_EN`` set counts the room of the write buffer in beats, 64 in all. The
+head charges one beat at the first pixel of every block of 8 pixels, and that pixel enters the
+pipeline only when a beat of room is free. After the encoder has packed block k of a row, it keeps
+``H(k) = min(k + 1, ceil((P + 5 (B - 1 - k)) / 128))`` beats of the row's charge, with P the row's
+length in bits after block k, and gives back the rest of what the row holds. H never falls from one
+block to the next, so the encoder gives back at most one beat per block, and after the last block
+it keeps exactly L. The term 5 (B - 1 - k) covers the largest growth of the rest of the row beyond
+its own charge, because a coded block exceeds its beat by at most 5 bits, so the packed beats of a
+row never exceed what it holds. Each beat sent on W gives its place back. A write burst is issued
+when 16 beats of it are packed or its row ends.
+
+Format errors
+-------------
+
+The decoder checks each row of the stored frame against its framing. Each of the following is a
+reference format error:
+
+* a table entry whose length is 0 or above B, or whose raw start is above B
+* a width field above 16 in a coded block
+* a row whose codes need more than L(r) beats
+* a row whose codes leave a whole beat of its L(r) beats unused
+
+The padding bits after a row's last field are not checked.
+
+A format error raises ``REF_FMT`` and increments its counter, and acts as a read error response
+does: the frame stops filtering, no new read is requested, the reads outstanding complete and their
+data is dropped, and the head no longer waits for reference data. It does not raise ``AXI_ERR``, and
+at most one format error is counted per frame. The error is found after the faulty row's data has
+returned and before the head issues the first pixel whose code the decoder could not rebuild (the
+row's first pixel for a table entry, the first pixel of the faulty block for a width field or a row
+that needs more beats, and the row's last pixel for an unused beat). Pixels that enter the
+pipeline from the clock after it is found carry BYPASS. The output of such a frame is therefore
+filtered up to a pixel at or before that one and bypassed from there on, and which pixel that is
+depends on memory timing. Writes go on, so the next frame's reference is complete and valid.
+
+A read error in a compressed frame makes the decoder drop the rest of the frame's data.
+
+Validity, resets and power
+--------------------------
+
+A frame filters only if its ``REF_COMP`` equals that of the frame before it in the pipeline (see
+`Filtering and reference validity`_), so a change of format costs one frame without filtering. A
+core reset invalidates the reference as in uncompressed frames. This matters more here, because a
+row cut by the reset would decode to wrong codes, not stale ones. The table keeps its contents, and
+no frame reads them before a complete compressed frame has written them again. ``presetn`` alone
+leaves the running frame compressed or not as it was committed, and the next commit takes
+``REF_COMP`` 0 with the other reset values. A Q-channel request between frames is accepted as in
+uncompressed frames, because the tracker is empty at frame end, and the table keeps its contents
+while the block is stopped.
+
+The encoder and the table run only in compressed frames with ``TNR_EN`` set, and the decoder only in
+compressed frames that filter, up to the clock in which the frame stops filtering. Each has its own
+clock gate, and the table, which sits behind the SRAM wrapper, is accessed only in such frames and
+sleeps in blanking like every SRAM.
+
 Registers
 =========
 
@@ -717,7 +870,7 @@ time. Reset values apply on ``presetn``.
      - CTRL
      - pending
      - [0] ENABLE (0), [1] LINEAR (0), [2] TNR_EN (0), [3] STATS_EN (0), [4] MOTION (0),
-       [5] TRIPLE (0), [6] LFM (0), [7] SPLIT (0)
+       [5] TRIPLE (0), [6] LFM (0), [7] SPLIT (0), [8] REF_COMP (0)
    * - 0x008
      - SHADOW
      - RW live
@@ -1059,6 +1212,10 @@ Events and interrupt
      - GAP_ERR
      - 15
      - DUAL: a triple frame fell back to dual
+   * -
+     -
+     - 16
+     - REF_FMT: a reference format error (front)
 
 Events are raised as follows. TRUNC_LINE and LONG_LINE are raised for every such line of an
 enabled frame, also after the frame has become bad. The order check keeps counting the lines of a
@@ -1118,8 +1275,8 @@ Counters
      - clamped values (up to six a commit)
    * - 7
      - overflows
-     -
-     -
+     - 15
+     - reference format errors (front)
 
 Counters stop at 0xFFFF. A read returns the count held in its first access clock, before any
 increment in that clock. A write of any value, with any ``PSTRB``, clears the counter, and an
@@ -1299,6 +1456,8 @@ buffer plane and the stage-1 motion detector. Split frames stop both motion dete
 dual frames also stop the very-short plane with its decoders, stage 2 and the update path of the
 very-short histogram. A frame that does not use the temporal filter stops
 it and the reference DMA, and ``STATS_EN`` 0 stops the statistics. A frame that falls back
-(`Automatic fallback`_) stops the units of the mode it runs in. Blanking runs from
+(`Automatic fallback`_) stops the units of the mode it runs in. A frame without ``REF_COMP``
+stops the reference encoder, decoder and length table, and a compressed frame that does not filter
+stops the decoder. Blanking runs from
 frame end to the next start of frame. In blanking every SRAM sleeps and is not accessed, and only
 the APB path, the Q-channel and the input watch are clocked.
