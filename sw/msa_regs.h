@@ -94,6 +94,8 @@
 #define MSA_CTRL_LFM_MASK         0x00000040u
 #define MSA_CTRL_SPLIT_SHIFT      7u
 #define MSA_CTRL_SPLIT_MASK       0x00000080u
+#define MSA_CTRL_REF_COMP_SHIFT   8u
+#define MSA_CTRL_REF_COMP_MASK    0x00000100u
 #define MSA_CTRL_RESET            0x00000000u
 
 /* SHADOW */
@@ -136,9 +138,10 @@
 #define MSA_EV_Q_DENY             13u
 #define MSA_EV_LINEAR             14u
 #define MSA_EV_DUAL               15u
-#define MSA_NUM_EVENTS            16u
+#define MSA_EV_REF_FMT            16u
+#define MSA_NUM_EVENTS            17u
 #define MSA_EV_BIT(ev)            (1u << (ev))
-#define MSA_EV_ALL_MASK           0x0000FFFFu
+#define MSA_EV_ALL_MASK           0x0001FFFFu
 #define MSA_EVENT_RESET           0x00000000u
 #define MSA_IRQ_ENABLE_RESET      0x00000000u
 
@@ -330,7 +333,8 @@
 #define MSA_CNT_AXI_RD            12u
 #define MSA_CNT_AXI_WR            13u
 #define MSA_CNT_CFG               14u
-#define MSA_NUM_COUNTERS          15u
+#define MSA_CNT_REF_FMT           15u
+#define MSA_NUM_COUNTERS          16u
 #define MSA_COUNTER_MASK          0x0000FFFFu
 #define MSA_COUNTER_RESET         0x00000000u
 
