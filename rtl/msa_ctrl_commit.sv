@@ -178,7 +178,8 @@ module msa_ctrl_commit
   // reference key and disabled commits
   assign key_same = frame_q.width == pipe_q.width && frame_q.height == pipe_q.height &&
       frame_q.ref_base == pipe_q.ref_base && frame_q.ref_stride == pipe_q.ref_stride &&
-      frame_q.ref_nseg == pipe_q.ref_nseg && frame_q.refc == pipe_q.refc;
+      frame_q.ref_nseg == pipe_q.ref_nseg && frame_q.refc == pipe_q.refc &&
+      frame_q.ref_comp == pipe_q.ref_comp;
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -224,6 +225,8 @@ module msa_ctrl_commit
     run_en.out = ~stopped & pipe_q.enable;
     run_en.lbuf_vshort = ~stopped & pipe_q.enable & triple_pipe;
     run_en.stage2 = ~stopped & pipe_q.enable & triple_pipe;
+    run_en.ref_enc = ~stopped & tnr_pipe & pipe_q.ref_comp;
+    run_en.ref_dec = ~stopped & tnr_pipe & pipe_q.ref_comp;
   end
 
   // assertions
@@ -268,6 +271,10 @@ module msa_ctrl_commit
   a_split_dual_stage2_stopped :
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
       split_pipe && !pipe_q.triple |-> !run_en.stage2 && !run_en.lbuf_vshort && !run_en.motion2);
+
+  a_codec_with_filter :
+  assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
+      run_en.ref_enc || run_en.ref_dec |-> run_en.tnr && run_en.refdma);
 
   a_commit_disabled_frame :
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)

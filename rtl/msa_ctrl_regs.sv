@@ -54,6 +54,7 @@ module msa_ctrl_regs
   localparam int unsigned CTRL_TRIPLE = 5;
   localparam int unsigned CTRL_LFM = 6;
   localparam int unsigned CTRL_SPLIT = 7;
+  localparam int unsigned CTRL_REF_COMP = 8;
   localparam int unsigned SHADOW_HOLD = 0;
   localparam int unsigned STATUS_INPUT_ACTIVE = 0;
   localparam int unsigned STATUS_HEAD_ACTIVE = 1;
@@ -256,6 +257,7 @@ module msa_ctrl_regs
           reg_data[CTRL_TRIPLE]   = pending_q.triple;
           reg_data[CTRL_LFM]      = pending_q.lfm;
           reg_data[CTRL_SPLIT]    = pending_q.split;
+          reg_data[CTRL_REF_COMP] = pending_q.ref_comp;
         end
         MSA_REG_SHADOW: reg_data[SHADOW_HOLD] = shadow_hold_q;
         MSA_REG_STATUS: reg_data[STATUS_W-1:0] = status_bits;
@@ -460,6 +462,7 @@ module msa_ctrl_regs
             pending_q.triple       <= write_value[CTRL_TRIPLE];
             pending_q.lfm          <= write_value[CTRL_LFM];
             pending_q.split        <= write_value[CTRL_SPLIT];
+            pending_q.ref_comp     <= write_value[CTRL_REF_COMP];
           end
           MSA_REG_WIDTH: pending_q.width <= write_value[MSA_COL_W-1:0];
           MSA_REG_HEIGHT: pending_q.height <= write_value[MSA_ROW_W-1:0];

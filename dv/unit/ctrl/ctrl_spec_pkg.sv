@@ -22,9 +22,9 @@ package ctrl_spec_pkg;
   } reg_info_t;
 
   localparam int unsigned WORDS = 1024;
-  localparam int unsigned EVENT_BITS = 16;
-  localparam int unsigned COUNTERS = 15;
-  localparam bit [31:0] EVENT_MASK = 32'h0000_FFFF;
+  localparam int unsigned EVENT_BITS = 17;
+  localparam int unsigned COUNTERS = 16;
+  localparam bit [31:0] EVENT_MASK = 32'h0001_FFFF;
 
   // the register table of the interface specification
   function automatic reg_info_t reg_info(input bit [12:0] addr);
@@ -57,10 +57,10 @@ package ctrl_spec_pkg;
       '{KIND_PENDING, 32'h001F_FFFF, 32'h000C_0000}
       ;
     end
-    if (addr >= 13'h300 && addr <= 13'h338) return '{KIND_COUNTER, 32'h0, 32'h0};
+    if (addr >= 13'h300 && addr <= 13'h33C) return '{KIND_COUNTER, 32'h0, 32'h0};
     case (addr)
       13'h000: info = '{KIND_ID, 32'h0, 32'h0};
-      13'h004: info = '{KIND_PENDING, 32'h0000_00FF, 32'h0};
+      13'h004: info = '{KIND_PENDING, 32'h0000_01FF, 32'h0};
       13'h008: info = '{KIND_SHADOW, 32'h0000_0001, 32'h0};
       13'h00C: info = '{KIND_STATUS, 32'h0, 32'h0};
       13'h010: info = '{KIND_EVENT, EVENT_MASK, 32'h0};
@@ -117,6 +117,7 @@ package ctrl_spec_pkg;
     c.triple         = image['h004/4][5];
     c.lfm            = image['h004/4][6];
     c.split          = image['h004/4][7];
+    c.ref_comp       = image['h004/4][8];
     c.clip2_lo       = image['h0B4/4][15:0];
     c.clip2_hi       = image['h0B8/4][15:0];
     c.clip2_gain     = image['h0BC/4][15:0];

@@ -313,8 +313,8 @@ module tb;
 
   // register model, written from the register table of the interface specification
   bit       [31:0] m_image                 [   WORDS];
-  bit       [15:0] m_event;
-  bit       [15:0] m_irq_enable;
+  bit       [EVENT_BITS-1:0] m_event;
+  bit       [EVENT_BITS-1:0] m_irq_enable;
   bit       [ 5:0] m_inject;
   bit       [15:0] m_counter               [COUNTERS];
   bit              m_irq;
@@ -374,9 +374,9 @@ module tb;
       KIND_ID: return ID_VALUE;
       KIND_PENDING, KIND_SHADOW: return m_image[addr>>2];
       KIND_STATUS: return status_word();
-      KIND_EVENT: return {16'h0, m_event};
-      KIND_IRQ_ENABLE: return {16'h0, m_irq_enable};
-      KIND_IRQ_STATUS: return {16'h0, m_event & m_irq_enable};
+      KIND_EVENT: return 32'(m_event);
+      KIND_IRQ_ENABLE: return 32'(m_irq_enable);
+      KIND_IRQ_STATUS: return 32'(m_event & m_irq_enable);
       KIND_INJECT: return {26'h0, m_inject};
       KIND_COUNTER: return {16'h0, m_counter[(addr-13'h300)>>2]};
       default: return 32'h0;
@@ -394,7 +394,8 @@ module tb;
 
   function automatic bit ref_key_equal(input msa_cfg_t a, input msa_cfg_t b);
     return a.width == b.width && a.height == b.height && a.ref_base == b.ref_base &&
-        a.ref_stride == b.ref_stride && a.ref_nseg == b.ref_nseg && a.refc == b.refc;
+        a.ref_stride == b.ref_stride && a.ref_nseg == b.ref_nseg && a.refc == b.refc &&
+        a.ref_comp == b.ref_comp;
   endfunction
 
   function automatic bit [15:0] saturate(input int unsigned value);
@@ -421,8 +422,8 @@ module tb;
     bit                  rsp_error;
     bit           [31:0] rsp_data;
     bit           [31:0] mask;
-    bit           [15:0] event_set;
-    bit           [15:0] event_clear;
+    bit           [EVENT_BITS-1:0] event_set;
+    bit           [EVENT_BITS-1:0] event_clear;
     bit           [ 5:0] inject_set;
     bit           [ 5:0] inject_done;
     int unsigned         increment       [COUNTERS];
@@ -500,6 +501,8 @@ module tb;
       run_expected.out = !stopped && cfg_pipe.enable;
       run_expected.lbuf_vshort = !stopped && cfg_pipe.enable && cfg_pipe.triple && !linear;
       run_expected.stage2 = !stopped && cfg_pipe.enable && cfg_pipe.triple && !linear;
+      run_expected.ref_enc = !stopped && cfg_pipe.enable && cfg_pipe.tnr_en && cfg_pipe.ref_comp;
+      run_expected.ref_dec = run_expected.ref_enc;
       if (core_entering) run_expected.rx = run_en.rx;
       if (run_en !== run_expected) fail($sformatf("run_en %b, expected %b", run_en, run_expected));
 
@@ -565,9 +568,9 @@ module tb;
               m_image[apb_req.paddr>>2] = ((m_image[apb_req.paddr>>2] & ~mask) |
                                            (apb_req.pwdata & mask)) & info.mask;
             end
-            KIND_EVENT: event_clear = 16'(apb_req.pwdata & mask);
+            KIND_EVENT: event_clear = EVENT_BITS'(apb_req.pwdata & mask);
             KIND_IRQ_ENABLE:
-            m_irq_enable = 16'(((m_irq_enable & ~mask) | (apb_req.pwdata & mask)) & info.mask);
+            m_irq_enable = EVENT_BITS'(((m_irq_enable & ~mask) | (apb_req.pwdata & mask)) & info.mask);
             KIND_INJECT: inject_set = 6'(apb_req.pwdata & mask);
             KIND_COUNTER: counter_clear[(apb_req.paddr-13'h300)>>2] = 1'b1;
             default: ;
@@ -600,6 +603,7 @@ module tb;
         event_set[MSA_EV_CFG_ERR]     = clamps_now > 0;
         event_set[MSA_EV_LINEAR]      = events.linear_auto;
         event_set[MSA_EV_DUAL]        = events.dual_auto;
+        event_set[MSA_EV_REF_FMT]     = events.ref_fmt_err;
         increment[MSA_CNT_FRAME]      = events.frame_done;
         increment[MSA_CNT_BAD_FRAME]  = events.frame_bad;
         increment[MSA_CNT_TRUNC]      = events.trunc_line;
@@ -615,6 +619,7 @@ module tb;
         increment[MSA_CNT_AXI_RD]     = events.axi_rd_err;
         increment[MSA_CNT_AXI_WR]     = events.axi_wr_err;
         increment[MSA_CNT_CFG]        = clamps_now;
+        increment[MSA_CNT_REF_FMT]    = events.ref_fmt_err;
       end
       inject_done = capture ? ack_bits(inject_ack) : 6'h0;
 
@@ -806,6 +811,8 @@ module tb;
     // the package enumerations follow the event and counter tables in order
     expect_equal(MSA_EV_Q_DENY, 13, "package Q_DENY bit");
     expect_equal(MSA_EV_DUAL, 15, "package DUAL bit");
+    expect_equal(MSA_EV_REF_FMT, 16, "package REF_FMT bit");
+    expect_equal(MSA_CNT_REF_FMT, 15, "package format error counter index");
     expect_equal(MSA_REG_MOT2_B0, 13'h0E0, "package MOT2_B0 offset");
     expect_equal(MSA_CNT_CFG, 14, "package clamp counter index");
     expect_equal(MSA_REG_PWL_NSEG, 13'h0B0, "package PWL_NSEG offset");
@@ -876,7 +883,6 @@ module tb;
         13'h2F8,
         13'h280,
         13'h2FC,
-        13'h33C,
         13'h340,
         13'hFFC,
         13'h001,
@@ -1318,7 +1324,7 @@ module tb;
     hit("split_reset_values");
 
     apb_write(MSA_REG_CTRL, 32'hFFFF_FFFF);
-    read_expect(MSA_REG_CTRL, 32'h0000_00FF, "CTRL with SPLIT");
+    read_expect(MSA_REG_CTRL, 32'h0000_01FF, "CTRL with SPLIT and REF_COMP");
     expect_equal(cfg_pending.split, 1, "pending SPLIT");
     apb_write(MSA_REG_CTRL, 32'h0000_007F);
     read_expect(MSA_REG_CTRL, 32'h0000_007F, "CTRL without SPLIT");
@@ -1553,12 +1559,140 @@ module tb;
     hit("split_run_enables");
   endtask
 
+  // CTRL.REF_COMP: read-back, commit without clamp, the reference key and the codec run enables
+  task automatic comp_run_expect(input logic [31:0] ctrl, input bit expected, input string what);
+    apb_write(MSA_REG_CTRL, ctrl);
+    pulse_commit();
+    pulse_pipe_load();
+    idle(1);
+    expect_equal(cfg_pipe.ref_comp, ctrl[8], {what, " pipeline set REF_COMP"});
+    expect_equal(run_en.ref_enc, expected, {what, " encoder run enable"});
+    expect_equal(run_en.ref_dec, expected, {what, " decoder run enable"});
+  endtask
+
+  task automatic test_ref_comp();
+    logic [31:0] data;
+    logic        error;
+    legal_geometry();
+    apb_write(MSA_REG_CTRL, 32'h0);
+    pulse_commit();
+    pulse_pipe_load();
+    expect_equal(cfg_frame.ref_comp, 0, "frame set REF_COMP after reset");
+    // read-back as written, byte lane 1 alone, and no clamp with TNR_EN or ENABLE clear
+    apb_write(MSA_REG_CTRL, 32'h0000_0100);
+    read_expect(MSA_REG_CTRL, 32'h0000_0100, "CTRL.REF_COMP alone");
+    expect_equal(cfg_pending.ref_comp, 1, "pending REF_COMP");
+    apb_write(MSA_REG_CTRL, 32'h0000_0005);
+    apb_write(MSA_REG_CTRL, 32'hFFFF_FEFF, 4'h2);
+    read_expect(MSA_REG_CTRL, 32'h0000_0005, "CTRL byte lane 1 with REF_COMP clear");
+    apb_write(MSA_REG_CTRL, 32'h0000_0100, 4'h2);
+    read_expect(MSA_REG_CTRL, 32'h0000_0105, "CTRL byte lane 1 sets REF_COMP alone");
+    apb_write(MSA_REG_CTRL, 32'h0000_0180, 4'h1);
+    read_expect(MSA_REG_CTRL, 32'h0000_0180, "CTRL byte lane 0 keeps REF_COMP");
+    apb_write(MSA_REG_EVENT, 32'h1 << MSA_EV_CFG_ERR);
+    apb_write(MSA_REG_CTRL, 32'h0000_0100);
+    pulse_commit();
+    idle(2);
+    expect_equal(cfg_frame.ref_comp, 1, "REF_COMP committed without TNR_EN");
+    apb_read(MSA_REG_EVENT, data, error);
+    expect_equal(data[MSA_EV_CFG_ERR], 0, "REF_COMP raises no CFG_ERR");
+    hit("ref_comp_read_back");
+    // the codec runs in frames of the pipeline set with ENABLE, TNR_EN and REF_COMP
+    comp_run_expect(32'h0000_0105, 1, "ENABLE, TNR_EN and REF_COMP");
+    expect_equal(run_en.tnr, 1, "filter runs in a compressed frame");
+    comp_run_expect(32'h0000_0101, 0, "REF_COMP without TNR_EN");
+    comp_run_expect(32'h0000_0104, 0, "REF_COMP without ENABLE");
+    comp_run_expect(32'h0000_0005, 0, "TNR_EN without REF_COMP");
+    comp_run_expect(32'h0000_01FD, 1, "REF_COMP with every mode bit");
+    // the frame set alone does not start the codec
+    apb_write(MSA_REG_CTRL, 32'h0000_0005);
+    pulse_commit();
+    idle(1);
+    expect_equal(run_en.ref_enc, 1, "encoder follows the pipeline set, not the frame set");
+    pulse_pipe_load();
+    idle(1);
+    expect_equal(run_en.ref_enc, 0, "encoder stops with the next pipeline set");
+    hit("ref_comp_run_enables");
+    // a register reset alone leaves the frame and pipeline sets, and the next commit takes 0
+    comp_run_expect(32'h0000_0105, 1, "compressed frame before the register reset");
+    apb_write(MSA_REG_CTRL, 32'h0000_0105);
+    pulse_commit();
+    reset_pulse(1'b1, 1'b0, 5);
+    wait_released();
+    expect_equal(cfg_frame.ref_comp, 1, "frame set REF_COMP kept over the register reset");
+    expect_equal(cfg_pipe.ref_comp, 1, "pipeline set REF_COMP kept over the register reset");
+    expect_equal(run_en.ref_dec, 1, "decoder still runs after the register reset");
+    read_expect(MSA_REG_CTRL, 32'h0, "CTRL after the register reset");
+    pulse_commit();
+    pulse_pipe_load();
+    idle(1);
+    expect_equal(cfg_pipe.ref_comp, 0, "next commit takes REF_COMP 0");
+    expect_equal(run_en.ref_dec, 0, "decoder stopped after the commit of the reset values");
+    // the reference key includes REF_COMP
+    legal_geometry();
+    apb_write(MSA_REG_CTRL, 32'h0000_0005);
+    pulse_commit();
+    pulse_pipe_load();
+    pulse_commit();
+    pulse_pipe_load();
+    idle(1);
+    expect_equal(ref_key_same, 1, "same key without REF_COMP");
+    apb_write(MSA_REG_CTRL, 32'h0000_0105);
+    load_expect_key(0, "REF_COMP set");
+    load_expect_key(1, "REF_COMP kept");
+    apb_write(MSA_REG_CTRL, 32'h0000_0005);
+    load_expect_key(0, "REF_COMP cleared");
+    apb_write(MSA_REG_CTRL, 32'h0000_0001);
+    load_expect_key(1, "TNR_EN outside the key");
+    apb_write(MSA_REG_CTRL, 32'h0);
+    pulse_commit();
+    pulse_pipe_load();
+    hit("ref_comp_key");
+  endtask
+
+  // REF_FMT, bit 16 of EVENT, IRQ_ENABLE and IRQ_STATUS, and counter 15
+  task automatic test_ref_fmt_event();
+    localparam logic [12:0] COUNTER_ADDR = 13'h300 + 13'(4 * MSA_CNT_REF_FMT);
+    msa_events_t        value;
+    logic        [31:0] data;
+    logic               error;
+    apb_write(MSA_REG_EVENT, '1);
+    apb_write(COUNTER_ADDR, 0);
+    apb_write(13'h300 + 13'(4 * MSA_CNT_AXI_RD), 0);
+    apb_write(MSA_REG_IRQ_ENABLE, '1);
+    read_expect(MSA_REG_IRQ_ENABLE, 32'h0001_FFFF, "IRQ_ENABLE holds 17 bits");
+    apb_write(MSA_REG_IRQ_ENABLE, 32'h1 << MSA_EV_REF_FMT);
+    value = '0;
+    value.ref_fmt_err = 1'b1;
+    pulse_events(value);
+    idle(1);
+    expect_equal(irq, 1, "irq from REF_FMT");
+    read_expect(MSA_REG_EVENT, 32'h0001_0000, "REF_FMT event alone");
+    read_expect(MSA_REG_IRQ_STATUS, 32'h0001_0000, "IRQ_STATUS with REF_FMT");
+    read_expect(COUNTER_ADDR, 1, "format error counter");
+    read_expect(13'h300 + 13'(4 * MSA_CNT_AXI_RD), 0, "no read error counted");
+    pulse_events(value);
+    pulse_events(value);
+    read_expect(COUNTER_ADDR, 3, "format error counter after three");
+    // the byte lane of bit 16 alone clears the event
+    apb_write(MSA_REG_EVENT, 32'h0000_FFFF, 4'h3);
+    read_expect(MSA_REG_EVENT, 32'h0001_0000, "REF_FMT kept by a clear of the low lanes");
+    apb_write(MSA_REG_EVENT, 32'h0001_0000, 4'h4);
+    read_expect(MSA_REG_EVENT, 32'h0, "REF_FMT cleared");
+    idle(2);
+    expect_equal(irq, 0, "irq after REF_FMT cleared");
+    apb_write(COUNTER_ADDR, 32'h1234);
+    read_expect(COUNTER_ADDR, 0, "format error counter cleared by a write");
+    apb_write(MSA_REG_IRQ_ENABLE, 0);
+    hit("ref_fmt_event");
+  endtask
+
   task automatic test_events();
     msa_events_t        value;
     logic        [31:0] data;
     logic               error;
     apb_write(MSA_REG_EVENT, '1);
-    apb_write(MSA_REG_IRQ_ENABLE, 32'h0000_FFFF);
+    apb_write(MSA_REG_IRQ_ENABLE, 32'h0001_FFFF);
     idle(2);
     expect_equal(irq, 0, "irq with no event");
     value = '0;
@@ -2077,6 +2211,10 @@ module tb;
     declare("wait_state");
     declare("ref_key_same");
     declare("commit_disabled");
+    declare("ref_comp_read_back");
+    declare("ref_comp_run_enables");
+    declare("ref_comp_key");
+    declare("ref_fmt_event");
 
     for (int word = 0; word < WORDS; word++) begin
       info = reg_info(13'(word * 4));
@@ -2116,7 +2254,9 @@ module tb;
     test_triple_status();
     test_split_clamps();
     test_split_status();
+    test_ref_comp();
     test_events();
+    test_ref_fmt_event();
     test_counters();
     test_inject();
     test_qchannel();
