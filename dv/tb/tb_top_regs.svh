@@ -31,7 +31,7 @@ localparam int REGS_HEIGHT = 'h024;
 localparam int REGS_STAGGER = 'h028;
 localparam int REGS_RATIO = 'h034;
 localparam int REGS_COUNTER0 = 'h300;
-localparam int REGS_COUNTERS = 15;
+localparam int REGS_COUNTERS = 16;
 localparam int REGS_CNT_FRAMES = 0;
 localparam int REGS_CNT_BAD = 1;
 localparam int REGS_CNT_CLAMPS = 14;
@@ -45,7 +45,7 @@ localparam logic [31:0] REGS_EV_ECC_SEC = 32'h0200;
 localparam logic [31:0] REGS_EV_ECC_DED = 32'h0400;
 localparam logic [31:0] REGS_EV_CFG_ERR = 32'h1000;
 localparam logic [31:0] REGS_EV_Q_DENY = 32'h2000;
-localparam logic [31:0] REGS_EV_ALL = 32'hFFFF;
+localparam logic [31:0] REGS_EV_ALL = 32'h1_FFFF;
 
 // STATUS bits that may read 1 in these tests: INPUT_ACTIVE, HEAD_ACTIVE, BLANKING, LINEAR and TRIPLE
 localparam logic [31:0] REGS_STATUS_LIVE = 32'h0000_0067;
@@ -72,7 +72,7 @@ function automatic void regs_build();
   regs_index.delete();
   regs_value.delete();
   regs_add("ID", 'h000, KIND_RO, 32'hFFFF_FFFF, FRONT ? 32'h4D53_4101 : 32'h4D53_4102);
-  regs_add("CTRL", REGS_CTRL, KIND_PENDING, 32'h0000_00FF, 32'h0);
+  regs_add("CTRL", REGS_CTRL, KIND_PENDING, 32'h0000_01FF, 32'h0);
   regs_add("SHADOW", REGS_SHADOW, KIND_RW, 32'h0000_0001, 32'h0);
   regs_add("STATUS", REGS_STATUS, KIND_LIVE, 32'h0000_00FF, 32'h0);
   regs_add("EVENT", REGS_EVENT, KIND_W1C, REGS_EV_ALL, 32'h0);
