@@ -42,6 +42,7 @@ rtl/msa_tnr_ref_dec.sv
 rtl/msa_tnr.sv
 rtl/msa_refdma_track.sv
 rtl/msa_refdma_walk.sv
+rtl/msa_refdma_dec.sv
 rtl/msa_refdma_rd.sv
 rtl/msa_refdma_wr.sv
 rtl/msa_refdma.sv

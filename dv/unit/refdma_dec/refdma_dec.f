@@ -1,0 +1,3 @@
+rtl/msa_pkg.sv
+rtl/msa_refdma_dec.sv
+dv/unit/refdma_dec/tb_refdma_dec.sv
