@@ -43,6 +43,8 @@ rtl/msa_tnr.sv
 rtl/msa_refdma_track.sv
 rtl/msa_refdma_walk.sv
 rtl/msa_refdma_dec.sv
+rtl/msa_refdma_rd_rows.sv
+rtl/msa_refdma_rd_codes.sv
 rtl/msa_refdma_rd.sv
 rtl/msa_refdma_wr.sv
 rtl/msa_refdma.sv

@@ -4,53 +4,62 @@ module msa_refdma_rd
     parameter  int unsigned SLOTS  = MSA_REF_RD_SLOTS,
     localparam int unsigned SLOT_W = $clog2(SLOTS)
 ) (
-    input  logic                                  clk,
+    input  logic                                   clk,
     // lint_off: the assertions read the reset in disable iff
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                  rst_n,
+    input  logic                                   rst_n,
     /* verilator lint_on SYNCASYNCNET */
     // frame
-    input  logic                                  frame_on,
-    input  logic                                  start,
-    input  logic                                  filtering,
-    input  logic        [          MSA_COL_W-4:0] last_word,
-    input  logic        [          MSA_COL_W-1:0] width_less2,
-    input  logic        [                    4:0] last_bcol,
-    input  logic        [                    3:0] last_len,
-    input  logic        [             SLOT_W-1:0] slot_last,
-    input  logic        [          MSA_ROW_W-1:0] height_last,
-    input  logic        [                   23:0] start_addr,
-    input  logic                                  start_row_end,
-    input  logic        [                   15:0] stride,
+    input  logic                                   frame_on,
+    input  logic                                   start,
+    input  logic                                   filtering,
+    input  logic                                   comp,
+    input  logic         [    MSA_REF_BEATS_W-1:0] blocks,
+    input  logic                                   dec_run,
+    input  logic         [          MSA_COL_W-4:0] last_word,
+    input  logic         [          MSA_COL_W-1:0] width_less2,
+    input  logic         [                    4:0] last_bcol,
+    input  logic         [                    3:0] last_len,
+    input  logic         [             SLOT_W-1:0] slot_last,
+    input  logic         [          MSA_ROW_W-1:0] height_last,
+    input  logic         [                   23:0] start_addr,
+    input  logic                                   start_row_end,
+    input  logic         [                   15:0] stride,
     // head
-    input  logic                                  take,
-    input  logic                                  take_filter,
-    input  logic                                  head_word_first,
-    input  logic                                  head_burst_last,
-    output logic                                  ref_ready,
+    input  logic                                   take,
+    input  logic                                   take_filter,
+    input  logic                                   head_word_first,
+    input  logic                                   head_burst_last,
+    input  logic                                   head_row_last,
+    output logic                                   ref_ready,
     // filter
-    input  logic                                  ref_pop,
-    output logic        [     MSA_REF_CODE_W-1:0] ref_code,
+    input  logic                                   ref_pop,
+    output logic         [     MSA_REF_CODE_W-1:0] ref_code,
+    // length table
+    output logic                                   len_req,
+    output logic         [          MSA_ROW_W-1:0] len_row,
+    input  msa_ref_len_t                           len_entry,
     // tracker
-    output logic                                  rd_want,
-    output logic                                  rd_demand,
-    output logic                                  rd_room,
-    input  logic                                  rd_grant,
-    input  logic        [       MSA_AXI_ID_W-1:0] rd_id,
-    input  logic        [MSA_TRACKER_ENTRIES-1:0] read_busy,
-    output logic                                  rd_release,
-    output logic        [       MSA_AXI_ID_W-1:0] rd_release_id,
+    output logic                                   rd_want,
+    output logic                                   rd_demand,
+    output logic                                   rd_room,
+    input  logic                                   rd_grant,
+    input  logic         [       MSA_AXI_ID_W-1:0] rd_id,
+    input  logic         [MSA_TRACKER_ENTRIES-1:0] read_busy,
+    output logic                                   rd_release,
+    output logic         [       MSA_AXI_ID_W-1:0] rd_release_id,
     // axi read channels
-    output msa_axi_ax_t                           ar,
-    output logic                                  ar_valid,
-    input  logic                                  ar_ready,
-    input  msa_axi_r_t                            r,
-    input  logic                                  r_valid,
-    output logic                                  r_ready,
+    output msa_axi_ax_t                            ar,
+    output logic                                   ar_valid,
+    input  logic                                   ar_ready,
+    input  msa_axi_r_t                             r,
+    input  logic                                   r_valid,
+    output logic                                   r_ready,
     // status
-    output logic                                  read_error,
-    output logic                                  rd_error,
-    output logic                                  idle
+    output logic                                   read_error,
+    output logic                                   rd_error,
+    output logic                                   fmt_error,
+    output logic                                   idle
 );
 
   localparam int unsigned WORDS = MSA_BURST_BEATS;
@@ -87,43 +96,53 @@ module msa_refdma_rd
   slot_index_mask_t                 ready_view;
   logic             [  AHEAD_W-1:0] ahead_q;
   logic                             pass;
+  logic                             row_end;
+  logic             [          3:0] burst_len;
+  logic                             row_go;
+  logic             [          4:0] comp_last_bcol;
+  logic             [          3:0] comp_last_len;
+  logic                             demand_wait;
 
   // slot indices past the last slot read as zero, so the slot muxes never index past their end
-  assign busy_view  = slot_index_mask_t'(slot_busy_q);
-  assign ready_view = slot_index_mask_t'(slot_ready_q);
-  assign pass       = take & head_burst_last;
-  assign rd_want    = filtering & ~start & ~rd_done_q & ~busy_view[rd_slot_q];
-  assign rd_demand  = ahead_q == '0;
+  assign busy_view    = slot_index_mask_t'(slot_busy_q);
+  assign ready_view   = slot_index_mask_t'(slot_ready_q);
+  assign pass         = take & head_burst_last;
+  assign rd_want      = filtering & ~start & ~rd_done_q & ~busy_view[rd_slot_q] & (~comp | row_go);
+  assign rd_demand    = comp ? demand_wait : ahead_q == '0;
+
+  // a compressed row ends at the burst that its table entry gives
+  assign row_end      = comp ? rd_bcol_q == comp_last_bcol : rd_row_end_q;
+  assign burst_len    = row_end ? (comp ? comp_last_len : last_len) : 4'hF;
 
   // row base by accumulation
   assign rd_base_next = rd_base_q + 24'(stride);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_addr_q     <= '0;
-      rd_base_q     <= '0;
-      rd_bcol_q     <= '0;
-      rd_row_q      <= '0;
-      rd_slot_q     <= '0;
-      rd_row_end_q  <= 1'b0;
-      rd_done_q     <= 1'b1;
+      rd_addr_q    <= '0;
+      rd_base_q    <= '0;
+      rd_bcol_q    <= '0;
+      rd_row_q     <= '0;
+      rd_slot_q    <= '0;
+      rd_row_end_q <= 1'b0;
+      rd_done_q    <= 1'b1;
     end else if (start) begin
-      rd_addr_q     <= start_addr;
-      rd_base_q     <= start_addr;
-      rd_bcol_q     <= '0;
-      rd_row_q      <= '0;
-      rd_slot_q     <= '0;
-      rd_row_end_q  <= start_row_end;
-      rd_done_q     <= 1'b0;
+      rd_addr_q    <= start_addr;
+      rd_base_q    <= start_addr;
+      rd_bcol_q    <= '0;
+      rd_row_q     <= '0;
+      rd_slot_q    <= '0;
+      rd_row_end_q <= start_row_end;
+      rd_done_q    <= 1'b0;
     end else if (rd_grant) begin
       rd_slot_q <= next_slot(rd_slot_q, slot_last);
-      if (rd_row_end_q) begin
-        rd_addr_q     <= rd_base_next;
-        rd_base_q     <= rd_base_next;
-        rd_bcol_q     <= '0;
-        rd_row_q      <= rd_row_q + 1'b1;
-        rd_row_end_q  <= last_bcol == '0;
-        rd_done_q     <= rd_row_q == height_last;
+      if (row_end) begin
+        rd_addr_q    <= rd_base_next;
+        rd_base_q    <= rd_base_next;
+        rd_bcol_q    <= '0;
+        rd_row_q     <= rd_row_q + 1'b1;
+        rd_row_end_q <= last_bcol == '0;
+        rd_done_q    <= rd_row_q == height_last;
       end else begin
         rd_addr_q    <= rd_addr_q + 1'b1;
         rd_bcol_q    <= rd_bcol_q + 1'b1;
@@ -138,7 +157,7 @@ module msa_refdma_rd
       ahead_q <= '0;
     end else if (start) begin
       ahead_q <= '0;
-    end else if (rd_grant || (pass && ahead_q != '0)) begin
+    end else if (!comp && (rd_grant || (pass && ahead_q != '0))) begin
       ahead_q <= ahead_q + AHEAD_W'(rd_grant) - AHEAD_W'(pass && ahead_q != '0);
     end
   end
@@ -162,7 +181,7 @@ module msa_refdma_rd
       ar_q       <= '0;
       ar_q.id    <= rd_id;
       ar_q.addr  <= {rd_addr_q, 8'h00};
-      ar_q.len   <= {4'h0, rd_row_end_q ? last_len : 4'hF};
+      ar_q.len   <= {4'h0, burst_len};
       ar_q.size  <= MSA_AXI_SIZE_16;
       ar_q.burst <= MSA_AXI_BURST_INCR;
     end
@@ -246,6 +265,10 @@ module msa_refdma_rd
   slot_t head_slot_q;
   slot_t head_slot_next_q;
   logic  ref_ready_q;
+  logic  row_wait_next;
+  logic  row_wait_q;
+  logic  code_next_ok;
+  logic  code_wait_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,7 +289,42 @@ module msa_refdma_rd
     end
   end
 
-  assign ref_ready = ref_ready_q;
+  // Compressed frames hold the head at a row start until the row's reads have returned, and at
+  // every pixel until its decoded code is queued. Neither holds once the frame stops filtering.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_wait_q  <= 1'b0;
+      code_wait_q <= 1'b1;
+    end else if (start) begin
+      row_wait_q  <= 1'b0;
+      code_wait_q <= 1'b1;
+    end else begin
+      row_wait_q  <= comp & filtering & row_wait_next;
+      code_wait_q <= comp & filtering & ~code_next_ok;
+    end
+  end
+
+  assign ref_ready = comp ? ~(row_wait_q | code_wait_q) : ref_ready_q;
+
+  // the demand read of a compressed frame, one at a time while the head waits
+  logic                    demand_out_q;
+  logic [MSA_AXI_ID_W-1:0] demand_id_q;
+
+  assign demand_wait = (row_wait_q | code_wait_q) & ~demand_out_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      demand_out_q <= 1'b0;
+      demand_id_q  <= '0;
+    end else if (start) begin
+      demand_out_q <= 1'b0;
+    end else if (comp && rd_grant && rd_demand) begin
+      demand_out_q <= 1'b1;
+      demand_id_q  <= rd_id;
+    end else if (rd_release && rd_release_id == demand_id_q) begin
+      demand_out_q <= 1'b0;
+    end
+  end
 
   // filter position
   // lint_off: the filter side reads only the pixel's place in its word
@@ -293,7 +351,7 @@ module msa_refdma_rd
   );
 
   assign pop_word_last = pop_col[2:0] == 3'h7;
-  assign pop_free      = ref_pop & pop_burst_last;
+  assign pop_free      = ref_pop & pop_burst_last & ~comp;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) pop_slot_q <= '0;
@@ -302,6 +360,23 @@ module msa_refdma_rd
   end
 
   // slot state
+  // A compressed burst is done with its place once the decoder has taken its last beat, and with
+  // its ready flag once the prefetch has planned that beat.
+  logic  slot_free;
+  slot_t free_slot;
+  logic  slot_used;
+  slot_t used_slot;
+  logic  beat_free;
+  slot_t beat_free_slot;
+  logic  plan;
+  logic  fetch_burst_last;
+  slot_t fetch_slot_q;
+
+  assign slot_free = comp ? beat_free : pop_free;
+  assign free_slot = comp ? beat_free_slot : pop_slot_q;
+  assign slot_used = comp ? plan & fetch_burst_last : pass;
+  assign used_slot = comp ? fetch_slot_q : head_slot_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_busy_q  <= '0;
@@ -311,9 +386,9 @@ module msa_refdma_rd
       slot_ready_q <= '0;
     end else begin
       if (rd_grant) slot_busy_q[rd_slot_q] <= 1'b1;
-      if (pop_free) slot_busy_q[pop_slot_q] <= 1'b0;
+      if (slot_free) slot_busy_q[free_slot] <= 1'b0;
       if (rd_release && !beat_err_any && filtering) slot_ready_q[beat_slot] <= 1'b1;
-      if (pass) slot_ready_q[head_slot_q] <= 1'b0;
+      if (slot_used) slot_ready_q[used_slot] <= 1'b0;
     end
   end
 
@@ -321,12 +396,11 @@ module msa_refdma_rd
   // A word is planned two clocks before its buffer read, so that RREADY can drop in the clock
   // whose beat would have been written in the read clock.
   logic  [       AVAIL_W-1:0] avail_q;
-  slot_t                      fetch_slot_q;
   word_t                      fetch_word_q;
   logic  [    WORD_COL_W-1:0] fetch_col_q;
   logic                       fetch_row_last;
-  logic                       fetch_burst_last;
-  logic                       plan;
+  logic                       fetch_ready;
+  logic                       fetch_room;
   logic                       plan_q;
   logic                       read_q;
   logic                       read_done_q;
@@ -339,11 +413,34 @@ module msa_refdma_rd
   logic  [MSA_AXI_DATA_W-1:0] ram_rdata;
   logic                       avail_add;
 
-  assign avail_add = take_filter & head_word_first;
+  // burst lengths of the places, for compressed rows
+  logic  [        WORD_W-1:0] slot_len_q     [    SLOTS];
+  word_t                      slot_len_view  [2**SLOT_W];
+
+  for (genvar slot = 0; slot < 2 ** SLOT_W; slot++) begin : g_slot_len
+    if (slot < SLOTS) begin : g_place
+      assign slot_len_view[slot] = slot_len_q[slot];
+    end else begin : g_spare
+      assign slot_len_view[slot] = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_grant && comp) slot_len_q[rd_slot_q] <= burst_len;
+  end
+
+  // An uncompressed frame fetches the words that the head has taken, and a compressed frame the
+  // beats of every burst that has returned, for the decoder.
+  assign avail_add = take_filter & head_word_first & ~comp;
   assign fetch_row_last = fetch_col_q == last_word;
-  assign fetch_burst_last = fetch_row_last | (fetch_word_q == word_t'(WORDS - 1));
-  assign plan = frame_on & ~start & (avail_q != '0) &
-      (32'(queue_count) + 32'(plan_q) + 32'(read_q) + 32'(read_done_q) < FETCH_DEPTH);
+  assign fetch_ready = comp ? filtering & ready_view[fetch_slot_q] : avail_q != '0;
+  assign fetch_room = 32'(queue_count) + 32'(plan_q) + 32'(read_q) + 32'(read_done_q) < FETCH_DEPTH;
+  assign plan = frame_on & ~start & fetch_ready & fetch_room;
+
+  always_comb begin
+    if (comp) fetch_burst_last = fetch_word_q == slot_len_view[fetch_slot_q];
+    else fetch_burst_last = fetch_row_last | (fetch_word_q == word_t'(WORDS - 1));
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -390,6 +487,22 @@ module msa_refdma_rd
     if (plan_q) read_addr_q <= plan_addr_q;
   end
 
+  // the place of each beat for the decoder, and whether it ends its burst
+  typedef struct packed {
+    logic  last;
+    slot_t slot;
+  } beat_tag_t;
+
+  beat_tag_t plan_tag_q;
+  beat_tag_t read_tag_q;
+  beat_tag_t done_tag_q;
+
+  always_ff @(posedge clk) begin
+    if (plan && comp) plan_tag_q <= '{last: fetch_burst_last, slot: fetch_slot_q};
+    if (plan_q && comp) read_tag_q <= plan_tag_q;
+    if (read_q && comp) done_tag_q <= read_tag_q;
+  end
+
   // read buffer
   logic              ram_ce;
   logic [ADDR_W-1:0] ram_addr;
@@ -410,12 +523,15 @@ module msa_refdma_rd
       .rdata(ram_rdata)
   );
 
-  // words waiting for the filter
+  // words waiting for the filter, or beats for the decoder
   logic                      word_load;
+  logic                      beat_take;
+  logic                      queue_pop;
   logic                      cur_valid_q;
   logic [MSA_AXI_DATA_W-1:0] cur_word_q;
 
-  assign word_load = ~queue_empty & (~cur_valid_q | (ref_pop & pop_word_last));
+  assign word_load = ~comp & ~queue_empty & (~cur_valid_q | (ref_pop & pop_word_last));
+  assign queue_pop = word_load | beat_take;
 
   // A frame that stops filtering inside a word leaves that word queued, so the queue is
   // flushed at the next frame start, which msa_fifo cannot do.
@@ -435,15 +551,18 @@ module msa_refdma_rd
       queue_count_q <= '0;
     end else begin
       if (read_done_q) queue_wr_q <= queue_wr_q + 1'b1;
-      if (word_load) queue_rd_q <= queue_rd_q + 1'b1;
-      if (read_done_q != word_load) begin
+      if (queue_pop) queue_rd_q <= queue_rd_q + 1'b1;
+      if (read_done_q != queue_pop) begin
         queue_count_q <= read_done_q ? queue_count_q + 1'b1 : queue_count_q - 1'b1;
       end
     end
   end
 
+  beat_tag_t [FETCH_DEPTH-1:0] queue_tag_q;
+
   always_ff @(posedge clk) begin
     if (read_done_q) queue_q[queue_wr_q] <= ram_rdata;
+    if (read_done_q && comp) queue_tag_q[queue_wr_q] <= done_tag_q;
   end
 
   assign queue_count = queue_count_q;
@@ -464,7 +583,115 @@ module msa_refdma_rd
     else if (ref_pop) cur_word_q <= cur_word_q >> MSA_REF_CODE_W;
   end
 
-  assign ref_code = cur_word_q[MSA_REF_CODE_W-1:0];
+  // length table look-ups and row completion of compressed frames
+  logic         rows_entry_valid;
+  msa_ref_len_t rows_entry;
+  logic         entry_take;
+
+  msa_refdma_rd_rows u_rows (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (start),
+      .comp         (comp),
+      .filtering    (filtering),
+      .blocks       (blocks),
+      .rd_row       (rd_row_q),
+      .rd_done      (rd_done_q),
+      .rd_grant     (rd_grant),
+      .rd_row_end   (row_end),
+      .rd_id        (rd_id),
+      .rd_release   (rd_release),
+      .rd_release_id(rd_release_id),
+      .row_go       (row_go),
+      .last_bcol    (comp_last_bcol),
+      .last_len     (comp_last_len),
+      .len_req      (len_req),
+      .len_row      (len_row),
+      .len_entry    (len_entry),
+      .entry_valid  (rows_entry_valid),
+      .entry        (rows_entry),
+      .entry_take   (entry_take),
+      .take         (take),
+      .head_row_last(head_row_last),
+      .row_wait_next(row_wait_next)
+  );
+
+  // decoder on its own clock
+  // The decoder is cleared in the clock after frame start, when comp and filtering hold the new
+  // frame's values. A decoder stopped by its gate keeps its state until then, so its handshakes
+  // count only while it runs and not in that clock.
+  logic                      dec_clk;
+  logic                      dec_en;
+  logic                      dec_live;
+  logic                      dec_start_q;
+  logic                      dec_entry_ready;
+  logic                      dec_beat_valid;
+  logic                      dec_beat_ready;
+  logic                      dec_code_valid;
+  logic [MSA_REF_CODE_W-1:0] dec_code;
+  logic                      dec_fmt_error;
+  logic                      dec_busy;
+  logic                      code_ready;
+  logic                      code_push;
+  logic [MSA_REF_CODE_W-1:0] queued_code;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dec_start_q <= 1'b0;
+    else dec_start_q <= start;
+  end
+
+  assign dec_beat_valid = comp & filtering & ~queue_empty;
+  assign dec_en = dec_run & comp & filtering &
+      (dec_start_q | rows_entry_valid | dec_beat_valid | dec_busy);
+  assign dec_live = dec_en & ~dec_start_q;
+  assign entry_take = rows_entry_valid & dec_entry_ready & dec_live;
+  assign beat_take = dec_beat_valid & dec_beat_ready & dec_live;
+  assign beat_free = beat_take & queue_tag_q[queue_rd_q].last;
+  assign beat_free_slot = queue_tag_q[queue_rd_q].slot;
+  assign code_push = dec_code_valid & code_ready & dec_live;
+  assign fmt_error = dec_fmt_error & dec_live;
+
+  msa_clk_gate u_dec_gate (
+      .clk    (clk),
+      .en     (dec_en),
+      .test_en(1'b0),
+      .gclk   (dec_clk)
+  );
+
+  msa_refdma_dec u_dec (
+      .clk        (dec_clk),
+      .rst_n      (rst_n),
+      .start      (dec_start_q),
+      .blocks     (blocks),
+      .stop       (~filtering | read_error),
+      .entry_valid(rows_entry_valid),
+      .entry      (rows_entry),
+      .entry_ready(dec_entry_ready),
+      .beat_valid (dec_beat_valid),
+      .beat_data  (queue_word),
+      .beat_ready (dec_beat_ready),
+      .code_valid (dec_code_valid),
+      .code       (dec_code),
+      .code_ready (code_ready),
+      .fmt_error  (dec_fmt_error),
+      .busy       (dec_busy)
+  );
+
+  // decoded codes ahead of the head
+  msa_refdma_rd_codes u_codes (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (start),
+      .push         (code_push),
+      .push_code    (dec_code),
+      .ready        (code_ready),
+      .claim        (take_filter & comp),
+      .claim_next_ok(code_next_ok),
+      .pop          (ref_pop & comp),
+      .code         (queued_code)
+  );
+
+  assign ref_code = comp ? queued_code : cur_word_q[MSA_REF_CODE_W-1:0];
   assign idle = ~beat_valid_q;
 
   // assertions
@@ -472,7 +699,7 @@ module msa_refdma_rd
   logic [3:0] ent_len_q[MSA_TRACKER_ENTRIES];
 
   always_ff @(posedge clk) begin
-    if (rd_grant) ent_len_q[rd_id] <= rd_row_end_q ? last_len : 4'hF;
+    if (rd_grant) ent_len_q[rd_id] <= burst_len;
   end
 
   // The hold check starts from a registered antecedent, which the reset clears, because the
@@ -532,7 +759,7 @@ module msa_refdma_rd
 
   a_ready_set_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_release && pass |-> beat_slot != head_slot_q)
+      rd_release && pass && !comp |-> beat_slot != head_slot_q)
   else $error("%m: slot returned while the head leaves it");
 
   a_returned_into_busy :
@@ -541,15 +768,15 @@ module msa_refdma_rd
   else $error("%m: burst returned into slot %0d, which is free or already returned", beat_slot);
 
   a_ref_code_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) ref_pop |-> cur_valid_q)
+  assert property (@(posedge clk) disable iff (!rst_n) ref_pop && !comp |-> cur_valid_q)
   else $error("%m: ref_pop without a reference code");
 
-  a_pop_returned :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_free |-> slot_busy_q[pop_slot_q])
-  else $error("%m: pop frees slot %0d, which holds no burst", pop_slot_q);
+  a_free_returned :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_free |-> slot_busy_q[free_slot])
+  else $error("%m: slot %0d freed, which holds no burst", free_slot);
 
   a_take_filter_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) take_filter |-> take && ref_ready_q)
+  assert property (@(posedge clk) disable iff (!rst_n) take_filter |-> take && ref_ready)
   else $error("%m: filtered pixel taken before its burst returned");
 
   a_avail_bound :
@@ -568,7 +795,7 @@ module msa_refdma_rd
   else $error("%m: slot index out of range");
 
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) read_done_q |-> !queue_full || word_load)
+  assert property (@(posedge clk) disable iff (!rst_n) read_done_q |-> !queue_full || queue_pop)
   else $error("%m: prefetch overruns its queue");
 
   a_idle_at_start :
@@ -577,8 +804,27 @@ module msa_refdma_rd
 
   a_queue_bounds :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(queue_count_q) <= FETCH_DEPTH && !(word_load && queue_empty))
+      32'(queue_count_q) <= FETCH_DEPTH && !(queue_pop && queue_empty))
   else $error("%m: prefetch queue count out of range");
+
+  a_dec_runs :
+  assert property (@(posedge clk) disable iff (!rst_n) comp && filtering |-> dec_run)
+  else $error("%m: compressed frame filters with the decoder stopped");
+
+  a_plan_returned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan && comp |-> slot_busy_q[fetch_slot_q] && slot_ready_q[fetch_slot_q])
+  else $error("%m: beat fetched from slot %0d before its burst returned", fetch_slot_q);
+
+  a_comp_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !comp |-> !dec_en && !len_req && !code_push && !beat_take)
+  else $error("%m: compressed path active in an uncompressed frame");
+
+  a_demand_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comp && rd_grant && rd_demand |-> !demand_out_q)
+  else $error("%m: second demand read while one is outstanding");
 `endif
 
 endmodule

@@ -7,6 +7,9 @@ rtl/msa_clk_gate.sv
 rtl/msa_fifo.sv
 rtl/msa_refdma_track.sv
 rtl/msa_refdma_walk.sv
+rtl/msa_refdma_dec.sv
+rtl/msa_refdma_rd_rows.sv
+rtl/msa_refdma_rd_codes.sv
 rtl/msa_refdma_rd.sv
 rtl/msa_refdma_wr.sv
 rtl/msa_refdma.sv
