@@ -43,6 +43,7 @@ rtl/msa_tnr.sv
 rtl/msa_refdma_track.sv
 rtl/msa_refdma_walk.sv
 rtl/msa_refdma_rd.sv
+rtl/msa_refdma_enc.sv
 rtl/msa_refdma_wr.sv
 rtl/msa_refdma.sv
 rtl/msa_refdma_valid.sv

@@ -1,0 +1,3 @@
+rtl/msa_pkg.sv
+rtl/msa_refdma_enc.sv
+dv/unit/refdma_enc/tb_refdma_enc.sv
