@@ -1,3 +1,4 @@
++incdir+dv/unit/refdma_enc
 rtl/msa_pkg.sv
 rtl/msa_refdma_enc.sv
 dv/unit/refdma_enc/tb_refdma_enc.sv

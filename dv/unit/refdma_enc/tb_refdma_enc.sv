@@ -4,13 +4,13 @@ module tb_refdma_enc;
   localparam int unsigned BEAT_BITS = MSA_AXI_DATA_W;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n;
   int unsigned cycle = 0;
   int unsigned errors = 0;
   int unsigned checks = 0;
   int unsigned watchdog_cycles;
 
-  always #1 clk = ~clk;
+  always #5 clk = ~clk;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -62,246 +62,7 @@ module tb_refdma_enc;
       .busy        (busy)
   );
 
-  // row format model, written from the specification's row format and flow control
-  typedef struct {
-    int unsigned width;
-    bit          coded;
-    int unsigned give;
-    bit          last;
-    int unsigned row;
-    int unsigned row_gives;
-  } block_m;
-
-  typedef struct {
-    logic [BEAT_BITS-1:0] data;
-    bit                   row_end;
-    int unsigned          row;
-  } beat_m;
-
-  typedef struct {
-    int unsigned raw_start;
-    int unsigned beats;
-    int unsigned blocks;
-    int unsigned row;
-  } row_m;
-
-  beat_m beat_queue[$];
-  block_m block_queue[$];
-  row_m row_queue[$];
-
-  int unsigned rows_sent = 0;
-  int unsigned rows_raw = 0;
-  int unsigned rows_partly_raw = 0;
-  int unsigned rows_last_raw = 0;
-  int unsigned rows_coded = 0;
-  int unsigned beats_expected = 0;
-  int unsigned gives_expected = 0;
-  int unsigned widths_seen[17];
-
-  function automatic int unsigned bit_length(int unsigned value);
-    int unsigned length = 0;
-    for (int b = 0; b < 32; b++) if (value[b]) length = b + 1;
-    return length;
-  endfunction
-
-  function automatic int unsigned mapped(int unsigned code, int unsigned left);
-    int signed error;
-    error = int'((code - left) & 16'hFFFF);
-    if (error >= 32768) error -= 65536;
-    return error >= 0 ? 2 * error : -2 * error - 1;
-  endfunction
-
-  function automatic int unsigned ceil_beats(int unsigned bits);
-    return (bits + BEAT_BITS - 1) / BEAT_BITS;
-  endfunction
-
-  function automatic void model_row(int unsigned row, ref int unsigned codes[$]);
-    bit stream[$];
-    int unsigned count;
-    int unsigned row_blocks;
-    int unsigned length;
-    int unsigned raw_start;
-    int unsigned held;
-    bit plain;
-    beat_m beat;
-    row_m summary;
-
-    count = codes.size();
-    row_blocks = count / MSA_REF_BLOCK;
-    length = 0;
-    plain = 1'b0;
-    raw_start = row_blocks;
-    held = 0;
-    for (int unsigned k = 0; k < row_blocks; k++) begin
-      int unsigned width;
-      int unsigned size;
-      int unsigned keep;
-      int unsigned first;
-      block_m block;
-      width = 0;
-      first = k == 0 ? 2 : 0;
-      for (int unsigned j = first; j < MSA_REF_BLOCK; j++) begin
-        int unsigned i;
-        i = MSA_REF_BLOCK * k + j;
-        if (bit_length(mapped(codes[i], codes[i-2])) > width)
-          width = bit_length(mapped(codes[i], codes[i-2]));
-      end
-      size = k == 0 ? 5 + 32 + 6 * width : 5 + 8 * width;
-      block.width = width;
-      if (!plain && length + size <= BEAT_BITS * (k + 1)) begin
-        block.coded = 1'b1;
-        for (int b = 0; b < 5; b++) stream.push_back(width[b]);
-        for (int unsigned j = 0; j < MSA_REF_BLOCK; j++) begin
-          int unsigned i;
-          i = MSA_REF_BLOCK * k + j;
-          if (j < first) begin
-            for (int b = 0; b < 16; b++) stream.push_back(codes[i][b]);
-          end else begin
-            int unsigned value;
-            value = mapped(codes[i], codes[i-2]);
-            for (int b = 0; b < int'(width); b++) stream.push_back(value[b]);
-          end
-        end
-        length += size;
-      end else begin
-        block.coded = 1'b0;
-        if (!plain) raw_start = k;
-        plain = 1'b1;
-        for (int unsigned j = 0; j < MSA_REF_BLOCK; j++)
-        for (int b = 0; b < 16; b++) stream.push_back(codes[MSA_REF_BLOCK*k+j][b]);
-        length += BEAT_BITS;
-      end
-      if (stream.size() != length)
-        fail($sformatf("model: stream %0d bits, length %0d", stream.size(), length));
-      // H(k) = min(k + 1, ceil((P + 5 (B - 1 - k)) / 128)); the row held H(k - 1) + 1 before it
-      keep = ceil_beats(length + 5 * (row_blocks - 1 - k));
-      if (keep > k + 1) keep = k + 1;
-      if (keep + 1 < held + 1 || keep > held + 1)
-        fail($sformatf("model: hold %0d after %0d at block %0d", keep, held, k));
-      block.give = held + 1 - keep;
-      gives_expected += block.give;
-      held = keep;
-      widths_seen[width]++;
-      block.last = k + 1 == row_blocks;
-      block.row  = row;
-      block_queue.push_back(block);
-    end
-    // B - L beats go back over the row
-    for (int unsigned k = 0; k < row_blocks; k++)
-    block_queue[block_queue.size()-1-k].row_gives = row_blocks - ceil_beats(length);
-
-    if (held != ceil_beats(length))
-      fail($sformatf("model: final hold %0d, length %0d", held, length));
-    while (stream.size() % BEAT_BITS != 0) stream.push_back(1'b0);
-    for (int unsigned n = 0; n < stream.size() / BEAT_BITS; n++) begin
-      for (int b = 0; b < BEAT_BITS; b++) beat.data[b] = stream[n*BEAT_BITS+b];
-      beat.row_end = n + 1 == stream.size() / BEAT_BITS;
-      beat.row = row;
-      beat_queue.push_back(beat);
-      beats_expected++;
-    end
-    summary.raw_start = raw_start;
-    summary.beats = ceil_beats(length);
-    summary.blocks = row_blocks;
-    summary.row = row;
-    row_queue.push_back(summary);
-    if (raw_start == 0) rows_raw++;
-    else if (raw_start == row_blocks) rows_coded++;
-    else rows_partly_raw++;
-    if (raw_start + 1 == row_blocks) rows_last_raw++;
-  endfunction
-
-  // row patterns
-  typedef enum int unsigned {
-    ROW_FLAT,
-    ROW_RAMP,
-    ROW_RANDOM,
-    ROW_NOISY,
-    ROW_MIXED,
-    ROW_LAST_RAW,
-    ROW_KINDS
-  } row_kind_e;
-
-  function automatic int unsigned noise(int unsigned bits);
-    int unsigned span;
-    if (bits == 0) return 0;
-    span = 1 << (bits - 1);
-    return $urandom_range(2 * span - 1) - span;
-  endfunction
-
-  // one residual of exactly the given bit length, as a code difference
-  function automatic int unsigned step_of_length(int unsigned bits);
-    int unsigned value;
-    if (bits == 0) return 0;
-    value = (1 << (bits - 1)) | ($urandom & ((1 << (bits - 1)) - 1));
-    // u even is a rise of u / 2, u odd a fall of (u + 1) / 2
-    return value[0] ? (65536 - (value + 1) / 2) : value / 2;
-  endfunction
-
-  function automatic void make_row(row_kind_e kind, int unsigned width, ref int unsigned codes[$]);
-    int unsigned base;
-    int unsigned slope;
-    int unsigned bits;
-    codes.delete();
-    base = $urandom_range(65535);
-    case (kind)
-      ROW_FLAT:   for (int unsigned i = 0; i < width; i++) codes.push_back(base);
-      ROW_RAMP: begin
-        slope = $urandom_range(1) ? $urandom_range(40) : $urandom_range(65535);
-        for (int unsigned i = 0; i < width; i++)
-        codes.push_back((base + slope * (i / 2)) & 16'hFFFF);
-      end
-      ROW_RANDOM: for (int unsigned i = 0; i < width; i++) codes.push_back($urandom_range(65535));
-      ROW_NOISY: begin
-        bits = $urandom_range(16);
-        for (int unsigned i = 0; i < width; i++) codes.push_back((base + noise(bits)) & 16'hFFFF);
-      end
-      ROW_MIXED: begin
-        int unsigned i;
-        i = 0;
-        while (i < width) begin
-          int unsigned run;
-          int unsigned pick;
-          run   = $urandom_range(1, 64);
-          pick  = $urandom_range(3);
-          bits  = $urandom_range(16);
-          slope = $urandom_range(20);
-          for (int unsigned j = 0; j < run && i < width; j++, i++) begin
-            case (pick)
-              0: codes.push_back(base);
-              1: codes.push_back((base + slope * j) & 16'hFFFF);
-              2: codes.push_back((base + noise(bits)) & 16'hFFFF);
-              default: codes.push_back($urandom_range(65535));
-            endcase
-          end
-        end
-      end
-      default: begin
-        // Block 0 at width 15 takes 127 bits. Later blocks at width 16 take 133 bits and at 15
-        // take 125, so choosing 16 only while the spare bits allow it keeps the spare between
-        // 128 and 135, and the last block, always at 16, goes plain whenever the spare ends
-        // below 133 (always for rows of two and three blocks).
-        int unsigned blocks_in_row;
-        int unsigned spare;
-        int unsigned target;
-        blocks_in_row = width / MSA_REF_BLOCK;
-        spare = 2 * 128 - 127;
-        codes.push_back(base);
-        codes.push_back($urandom_range(65535));
-        for (int unsigned i = 2; i < width; i++) begin
-          int unsigned k;
-          k = i / MSA_REF_BLOCK;
-          if (i % MSA_REF_BLOCK == 0) begin
-            target = (k + 1 == blocks_in_row || spare >= 133) ? 16 : 15;
-            spare  = spare + 128 - (target == 16 ? 133 : 125);
-          end else if (i == 2) target = 15;
-          // one residual per block at the target length, the others no longer
-          codes.push_back((codes[i-2] + ((i % MSA_REF_BLOCK == 3) ? step_of_length(target
-                          ) : step_of_length($urandom_range(target)))) & 16'hFFFF);
-        end
-      end
-    endcase
-  endfunction
+  `include "refdma_enc_model.svh"
 
   // monitor
   int unsigned beats_seen = 0;
@@ -473,6 +234,10 @@ module tb_refdma_enc;
     void'($value$plusargs("pattern=%s", pattern));
     void'($value$plusargs("expect_last_raw=%d", expect_last_raw));
 
+    // a falling edge on the reset, so that the asynchronous reset acts before the first clock
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
     repeat (4) @(posedge clk);
     check(beat_valid === 1'b0 && give_back === 1'b0 && entry_valid === 1'b0 && busy === 1'b0,
           "outputs not idle in reset");
