@@ -8,6 +8,7 @@ rtl/msa_fifo.sv
 rtl/msa_refdma_track.sv
 rtl/msa_refdma_walk.sv
 rtl/msa_refdma_rd.sv
+rtl/msa_refdma_enc.sv
 rtl/msa_refdma_wr.sv
 rtl/msa_refdma.sv
 dv/unit/refdma/tb_refdma.sv
