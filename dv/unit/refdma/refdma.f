@@ -11,6 +11,7 @@ rtl/msa_refdma_dec.sv
 rtl/msa_refdma_rd_rows.sv
 rtl/msa_refdma_rd_codes.sv
 rtl/msa_refdma_rd.sv
+rtl/msa_refdma_enc.sv
 rtl/msa_refdma_wr.sv
 rtl/msa_refdma.sv
 dv/unit/refdma/tb_refdma.sv
