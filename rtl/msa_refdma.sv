@@ -23,6 +23,9 @@ module msa_refdma
     output logic                          wr_ready,
     input  logic                          take,
     input  logic                          take_filter,
+    // reference codec run enables
+    input  logic                          enc_run,
+    input  logic                          dec_run,
     // filter
     input  logic                          ref_pop,
     output logic     [MSA_REF_CODE_W-1:0] ref_code,
@@ -35,6 +38,7 @@ module msa_refdma
     // status
     output logic                          rd_error,
     output logic                          wr_error,
+    output logic                          fmt_error,
     output logic                          drained,
     output logic                          busy
 );
@@ -45,22 +49,24 @@ module msa_refdma
   localparam int unsigned ID_W = $clog2(ENTRIES);
 
   // frame geometry
-  logic [MSA_COL_W-1:0] width_last_q;
-  logic [MSA_COL_W-1:0] width_less2_q;
-  logic [MSA_ROW_W-1:0] height_last_q;
-  logic [          4:0] last_bcol_q;
-  logic [          3:0] last_len_q;
-  logic [   SLOT_W-1:0] slot_last_q;
-  logic [         15:0] stride_q;
-  logic [          3:0] la_max_q;
-  logic [          3:0] wr_max_q;
-  logic [MSA_COL_W-1:0] width_last;
-  logic [         23:0] start_addr;
-  logic                 start_row_end;
+  logic [      MSA_COL_W-1:0] width_last_q;
+  logic [      MSA_COL_W-1:0] width_less2_q;
+  logic [      MSA_ROW_W-1:0] height_last_q;
+  logic [                4:0] last_bcol_q;
+  logic [                3:0] last_len_q;
+  logic [         SLOT_W-1:0] slot_last_q;
+  logic [               15:0] stride_q;
+  logic [                3:0] la_max_q;
+  logic [                3:0] wr_max_q;
+  logic                       comp_q;
+  logic [MSA_REF_BEATS_W-1:0] blocks_q;
+  logic [      MSA_COL_W-1:0] width_last;
+  logic [               23:0] start_addr;
+  logic                       start_row_end;
 
-  assign width_last     = cfg_pipe.width - 1'b1;
-  assign start_addr     = cfg_pipe.ref_base[31:8];
-  assign start_row_end  = width_last[11:7] == '0;
+  assign width_last    = cfg_pipe.width - 1'b1;
+  assign start_addr    = cfg_pipe.ref_base[31:8];
+  assign start_row_end = width_last[11:7] == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -73,6 +79,8 @@ module msa_refdma
       stride_q      <= '0;
       la_max_q      <= '0;
       wr_max_q      <= '0;
+      comp_q        <= 1'b0;
+      blocks_q      <= '0;
     end else if (frame_start) begin
       width_last_q  <= width_last;
       width_less2_q <= cfg_pipe.width - MSA_COL_W'(2);
@@ -83,6 +91,8 @@ module msa_refdma
       stride_q      <= cfg_pipe.ref_stride[23:8];
       la_max_q      <= cfg_pipe.la_max;
       wr_max_q      <= cfg_pipe.wr_max;
+      comp_q        <= cfg_pipe.ref_comp;
+      blocks_q      <= MSA_REF_BEATS_W'(cfg_pipe.width[MSA_COL_W-1:3]);
     end
   end
 
@@ -95,21 +105,23 @@ module msa_refdma
   logic filtering;
   logic read_error;
   logic write_error;
+  logic format_error;
+  logic table_idle;
   logic done_now;
   logic track_empty;
   logic rd_idle;
   logic wr_empty;
 
   assign filtering = filter_q & ~frame_bad;
-  assign drained   = track_empty & rd_idle & wr_empty;
+  assign drained   = track_empty & rd_idle & wr_empty & table_idle;
   // The frame ends in the clock that finds it drained, so the clock gate closes right after it.
   assign done_now  = frame_on_q & end_seen_q & drained;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_on_q   <= 1'b0;
-      filter_q     <= 1'b0;
-      end_seen_q   <= 1'b0;
+      frame_on_q <= 1'b0;
+      filter_q   <= 1'b0;
+      end_seen_q <= 1'b0;
     end else begin
       if (frame_start) begin
         frame_on_q <= 1'b1;
@@ -117,7 +129,9 @@ module msa_refdma
         end_seen_q <= 1'b0;
       end else begin
         if (done_now || head_end) frame_on_q <= 1'b0;
-        if (read_error || write_error || frame_bad || done_now || head_end) filter_q <= 1'b0;
+        if (read_error || write_error || format_error || frame_bad || done_now || head_end) begin
+          filter_q <= 1'b0;
+        end
         if (done_now) end_seen_q <= 1'b0;
         else if (frame_end) end_seen_q <= 1'b1;
       end
@@ -126,12 +140,14 @@ module msa_refdma
 
   assign filter     = filtering;
   assign frame_done = done_now;
-  assign busy       = frame_on_q | rd_error | wr_error;
+  assign busy       = frame_on_q | rd_error | wr_error | format_error;
+  assign fmt_error  = format_error;
 
   // head position, with the flags of the pixel after it ready for a take
   logic [MSA_COL_W-1:0] head_col;
   logic                 head_first_q;
   logic                 head_burst_last;
+  logic                 head_row_last;
   logic                 head_word_first;
 
   msa_refdma_walk u_head (
@@ -142,10 +158,7 @@ module msa_refdma
       .width_less2(width_less2_q),
       .col        (head_col),
       .burst_last (head_burst_last),
-      // lint_off: the head only needs the burst end
-      /* verilator lint_off PINCONNECTEMPTY */
-      .row_last   ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .row_last   (head_row_last)
   );
 
   assign head_word_first = head_col[2:0] == 3'h0;
@@ -198,6 +211,75 @@ module msa_refdma
       .empty        (track_empty)
   );
 
+  // length table
+  // A look-up answers in the next clock, so it always has the port. An entry written in the same
+  // clock waits in a two-entry queue and goes in at the next clock without a look-up.
+  localparam int unsigned HOLD_DEPTH = 2;
+  localparam int unsigned HOLD_W = $clog2(HOLD_DEPTH + 1);
+
+  typedef struct packed {
+    logic [MSA_ROW_W-1:0] row;
+    msa_ref_len_t         entry;
+  } table_write_t;
+
+  logic                         table_on;
+  logic                         len_req;
+  logic         [MSA_ROW_W-1:0] len_row;
+  msa_ref_len_t                 len_entry;
+  logic                         len_wr;
+  logic         [MSA_ROW_W-1:0] len_wr_row;
+  msa_ref_len_t                 len_wr_entry;
+  table_write_t                 write_new;
+  table_write_t                 write_next;
+  table_write_t                 held_q       [HOLD_DEPTH];
+  logic         [   HOLD_W-1:0] held_count_q;
+  logic                         held_any;
+  logic                         held_push;
+  logic                         held_pop;
+  logic                         table_write;
+  logic                         table_ce;
+  logic         [MSA_ROW_W-1:0] table_addr;
+
+  assign table_on    = frame_on_q & comp_q;
+  assign held_any    = held_count_q != '0;
+  assign write_new   = '{row: len_wr_row, entry: len_wr_entry};
+  assign write_next  = held_any ? held_q[0] : write_new;
+  assign table_write = ~len_req & (held_any | len_wr);
+  assign held_pop    = table_write & held_any;
+  assign held_push   = len_wr & (held_any | len_req);
+  assign table_idle  = ~held_any;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_count_q <= '0;
+    end else if (held_push != held_pop) begin
+      held_count_q <= held_push ? held_count_q + 1'b1 : held_count_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < HOLD_DEPTH; slot++) begin
+      if (held_push && 32'(held_count_q) - 32'(held_pop) == slot) held_q[slot] <= write_new;
+      else if (held_pop && slot + 1 < HOLD_DEPTH) held_q[slot] <= held_q[slot+1];
+    end
+  end
+
+  assign table_ce   = len_req | table_write;
+  assign table_addr = len_req ? len_row : write_next.row;
+
+  msa_ram_sp #(
+      .WIDTH(MSA_REF_LEN_W),
+      .DEPTH(MSA_REF_TABLE_DEPTH)
+  ) u_length_table (
+      .clk  (clk),
+      .sleep(~table_on),
+      .ce   (table_ce),
+      .we   (table_write),
+      .addr (table_addr),
+      .wdata(write_next.entry),
+      .rdata(len_entry)
+  );
+
   // read side
   msa_axi_ax_t ar;
   logic        ar_valid;
@@ -224,6 +306,14 @@ module msa_refdma
       .take_filter    (take_filter),
       .head_word_first(head_word_first),
       .head_burst_last(head_burst_last),
+      .comp           (comp_q),
+      .blocks         (blocks_q),
+      .dec_run        (dec_run),
+      .head_row_last  (head_row_last),
+      .len_req        (len_req),
+      .len_row        (len_row),
+      .len_entry      (len_entry),
+      .fmt_error      (format_error),
       .ref_ready      (ref_ready),
       .ref_pop        (ref_pop),
       .ref_code       (ref_code),
@@ -266,6 +356,13 @@ module msa_refdma
       .take           (take),
       .head_first     (head_first_q),
       .head_burst_last(head_burst_last),
+      .comp           (comp_q),
+      .blocks         (blocks_q),
+      .enc_run        (enc_run),
+      .head_word_first(head_word_first),
+      .len_wr         (len_wr),
+      .len_wr_row     (len_wr_row),
+      .len_wr_entry   (len_wr_entry),
       .wr_ready       (wr_ready),
       .wr_valid       (wr_valid),
       .wr_code        (wr_code),
@@ -381,6 +478,50 @@ module msa_refdma
   a_pulses :
   assert property (@(posedge clk) disable iff (!rst_n) done_seen_q |-> !frame_done)
   else $error("%m: frame_done longer than a clock");
+
+  a_table_hold_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_push && !held_pop |-> 32'(held_count_q) < HOLD_DEPTH)
+  else $error("%m: length table write queue overrun");
+
+  a_table_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) table_ce |-> table_on)
+  else $error("%m: length table accessed outside a compressed frame");
+
+  a_table_look_up_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      len_req |-> !(held_count_q >= 1 && held_q[0].row == len_row) &&
+      !(held_count_q >= 2 && held_q[1].row == len_row))
+  else $error("%m: look-up of row %0d, whose new entry is still queued", len_row);
+
+  a_table_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!len_req || len_row <= height_last_q) && (!len_wr || len_wr_row <= height_last_q))
+  else $error("%m: length table row beyond the frame");
+
+  a_codec_compressed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      len_req || len_wr || format_error |-> comp_q && frame_on_q)
+  else $error("%m: length table or format error in a frame without REF_COMP");
+
+  // at most one format error is counted per frame
+  logic format_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) format_seen_q <= 1'b0;
+    else if (frame_start) format_seen_q <= 1'b0;
+    else if (format_error) format_seen_q <= 1'b1;
+  end
+
+  a_format_error_once :
+  assert property (@(posedge clk) disable iff (!rst_n) format_error |-> !format_seen_q)
+  else $error("%m: second format error in one frame");
+
+  a_codec_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {len_req, len_wr, format_error, enc_run, dec_run}
+  ))
+  else $error("%m: unknown length table or codec control");
 `endif
 
 endmodule

@@ -81,6 +81,8 @@ module tb_refdma;
   msa_axi_rsp_t axi_rsp;
   logic         rd_error;
   logic         wr_error;
+  logic         fmt_error;
+  logic         codec_run;
   logic         drained;
   logic         busy;
 
@@ -90,6 +92,8 @@ module tb_refdma;
       .test_en(1'b0),
       .gclk   (dma_clk)
   );
+
+  assign codec_run = cfg.enable && cfg.tnr_en && cfg.ref_comp;
 
   msa_refdma dut (
       .clk          (dma_clk),
@@ -106,6 +110,8 @@ module tb_refdma;
       .wr_ready     (wr_ready),
       .take         (take),
       .take_filter  (take_filter),
+      .enc_run      (codec_run),
+      .dec_run      (codec_run),
       .ref_pop      (ref_pop),
       .ref_code     (ref_code),
       .wr_valid     (wr_valid),
@@ -115,6 +121,7 @@ module tb_refdma;
       .axi_rsp_i    (axi_rsp),
       .rd_error     (rd_error),
       .wr_error     (wr_error),
+      .fmt_error    (fmt_error),
       .drained      (drained),
       .busy         (busy)
   );
@@ -360,6 +367,14 @@ module tb_refdma;
     check(request.lock == 0 && request.cache == 0 && request.prot == 0 && request.qos == 0,
           $sformatf("%s lock, cache, prot or qos not zero", channel));
   endtask
+
+  // these frames are uncompressed, so no format error and no access to the length table
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fmt_error !== 1'b0) fail("format error in an uncompressed frame");
+      if (dut.u_length_table.ce !== 1'b0) fail("length table accessed in an uncompressed frame");
+    end
+  end
 
   // monitor: checks use the state at the start of the clock, updates follow
   always @(posedge clk) begin
@@ -1211,8 +1226,8 @@ module tb_refdma;
     #1;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
-    check(busy === 1'b0 && frame_done === 1'b0 && rd_error === 1'b0 && wr_error === 1'b0,
-          "outputs not idle in reset");
+    check(busy === 1'b0 && frame_done === 1'b0 && rd_error === 1'b0 && wr_error === 1'b0 &&
+          fmt_error === 1'b0, "outputs not idle in reset");
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
 
