@@ -418,14 +418,15 @@ module msa_core
   msa_events_t back_other;
 
   always_comb begin
-    back_other            = back_events;
-    back_other.axi_rd_err = 1'b0;
-    back_other.axi_wr_err = 1'b0;
+    back_other             = back_events;
+    back_other.axi_rd_err  = 1'b0;
+    back_other.axi_wr_err  = 1'b0;
+    back_other.ref_fmt_err = 1'b0;
   end
 
-  a_back_events_axi_only :
+  a_back_events_reference_only :
   assert property (@(posedge clk) disable iff (!core_rst_n) back_other == '0)
-  else $error("msa_core: the back end drives an event other than its AXI errors");
+  else $error("msa_core: the back end drives an event other than its AXI and format errors");
 
   a_take_in_frame :
   assert property (@(posedge clk) disable iff (!core_rst_n) head_take |-> status.head_active)

@@ -57,7 +57,7 @@ module msa_front_top
 
   // core
   msa_cfg_t                          cfg_pipe;
-  // lint_off: the top reads only the run enables of the filter and the DMA
+  // lint_off: the top reads only the run enables of the filter, the DMA and its codec
   /* verilator lint_off UNUSEDSIGNAL */
   msa_unit_en_t                      run_en;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -112,6 +112,7 @@ module msa_front_top
   logic                              refdma_busy;
   logic                              rd_error;
   logic                              wr_error;
+  logic                              fmt_error;
 
   // output stage
   logic                              push_valid;
@@ -209,9 +210,10 @@ module msa_front_top
   assign frame_done     = tnr_pipe ? refdma_frame_done : stage_frame_done;
 
   always_comb begin
-    back_events            = '0;
-    back_events.axi_rd_err = rd_error;
-    back_events.axi_wr_err = wr_error;
+    back_events             = '0;
+    back_events.axi_rd_err  = rd_error;
+    back_events.axi_wr_err  = wr_error;
+    back_events.ref_fmt_err = fmt_error;
   end
 
   // temporal filter
@@ -272,6 +274,8 @@ module msa_front_top
       .wr_ready     (refdma_wr_ready),
       .take         (head_take),
       .take_filter  (head_take_filter),
+      .enc_run      (run_en.ref_enc),
+      .dec_run      (run_en.ref_dec),
       .ref_pop      (ref_pop),
       .ref_code     (ref_code),
       .wr_valid     (wr_valid),
@@ -281,6 +285,7 @@ module msa_front_top
       .axi_rsp_i    (axi_rsp_i),
       .rd_error     (rd_error),
       .wr_error     (wr_error),
+      .fmt_error    (fmt_error),
       .drained      (refdma_drained),
       .busy         (refdma_busy)
   );
