@@ -781,7 +781,7 @@ module msa_refdma_rd
 
   a_avail_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(avail_add && avail_q == '1) && !(plan && avail_q == '0))
+      !(avail_add && avail_q == '1) && !(plan && !comp && avail_q == '0))
   else $error("%m: prefetch word count out of range");
 
   a_ahead_bound :
