@@ -281,7 +281,8 @@ module msa_refdma_rd
       head_slot_next_q <= slot_t'(1);
       ref_ready_q      <= 1'b0;
     end else begin
-      ref_ready_q <= pass ? ready_view[head_slot_next_q] : ready_view[head_slot_q];
+      if (comp) ref_ready_q <= ~(filtering & (row_wait_next | ~code_next_ok));
+      else ref_ready_q <= pass ? ready_view[head_slot_next_q] : ready_view[head_slot_q];
       if (pass) begin
         head_slot_q      <= head_slot_next_q;
         head_slot_next_q <= next_slot(head_slot_next_q, slot_last);
@@ -290,7 +291,8 @@ module msa_refdma_rd
   end
 
   // Compressed frames hold the head at a row start until the row's reads have returned, and at
-  // every pixel until its decoded code is queued. Neither holds once the frame stops filtering.
+  // every pixel until its decoded code is queued, but not once the frame stops filtering. The two
+  // conditions are also kept apart, for the demand read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_wait_q  <= 1'b0;
@@ -304,7 +306,7 @@ module msa_refdma_rd
     end
   end
 
-  assign ref_ready = comp ? ~(row_wait_q | code_wait_q) : ref_ready_q;
+  assign ref_ready = ref_ready_q;
 
   // the demand read of a compressed frame, one at a time while the head waits
   logic                    demand_out_q;
@@ -806,6 +808,11 @@ module msa_refdma_rd
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(queue_count_q) <= FETCH_DEPTH && !(queue_pop && queue_empty))
   else $error("%m: prefetch queue count out of range");
+
+  a_comp_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comp |-> ref_ready_q == !(row_wait_q || code_wait_q))
+  else $error("%m: ready disagrees with the two head conditions");
 
   a_dec_runs :
   assert property (@(posedge clk) disable iff (!rst_n) comp && filtering |-> dec_run)
