@@ -9,4 +9,6 @@ dv/tb/msa_stream_sink.sv
 dv/tb/msa_axi_mem.sv
 dv/tb/msa_power_mon.sv
 dv/tb/msa_cover.sv
+dv/tb/msa_refdma_checks.sv
+dv/tb/msa_refdma_rd_checks.sv
 dv/tb/tb_top.sv

@@ -11,3 +11,4 @@ rtl/msa_refdma_rd_rows.sv
 rtl/msa_refdma_rd_codes.sv
 rtl/msa_refdma_rd.sv
 dv/unit/refdma_dec/tb_refdma_rd_comp.sv
+dv/tb/msa_refdma_rd_checks.sv
