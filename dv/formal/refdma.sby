@@ -4,8 +4,12 @@ track_full
 track_progress
 track_cover
 track_full_cover
-refdma_progress
-refdma_cover
+refdma_progress dma
+refdma_cover dma
+comp_progress dma
+comp_cover dma
+comp_write dma
+comp_write_cover dma
 
 [options]
 track_safety: mode prove
@@ -21,10 +25,24 @@ track_full_cover: depth 10
 refdma_progress: mode bmc
 refdma_progress: depth 30
 refdma_cover: mode cover
-refdma_cover: depth 24
+refdma_cover: depth 25
+comp_progress: mode bmc
+comp_progress: depth 26
+comp_cover: mode cover
+comp_cover: depth 26
+comp_write: mode bmc
+comp_write: depth 36
+comp_write_cover: mode cover
+comp_write_cover: depth 35
 
 [engines]
-smtbmc yices
+~dma: smtbmc yices
+refdma_progress: abc bmc3
+refdma_cover: smtbmc boolector
+comp_progress: abc bmc3
+comp_cover: smtbmc boolector
+comp_write: abc bmc3
+comp_write_cover: smtbmc boolector
 
 [script]
 track_safety: read_slang -G ENTRIES=8 --top track_props msa_refdma_track.sv refdma_props.sv
@@ -32,22 +50,33 @@ track_full: read_slang -D PROGRESS -G ENTRIES=16 --top track_props msa_refdma_tr
 track_progress: read_slang -D PROGRESS -G ENTRIES=8 --top track_props msa_refdma_track.sv refdma_props.sv
 track_cover: read_slang -D PROGRESS -G ENTRIES=8 --top track_props msa_refdma_track.sv refdma_props.sv
 track_full_cover: read_slang -D PROGRESS -G ENTRIES=16 --top track_props msa_refdma_track.sv refdma_props.sv
-refdma_progress: read_slang -D REFDMA --top refdma_props msa_pkg.sv msa_fifo.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_rd.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
-refdma_cover: read_slang -D REFDMA --top refdma_props msa_pkg.sv msa_fifo.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_rd.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
+refdma_progress: read_slang -U SYNTHESIS --allow-use-before-declare -D REFDMA --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
+refdma_cover: read_slang -U SYNTHESIS --allow-use-before-declare -D REFDMA --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
+comp_progress: read_slang -U SYNTHESIS --allow-use-before-declare -D REFDMA -G COMP=1 -G POP_DELAY=2 --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
+comp_cover: read_slang -U SYNTHESIS --allow-use-before-declare -D REFDMA -G COMP=1 -G POP_DELAY=2 --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
+comp_write: read_slang -U SYNTHESIS --allow-use-before-declare -D REFDMA -G COMP=1 -G WRITE_ONLY=1 -G POP_DELAY=2 --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
+comp_write_cover: read_slang -U SYNTHESIS --allow-use-before-declare -D REFDMA -G COMP=1 -G WRITE_ONLY=1 -G POP_DELAY=2 --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
 track_safety: prep -top track_props
 track_full: prep -top track_props
 track_progress: prep -top track_props
 track_cover: prep -top track_props
 track_full_cover: prep -top track_props
-refdma_progress: prep -top refdma_props
-refdma_cover: prep -top refdma_props
+dma: prep -flatten -top refdma_props
+dma: formalff -declockgate
+dma: setundef -init -zero
+dma: opt -sat
 
 [files]
 ../../build/formal/rtl/msa_pkg.sv
 ../../build/formal/rtl/msa_fifo.sv
+../../build/formal/rtl/msa_clk_gate.sv
 ../../build/formal/rtl/msa_refdma_track.sv
 ../../build/formal/rtl/msa_refdma_walk.sv
+../../build/formal/rtl/msa_refdma_dec.sv
+../../build/formal/rtl/msa_refdma_rd_rows.sv
+../../build/formal/rtl/msa_refdma_rd_codes.sv
 ../../build/formal/rtl/msa_refdma_rd.sv
+../../build/formal/rtl/msa_refdma_enc.sv
 ../../build/formal/rtl/msa_refdma_wr.sv
 ../../build/formal/rtl/msa_refdma.sv
 refdma_props.sv

@@ -25,13 +25,13 @@ module track_props #(
 
   always_ff @(posedge clk) rst_n <= 1'b1;
 
-  logic            rd_grant;
-  logic [ID_W-1:0] rd_id;
-  logic            wr_grant;
-  logic [ID_W-1:0] wr_id;
-  mask_t           read_busy;
-  mask_t           write_busy;
-  logic            empty;
+  logic             rd_grant;
+  logic  [ID_W-1:0] rd_id;
+  logic             wr_grant;
+  logic  [ID_W-1:0] wr_id;
+  mask_t            read_busy;
+  mask_t            write_busy;
+  logic             empty;
 
   msa_refdma_track #(
       .ENTRIES(ENTRIES)
@@ -95,8 +95,8 @@ module track_props #(
   count_t ahead_count;
   count_t demand_count;
   count_t write_count;
-  logic   [4:0] ahead_limit;
-  logic   [4:0] write_limit;
+  logic [4:0] ahead_limit;
+  logic [4:0] write_limit;
 
   assign ahead_count  = ones(ahead_q);
   assign demand_count = ones(demand_q);
@@ -215,60 +215,74 @@ endmodule
 module refdma_props
   import msa_pkg::*;
 #(
+    parameter int unsigned COMP         = 0,
+    parameter int unsigned WRITE_ONLY   = 0,
     parameter int unsigned HEIGHT_MAX   = 3,
     parameter int unsigned POP_DELAY    = 8,
     parameter int unsigned AR_WAIT      = 4,
     parameter int unsigned DEMAND_BOUND = 8
 ) (
-    input logic                    clk,
-    input logic                    frame_start,
-    input logic                    frame_filters,
-    input logic                    frame_wide,
-    input logic                    frame_end,
-    input logic [             1:0] frame_height,
-    input logic [             3:0] la_max,
-    input logic [             3:0] wr_max,
-    input logic                    take,
-    input logic                    ar_ready,
-    input logic                    aw_ready,
-    input logic                    w_ready,
-    input logic                    r_valid,
-    input logic [MSA_AXI_ID_W-1:0] r_id,
-    input logic [             1:0] r_resp,
-    input logic                    b_valid,
-    input logic [MSA_AXI_ID_W-1:0] b_id,
-    input logic [             1:0] b_resp
+    input logic                              clk,
+    input logic                              frame_start,
+    input logic                              frame_filters,
+    input logic                              frame_wide,
+    input logic                              frame_end,
+    input logic         [               1:0] frame_height,
+    input logic         [               3:0] la_max,
+    input logic         [               3:0] wr_max,
+    input logic                              take,
+    input logic         [MSA_REF_CODE_W-1:0] wr_code,
+    input msa_ref_len_t                      table_entry,
+    input logic                              ar_ready,
+    input logic                              aw_ready,
+    input logic                              w_ready,
+    input logic                              r_valid,
+    input logic         [  MSA_AXI_ID_W-1:0] r_id,
+    input logic         [               1:0] r_resp,
+    input logic                              b_valid,
+    input logic         [  MSA_AXI_ID_W-1:0] b_id,
+    input logic         [               1:0] b_resp
 );
 
   localparam int unsigned ENTRIES = MSA_TRACKER_ENTRIES;
+  localparam int unsigned ROWS = 4;
+  localparam logic COMPRESSED = COMP != 0;
+
+  typedef logic [ENTRIES-1:0] mask_t;
+  typedef logic [4:0] count_t;
+  typedef logic [1:0] row_t;
 
   logic rst_n = 1'b0;
 
   always_ff @(posedge clk) rst_n <= 1'b1;
 
-  msa_cfg_t     cfg;
-  msa_axi_req_t axi_req;
-  msa_axi_rsp_t axi_rsp;
-  logic         frame_done;
-  logic         filter;
-  logic         ref_ready;
-  logic         wr_ready;
-  logic         take_filter;
-  logic         ref_pop;
-  logic [MSA_REF_CODE_W-1:0] ref_code;
-  logic         wr_valid;
-  logic         wr_row_end;
-  logic         rd_error;
-  logic         wr_error;
-  logic         drained;
-  logic         busy;
+  msa_cfg_t                          cfg;
+  msa_axi_req_t                      axi_req;
+  msa_axi_rsp_t                      axi_rsp;
+  logic                              frame_done;
+  logic                              filter;
+  logic                              ref_ready;
+  logic                              wr_ready;
+  logic                              take_filter;
+  logic                              ref_pop;
+  logic         [MSA_REF_CODE_W-1:0] ref_code;
+  logic                              wr_valid;
+  logic                              wr_row_end;
+  logic                              rd_error;
+  logic                              wr_error;
+  logic                              fmt_error;
+  logic                              drained;
+  logic                              busy;
 
+  // rows are one page apart from address 0, so address bits 9:8 give the row
   always_comb begin
-    cfg        = '0;
-    cfg.width  = frame_wide ? MSA_COL_W'(16) : MSA_COL_W'(8);
-    cfg.height = MSA_ROW_W'(frame_height);
-    cfg.la_max = la_max;
-    cfg.wr_max = wr_max;
+    cfg            = '0;
+    cfg.width      = frame_wide ? MSA_COL_W'(16) : MSA_COL_W'(8);
+    cfg.height     = MSA_ROW_W'(frame_height);
+    cfg.ref_stride = 24'h100;
+    cfg.la_max     = la_max;
+    cfg.wr_max     = wr_max;
+    cfg.ref_comp   = COMPRESSED;
   end
 
   msa_refdma u_dut (
@@ -286,26 +300,30 @@ module refdma_props
       .wr_ready     (wr_ready),
       .take         (take),
       .take_filter  (take_filter),
+      .enc_run      (COMPRESSED),
+      .dec_run      (COMPRESSED),
       .ref_pop      (ref_pop),
       .ref_code     (ref_code),
       .wr_valid     (wr_valid),
-      .wr_code      ('0),
+      .wr_code      (wr_code),
       .wr_row_end   (wr_row_end),
       .axi_req_o    (axi_req),
       .axi_rsp_i    (axi_rsp),
       .rd_error     (rd_error),
       .wr_error     (wr_error),
+      .fmt_error    (fmt_error),
       .drained      (drained),
       .busy         (busy)
   );
 
   // frame and head
   logic [3:0] width_last_q;
+  logic       wide_q;
   logic [1:0] height_q;
   logic       active_q;
   logic       ended_q;
   logic [3:0] col_q;
-  logic [1:0] row_q;
+  row_t       row_q;
   logic       row_end;
   logic       rows_done;
 
@@ -324,6 +342,7 @@ module refdma_props
         active_q     <= 1'b1;
         ended_q      <= 1'b0;
         width_last_q <= frame_wide ? 4'd15 : 4'd7;
+        wide_q       <= frame_wide;
         height_q     <= frame_height;
         col_q        <= '0;
         row_q        <= '0;
@@ -361,15 +380,24 @@ module refdma_props
 
   // memory
   // Beats of one read burst may interleave with other IDs, and a write response may come any
-  // time after its address, which is more than AXI allows.
+  // time after its address, which is more than AXI allows. Rows of at most 16 pixels are one or
+  // two beats, so the beat count of a burst is one bit.
   logic [ENTRIES-1:0] rd_out_q;
   logic [ENTRIES-1:0] wr_out_q;
-  logic [3:0]         rd_len_q [ENTRIES];
-  logic [3:0]         rd_beat_q[ENTRIES];
-  logic [3:0]         ar_wait_q;
+  logic [ENTRIES-1:0] rd_two_q;
+  logic [ENTRIES-1:0] rd_second_q;
+  logic [        3:0] ar_wait_q;
   logic               r_last;
+  logic               ar_take;
+  logic               aw_take;
+  logic               r_take;
+  logic               r_end;
 
-  assign r_last = rd_beat_q[r_id] == rd_len_q[r_id];
+  assign r_last  = rd_second_q[r_id] == rd_two_q[r_id];
+  assign ar_take = axi_req.ar_valid & ar_ready;
+  assign aw_take = axi_req.aw_valid & aw_ready;
+  assign r_take  = r_valid & axi_req.r_ready;
+  assign r_end   = r_take & r_last;
 
   always_comb begin
     axi_rsp          = '0;
@@ -392,21 +420,25 @@ module refdma_props
       ar_wait_q <= '0;
     end else begin
       ar_wait_q <= axi_req.ar_valid && !ar_ready ? ar_wait_q + 1'b1 : '0;
-      if (r_valid && axi_req.r_ready) begin
-        rd_beat_q[r_id] <= rd_beat_q[r_id] + 1'b1;
+      if (r_take) begin
+        rd_second_q[r_id] <= 1'b1;
         if (r_last) rd_out_q[r_id] <= 1'b0;
       end
-      if (axi_req.ar_valid && ar_ready) begin
-        rd_out_q[axi_req.ar.id]  <= 1'b1;
-        rd_len_q[axi_req.ar.id]  <= axi_req.ar.len[3:0];
-        rd_beat_q[axi_req.ar.id] <= '0;
+      if (ar_take) begin
+        rd_out_q[axi_req.ar.id]    <= 1'b1;
+        rd_two_q[axi_req.ar.id]    <= axi_req.ar.len[0];
+        rd_second_q[axi_req.ar.id] <= 1'b0;
       end
       if (b_valid && axi_req.b_ready) wr_out_q[b_id] <= 1'b0;
-      if (axi_req.aw_valid && aw_ready) wr_out_q[axi_req.aw.id] <= 1'b1;
+      if (aw_take) wr_out_q[axi_req.aw.id] <= 1'b1;
     end
   end
 
   // environment
+  logic [MSA_REF_BEATS_W-1:0] blocks;
+
+  assign blocks = wide_q ? MSA_REF_BEATS_W'(2) : MSA_REF_BEATS_W'(1);
+
   always_comb begin
     if (rst_n) begin
       if (frame_start) assume (!busy && drained && !active_q);
@@ -419,18 +451,57 @@ module refdma_props
       if (r_valid) assume (rd_out_q[r_id]);
       if (b_valid) assume (wr_out_q[b_id]);
       assume (32'(ar_wait_q) < AR_WAIT);
+      if (WRITE_ONLY != 0) assume (!frame_filters);
+      // the stored frame's table holds entries that pass the range checks
+      assume (table_entry.beats != '0 && table_entry.beats <= blocks);
+      assume (table_entry.raw_start <= blocks);
     end
   end
+
+  // entries held from grant to release, as in track_props
+  mask_t  ahead_q;
+  mask_t  demand_q;
+  mask_t  write_q;
+  count_t held_count;
+  count_t free_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_q  <= '0;
+      demand_q <= '0;
+      write_q  <= '0;
+    end else begin
+      if (u_dut.rd_release) begin
+        ahead_q[u_dut.rd_release_id]  <= 1'b0;
+        demand_q[u_dut.rd_release_id] <= 1'b0;
+      end
+      if (u_dut.wr_release) write_q[u_dut.wr_release_id] <= 1'b0;
+      if (u_dut.rd_grant && u_dut.rd_demand) demand_q[u_dut.rd_id] <= 1'b1;
+      if (u_dut.rd_grant && !u_dut.rd_demand) ahead_q[u_dut.rd_id] <= 1'b1;
+      if (u_dut.wr_grant) write_q[u_dut.wr_id] <= 1'b1;
+    end
+  end
+
+  function automatic count_t ones(mask_t mask);
+    count_t total;
+    total = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) total += count_t'(mask[entry]);
+    return total;
+  endfunction
+
+  assign held_count = ones(ahead_q | demand_q | write_q);
+  assign free_count = count_t'(ENTRIES) - held_count;
 
   // the demand read
   // The head needs the burst of its row until that burst is granted. Every row is one burst at
   // these widths, so the grants since the frame start number the bursts.
   logic [1:0] granted_q;
   logic       need;
+  logic       waiting;
   logic [4:0] demand_wait_q;
 
-  assign need = active_q && !frame_start && filter && !rows_done &&
-      granted_q == row_q;
+  assign need = active_q && !frame_start && filter && !rows_done && granted_q == row_q;
+  assign waiting = active_q && !frame_start && filter && !rows_done && !ref_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -445,19 +516,120 @@ module refdma_props
 
   always_comb begin
     if (rst_n) begin
-      a_pop_ready : assert (!ref_pop || u_dut.u_rd.cur_valid_q);
-      a_need_demand : assert (!need || u_dut.rd_demand);
-      a_demand_needed : assert (!(u_dut.rd_grant && u_dut.rd_demand) || need);
-      a_one_demand_request :
-      assert (!(u_dut.rd_want && u_dut.rd_demand) || u_dut.u_track.demand_count_q == '0);
+      a_need_demand : assert (!need || !u_dut.rd_want || u_dut.rd_demand);
       a_demand_bound : assert (32'(demand_wait_q) < DEMAND_BOUND);
+      a_ahead_spare : assert (!(u_dut.rd_grant && !u_dut.rd_demand) || free_count >= 5'd2);
+      a_write_spare : assert (!u_dut.wr_grant || free_count - 5'(u_dut.rd_grant) >= 5'd2);
+      a_one_demand : assert ((demand_q & (demand_q - 1'b1)) == '0);
+      a_one_demand_request : assert (!(u_dut.rd_want && u_dut.rd_demand) || demand_q == '0);
+    end
+  end
+
+  if (COMPRESSED) begin : g_comp_demand
+    always_comb begin
+      if (rst_n) begin
+        a_demand_oldest : assert (!(waiting && demand_q == '0 && u_dut.rd_want) || u_dut.rd_demand);
+        a_demand_waits : assert (!(u_dut.rd_grant && u_dut.rd_demand) || waiting);
+        a_code_ready : assert (!ref_pop || u_dut.u_rd.u_codes.head_valid_q);
+      end
+    end
+  end else begin : g_plain_demand
+    always_comb begin
+      if (rst_n) begin
+        a_demand_needed : assert (!(u_dut.rd_grant && u_dut.rd_demand) || need);
+        a_pop_ready : assert (!ref_pop || u_dut.u_rd.cur_valid_q);
+        a_no_format_error : assert (!fmt_error);
+      end
+    end
+  end
+
+  // in-place order
+  // A row counts its read bursts issued and returned and whether its writes have begun. Its
+  // writes are checked when the head took its first pixel while the frame filtered.
+  logic [     1:0] rd_issued_q    [   ROWS];
+  logic [     1:0] rd_returned_q  [   ROWS];
+  logic [ROWS-1:0] aw_seen_q;
+  logic [ROWS-1:0] row_filtered_q;
+  logic [ROWS-1:0] row_taken_q;
+  row_t            id_row_q       [ENTRIES];
+  logic [     3:0] row_len_q      [   ROWS];
+  logic [     1:0] ar_count_q;
+  row_t            ar_row;
+  row_t            aw_row;
+  row_t            r_row;
+
+  assign ar_row = axi_req.ar.addr[9:8];
+  assign aw_row = axi_req.aw.addr[9:8];
+  assign r_row  = id_row_q[r_id];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame_start) begin
+      for (int row = 0; row < ROWS; row++) begin
+        rd_issued_q[row]   <= '0;
+        rd_returned_q[row] <= '0;
+      end
+      aw_seen_q      <= '0;
+      row_filtered_q <= '0;
+      row_taken_q    <= '0;
+      ar_count_q     <= '0;
+    end else begin
+      if (ar_take) begin
+        rd_issued_q[ar_row] <= rd_issued_q[ar_row] + 1'b1;
+        row_len_q[ar_row] <= axi_req.ar.len[3:0];
+        id_row_q[axi_req.ar.id] <= ar_row;
+        ar_count_q <= ar_count_q + 1'b1;
+      end
+      if (r_end) rd_returned_q[r_row] <= rd_returned_q[r_row] + 1'b1;
+      if (aw_take) aw_seen_q[aw_row] <= 1'b1;
+      if (take_filter && col_q == '0) row_filtered_q[row_q] <= 1'b1;
+      if (take && col_q == '0) row_taken_q[row_q] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_burst_beats :
+      assert (!(ar_take && 32'(axi_req.ar.len) >= 32'(blocks)) &&
+          !(aw_take && 32'(axi_req.aw.len) >= 32'(blocks)));
+      a_read_in_order : assert (!ar_take || (ar_row == ar_count_q && rd_issued_q[ar_row] == '0));
+      a_read_before_take : assert (!ar_take || !row_filtered_q[ar_row]);
+      a_read_before_write : assert (!ar_take || !aw_seen_q[ar_row]);
+      a_row_start_read :
+      assert (!(take_filter && col_q == '0) ||
+          (rd_issued_q[row_q] != '0 && rd_returned_q[row_q] == rd_issued_q[row_q]));
+      a_write_after_take : assert (!aw_take || row_taken_q[aw_row]);
+      a_write_after_read :
+      assert (!aw_take || !row_filtered_q[aw_row] ||
+          (rd_issued_q[aw_row] != '0 && rd_returned_q[aw_row] == rd_issued_q[aw_row]));
     end
   end
 
   // reachability
-  always_comb begin
-    if (rst_n) begin
-      c_demand_row2 : cover (u_dut.rd_grant && u_dut.rd_demand && row_q == 2'd2);
+  if (!COMPRESSED) begin : g_plain_cover
+    always_comb begin
+      if (rst_n) begin
+        c_demand_row2 : cover (u_dut.rd_grant && u_dut.rd_demand && row_q == 2'd2);
+        c_write_filtered : cover (aw_take && row_filtered_q[aw_row]);
+      end
+    end
+  end else if (WRITE_ONLY == 0) begin : g_comp_cover
+    always_comb begin
+      if (rst_n) begin
+        c_demand_row1 : cover (u_dut.rd_grant && u_dut.rd_demand && granted_q == 2'd1);
+        c_row_start_wait :
+        cover (waiting && col_q == '0 && row_q != '0 && rd_issued_q[row_q] != '0 &&
+            rd_returned_q[row_q] == '0);
+        c_read_one_beat : cover (ar_take && wide_q && axi_req.ar.len == '0);
+        c_format_error : cover (fmt_error);
+      end
+    end
+  end else begin : g_write_cover
+    always_comb begin
+      if (rst_n) begin
+        c_write_one_beat : cover (aw_take && wide_q && axi_req.aw.len == '0);
+        c_write_two_beats : cover (aw_take && axi_req.aw.len == 8'd1);
+        c_write_row1 : cover (aw_take && aw_row == 2'd1);
+      end
     end
   end
 
@@ -476,7 +648,13 @@ module msa_ram_sp #(
     input  logic [ WIDTH-1:0] wdata,
     output logic [ WIDTH-1:0] rdata
 );
-  assign rdata = '0;
+  // The length table answers the harness's free entry, and the read buffer reads zero. A net
+  // left undriven here would not be the one that the harness sees through u_dut.
+  if (WIDTH == msa_pkg::MSA_REF_LEN_W) begin : g_table
+    assign rdata = refdma_props.table_entry;
+  end else begin : g_buffer
+    assign rdata = '0;
+  end
 endmodule
 
 module msa_ram_1r1w #(

@@ -11,8 +11,9 @@ rtl_dir=${RTL_DIR:-$root/rtl}
 build=$root/build/formal
 
 mkdir -p "$build/rtl"
-for unit in msa_pkg msa_fifo msa_stagger_order msa_stagger_slots msa_stagger_head msa_refdma_track \
-    msa_refdma_walk msa_refdma_rd msa_refdma_wr msa_refdma; do
+for unit in msa_pkg msa_fifo msa_clk_gate msa_stagger_order msa_stagger_slots msa_stagger_head \
+    msa_refdma_track msa_refdma_walk msa_refdma_dec msa_refdma_rd_rows msa_refdma_rd_codes msa_refdma_rd \
+    msa_refdma_enc msa_refdma_wr msa_refdma; do
   if ! sed '/^  \/\/ assertions$/,/^endmodule/{/^endmodule/!d}' "$rtl_dir/$unit.sv" \
       > "$build/rtl/$unit.sv"; then
     echo "FAIL sources: $rtl_dir/$unit.sv"
@@ -35,6 +36,10 @@ proofs=(
   "refdma track_full_cover"
   "refdma refdma_progress"
   "refdma refdma_cover"
+  "refdma comp_progress"
+  "refdma comp_cover"
+  "refdma comp_write"
+  "refdma comp_write_cover"
 )
 
 # proofs run side by side, JOBS at a time, and report in list order
