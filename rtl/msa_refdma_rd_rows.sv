@@ -62,7 +62,7 @@ module msa_refdma_rd_rows
   logic                     row_advance;
   logic [      BEATS_W-1:0] beats_less1;
 
-  assign row_advance = rd_grant & rd_row_end;
+  assign row_advance = comp & rd_grant & rd_row_end;
   assign look = comp & filtering & ~start & ~rd_done & ~len_req_q & ~len_back_q & ~len_valid_q &
       (32'(entry_count_q) + 32'(len_req_q) + 32'(len_back_q) < ENTRY_DEPTH);
   assign beats_less1 = len_entry.beats - 1'b1;
@@ -137,16 +137,23 @@ module msa_refdma_rd_rows
   row_tag_t                 head_row_q;
   logic                     head_first_q;
   logic     [   LEAD_W-1:0] lead_q;
-  logic     [PENDING_W-1:0] pending_q    [               ROWS];
-  row_tag_t                 entry_row_q  [MSA_TRACKER_ENTRIES];
+  logic     [PENDING_W-1:0] pending_q     [               ROWS];
+  row_tag_t                 entry_row_q   [MSA_TRACKER_ENTRIES];
   logic                     head_advance;
+  logic                     grant_count;
+  logic                     release_count;
+  logic     [   LEAD_W-1:0] lead_up;
   row_tag_t                 grant_row;
   row_tag_t                 release_row;
 
-  assign head_advance = take & head_row_last;
-  assign grant_row    = row_tag_t'(rd_row);
-  assign release_row  = entry_row_q[rd_release_id];
-  assign row_go       = len_valid_q & ~len_bad_q & (lead_q <= LEAD_W'(AHEAD_ROWS));
+  // the counts stand still in uncompressed frames
+  assign head_advance  = comp & take & head_row_last;
+  assign grant_count   = comp & rd_grant;
+  assign release_count = comp & rd_release;
+  assign lead_up       = lead_q + LEAD_W'(row_advance);
+  assign grant_row     = row_tag_t'(rd_row);
+  assign release_row   = entry_row_q[rd_release_id];
+  assign row_go        = len_valid_q & ~len_bad_q & (lead_q <= LEAD_W'(AHEAD_ROWS));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,10 +165,11 @@ module msa_refdma_rd_rows
       head_first_q <= 1'b1;
       lead_q       <= '0;
     end else begin
-      if (take) head_first_q <= head_row_last;
+      if (comp && take) head_first_q <= head_row_last;
       if (head_advance) head_row_q <= head_row_q + 1'b1;
-      if (row_advance && !(head_advance && lead_q != '0)) lead_q <= lead_q + 1'b1;
-      else if (head_advance && lead_q != '0 && !row_advance) lead_q <= lead_q - 1'b1;
+      if (row_advance || head_advance) begin
+        lead_q <= (head_advance && lead_up != '0) ? lead_up - 1'b1 : lead_up;
+      end
     end
   end
 
@@ -172,11 +180,11 @@ module msa_refdma_rd_rows
       for (int row = 0; row < ROWS; row++) pending_q[row] <= '0;
     end else begin
       for (int row = 0; row < ROWS; row++) begin
-        if (rd_grant && grant_row == row_tag_t'(row) &&
-            !(rd_release && release_row == row_tag_t'(row))) begin
+        if (grant_count && grant_row == row_tag_t'(row) &&
+            !(release_count && release_row == row_tag_t'(row))) begin
           pending_q[row] <= pending_q[row] + 1'b1;
-        end else if (rd_release && release_row == row_tag_t'(row) &&
-                     !(rd_grant && grant_row == row_tag_t'(row))) begin
+        end else if (release_count && release_row == row_tag_t'(row) &&
+                     !(grant_count && grant_row == row_tag_t'(row))) begin
           pending_q[row] <= pending_q[row] - 1'b1;
         end
       end
@@ -184,7 +192,7 @@ module msa_refdma_rd_rows
   end
 
   always_ff @(posedge clk) begin
-    if (rd_grant) entry_row_q[rd_id] <= grant_row;
+    if (grant_count) entry_row_q[rd_id] <= grant_row;
   end
 
   // A pixel that starts a row waits until the pointer has passed the row and every burst of the
@@ -228,7 +236,8 @@ module msa_refdma_rd_rows
 
   a_pending_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(rd_release && pending_q[release_row] == '0 && !(rd_grant && grant_row == release_row)))
+      !(release_count && pending_q[release_row] == '0 &&
+        !(grant_count && grant_row == release_row)))
   else $error("%m: burst returned for row tag %0d with none outstanding", release_row);
 
   a_look_in_frame :
