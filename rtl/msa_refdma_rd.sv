@@ -267,6 +267,7 @@ module msa_refdma_rd
   logic  ref_ready_q;
   logic  row_wait_next;
   logic  row_wait_q;
+  logic  row_wait;
   logic  code_next_ok;
   logic  code_wait_q;
 
@@ -307,12 +308,13 @@ module msa_refdma_rd
   end
 
   assign ref_ready = ref_ready_q;
+  assign row_wait  = row_wait_q;
 
   // the demand read of a compressed frame, one at a time while the head waits
   logic                    demand_out_q;
   logic [MSA_AXI_ID_W-1:0] demand_id_q;
 
-  assign demand_wait = (row_wait_q | code_wait_q) & ~demand_out_q;
+  assign demand_wait = (row_wait | code_wait_q) & ~demand_out_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -811,7 +813,7 @@ module msa_refdma_rd
 
   a_comp_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      comp |-> ref_ready_q == !(row_wait_q || code_wait_q))
+      comp |-> ref_ready_q == !(row_wait || code_wait_q))
   else $error("%m: ready disagrees with the two head conditions");
 
   a_dec_runs :

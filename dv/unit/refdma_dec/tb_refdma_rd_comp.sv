@@ -546,7 +546,7 @@ module tb_refdma_rd_comp;
           r_current = -1;
         end
       end
-      if (dut.row_wait_q) row_waits++;
+      if (dut.row_wait) row_waits++;
       if (dut.dec_en) busy_clocks++;
 
       // length table, answering in the next clock
