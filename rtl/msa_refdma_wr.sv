@@ -75,32 +75,6 @@ module msa_refdma_wr
   typedef logic [BEAT_W-1:0] beat_t;
   typedef logic [ROOM_W-1:0] room_t;
 
-  // room per burst, reserved at the head
-  count_t reserved_q;
-  count_t reserved_next;
-  logic   reserve;
-  logic   release_room;
-  logic   next_first;
-  logic   wr_ready_q;
-
-  assign reserve       = take & head_first & ~comp;
-  assign reserved_next = reserved_q + count_t'(reserve) - count_t'(release_room);
-  assign next_first    = take ? head_burst_last : head_first;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reserved_q <= '0;
-      wr_ready_q <= 1'b0;
-    end else if (start) begin
-      wr_ready_q <= 1'b1;
-    end else begin
-      reserved_q <= reserved_next;
-      wr_ready_q <= comp ? beat_ready_next : ~next_first | (32'(reserved_next) < BURSTS);
-    end
-  end
-
-  assign wr_ready = wr_ready_q;
-
   // room in beats, charged at the first pixel of each block of 8 in compressed frames
   room_t               room_q;
   room_t               room_next;
@@ -127,6 +101,32 @@ module msa_refdma_wr
       if (comp && take) take_lane_q <= take_lane_q + 1'b1;
     end
   end
+
+  // room per burst, reserved at the head
+  count_t reserved_q;
+  count_t reserved_next;
+  logic   reserve;
+  logic   release_room;
+  logic   next_first;
+  logic   wr_ready_q;
+
+  assign reserve       = take & head_first & ~comp;
+  assign reserved_next = reserved_q + count_t'(reserve) - count_t'(release_room);
+  assign next_first    = take ? head_burst_last : head_first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= '0;
+      wr_ready_q <= 1'b0;
+    end else if (start) begin
+      wr_ready_q <= 1'b1;
+    end else begin
+      reserved_q <= reserved_next;
+      wr_ready_q <= comp ? beat_ready_next : ~next_first | (32'(reserved_next) < BURSTS);
+    end
+  end
+
+  assign wr_ready = wr_ready_q;
 
   // word assembly, first pixel in the low lane
   logic   [                      LANES_W-1:0] lane_q;
