@@ -149,6 +149,23 @@ module tb_refdma_enc;
     end
   end
 
+  // corners of the packer
+  int unsigned exact_ends = 0;
+  int unsigned wrapped_tails = 0;
+  int unsigned tails_meeting_fields = 0;
+  int unsigned early_last_fields = 0;
+  int unsigned ring_most = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.full_beat && dut.shift_row_last_q && dut.shift_exact_q) exact_ends++;
+      if (dut.full_beat && dut.shift_row_last_q && !dut.shift_exact_q) wrapped_tails++;
+      if (dut.flush_q && dut.shift_valid_q) tails_meeting_fields++;
+      if (dut.pack_valid_q && dut.pack_row_last_q && !dut.pack_block_end_q) early_last_fields++;
+      if (dut.ring_count_q > ring_most) ring_most = dut.ring_count_q;
+    end
+  end
+
   // driver
   int unsigned gap_percent = 20;
   int unsigned row_gap_max = 10;
@@ -193,6 +210,7 @@ module tb_refdma_enc;
   int unsigned width_option = 0;
   string pattern = "all";
   int unsigned expect_last_raw = 0;
+  bit expect_corners = 1'b0;
 
   function automatic row_kind_e pick_kind();
     case (pattern)
@@ -233,6 +251,7 @@ module tb_refdma_enc;
     void'($value$plusargs("row_gap_max=%d", row_gap_max));
     void'($value$plusargs("pattern=%s", pattern));
     void'($value$plusargs("expect_last_raw=%d", expect_last_raw));
+    expect_corners = $test$plusargs("expect_corners");
 
     // a falling edge on the reset, so that the asynchronous reset acts before the first clock
     rst_n = 1'b1;
@@ -281,6 +300,17 @@ module tb_refdma_enc;
     $display("rows %0d (coded %0d, raw from block 0 %0d, raw later %0d, last block raw %0d)",
              rows_sent, rows_coded, rows_raw, rows_partly_raw, rows_last_raw);
     $display("blocks %0d, beats %0d, give-backs %0d", blocks_seen, beats_seen, gives_seen);
+    $display(
+        "rows ending on a beat boundary %0d, tails after a full beat %0d, tails beside a field %0d",
+        exact_ends, wrapped_tails, tails_meeting_fields);
+    $display("rows ending before field 7 of their last block %0d, most codes held %0d",
+             early_last_fields, ring_most);
+    if (expect_corners) begin
+      check(
+          exact_ends != 0 && wrapped_tails != 0 && tails_meeting_fields != 0 &&
+            early_last_fields != 0,
+          "a packer corner was not reached");
+    end
     $write("block widths:");
     for (int n = 0; n <= 16; n++) $write(" %0d", widths_seen[n]);
     $write("\n");
