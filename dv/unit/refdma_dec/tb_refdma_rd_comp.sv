@@ -198,6 +198,7 @@ module tb_refdma_rd_comp;
   int          error_option;
   int unsigned error_percent;
   int          la_option;
+  int unsigned stop_percent;
   bit          rate_check;
 
   // results
@@ -210,6 +211,7 @@ module tb_refdma_rd_comp;
   int unsigned row_waits;
   int unsigned stalls_total;
   int unsigned takes_total;
+  int unsigned stopped_frames;
   longint      busy_clocks;
 
   function automatic bit chance(input int unsigned percent);
@@ -447,6 +449,7 @@ module tb_refdma_rd_comp;
     longint idle_cycles;
     int     frame_pixels;
     bit     counting;
+    int     stop_at;
 
     build_frame();
     la_max = (la_option >= 0) ? 4'(la_option) : 4'($urandom);
@@ -461,18 +464,21 @@ module tb_refdma_rd_comp;
     filter_q = 1'b1;
     set_geometry();
 
-    next_row     = 0;
-    next_burst   = 0;
-    burst_index  = 0;
-    r_current    = -1;
-    head_row     = 0;
-    takes        = 0;
-    fmt_pulses   = 0;
-    look_row     = -1;
-    stalls       = 0;
-    idle_cycles  = 0;
-    counting     = 1'b0;
+    next_row = 0;
+    next_burst = 0;
+    burst_index = 0;
+    r_current = -1;
+    head_row = 0;
+    takes = 0;
+    fmt_pulses = 0;
+    look_row = -1;
+    stalls = 0;
+    idle_cycles = 0;
+    counting = 1'b0;
     frame_pixels = width * height;
+    // a bad frame or a write error stops filtering from outside at a random pixel
+    stop_at = (frame_error == ERR_NONE && chance(stop_percent)) ?
+        $urandom_range(0, frame_pixels - 1) : -1;
     reads.delete();
     pops.delete();
 
@@ -489,6 +495,10 @@ module tb_refdma_rd_comp;
       look_row  = -1;
       @(posedge clk);
       if (read_error) filter_q <= 1'b0;
+      if (stop_at >= 0 && takes >= stop_at && filter_q) begin
+        filter_q <= 1'b0;
+        stopped_frames++;
+      end
       if (fmt_error) begin
         fmt_pulses++;
         filter_q <= 1'b0;
@@ -585,8 +595,10 @@ module tb_refdma_rd_comp;
 
     if (frame_error == ERR_NONE) begin
       check(fmt_pulses == 0, $sformatf("frame %0d: format error in a clean frame", index));
-      check(next_row == height, $sformatf("frame %0d: %0d of %0d rows read", index, next_row, height
-            ));
+      if (stop_at < 0) begin
+        check(next_row == height, $sformatf(
+              "frame %0d: %0d of %0d rows read", index, next_row, height));
+      end
     end else if (frame_error == ERR_READ) begin
       error_frames++;
       check(fmt_pulses == 0, $sformatf("frame %0d: format error after a read error", index));
@@ -596,7 +608,7 @@ module tb_refdma_rd_comp;
             "frame %0d: %0d format error pulses for fault kind %0d", index, fmt_pulses, frame_error
             ));
     end
-    if (rate_check && frame_error == ERR_NONE) begin
+    if (rate_check && frame_error == ERR_NONE && stop_at < 0) begin
       check(stalls == 0, $sformatf(
             "frame %0d (%0dx%0d): head held %0d clocks after row 0", index, width, height, stalls));
     end
@@ -618,6 +630,7 @@ module tb_refdma_rd_comp;
     error_option     = 0;
     error_percent    = 0;
     la_option        = -1;
+    stop_percent     = 0;
     void'($value$plusargs("frames=%d", frames));
     void'($value$plusargs("width=%d", width_option));
     void'($value$plusargs("height=%d", height_option));
@@ -630,42 +643,44 @@ module tb_refdma_rd_comp;
     void'($value$plusargs("error=%d", error_option));
     void'($value$plusargs("error_percent=%d", error_percent));
     void'($value$plusargs("la_max=%d", la_option));
-    rate_check    = $test$plusargs("rate_check");
+    void'($value$plusargs("stop_percent=%d", stop_percent));
+    rate_check     = $test$plusargs("rate_check");
 
-    errors        = 0;
-    checks        = 0;
-    cycle         = 0;
-    bursts_total  = 0;
-    pops_total    = 0;
-    error_frames  = 0;
-    row_waits     = 0;
-    stalls_total  = 0;
-    takes_total   = 0;
-    busy_clocks   = 0;
+    errors         = 0;
+    checks         = 0;
+    cycle          = 0;
+    bursts_total   = 0;
+    pops_total     = 0;
+    error_frames   = 0;
+    row_waits      = 0;
+    stalls_total   = 0;
+    takes_total    = 0;
+    stopped_frames = 0;
+    busy_clocks    = 0;
 
-    frame_on      = 1'b0;
-    start         = 1'b0;
-    filter_q      = 1'b0;
-    take          = 1'b0;
-    take_filter   = 1'b0;
-    ref_pop       = 1'b0;
-    ar_ready      = 1'b0;
-    r_valid       = 1'b0;
-    r             = '0;
-    len_entry     = '0;
-    blocks        = '0;
-    last_word     = '0;
-    width_less2   = '0;
-    last_bcol     = '0;
-    last_len      = '0;
-    slot_last     = '0;
-    height_last   = '0;
-    start_addr    = '0;
-    start_row_end = 1'b0;
-    stride_pages  = '0;
-    la_max        = '0;
+    frame_on       = 1'b0;
+    start          = 1'b0;
+    filter_q       = 1'b0;
+    take           = 1'b0;
+    take_filter    = 1'b0;
+    ref_pop        = 1'b0;
+    ar_ready       = 1'b0;
+    r_valid        = 1'b0;
+    r              = '0;
+    len_entry      = '0;
+    blocks         = '0;
+    last_word      = '0;
+    width_less2    = '0;
+    last_bcol      = '0;
+    last_len       = '0;
+    slot_last      = '0;
+    height_last    = '0;
+    start_addr     = '0;
+    start_row_end  = 1'b0;
+    stride_pages   = '0;
+    la_max         = '0;
     // a falling edge on the reset, so that the asynchronous reset acts before the first clock
-    rst_n         = 1'b1;
+    rst_n          = 1'b1;
     #1;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
@@ -678,6 +693,8 @@ module tb_refdma_rd_comp;
              takes_total, pops_total, bursts_total, error_frames, row_waits, busy_clocks);
     if (pops_total == 0 || checks == 0) fail("nothing was checked");
     if (error_option > 0) check(error_frames == frames, "a frame could not take its fault");
+    if (stop_percent != 0) check(stopped_frames != 0, "no frame stopped filtering");
+    $display("frames stopped from outside %0d", stopped_frames);
     $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
