@@ -32,8 +32,8 @@ track_full: read_slang -D PROGRESS -G ENTRIES=16 --top track_props msa_refdma_tr
 track_progress: read_slang -D PROGRESS -G ENTRIES=8 --top track_props msa_refdma_track.sv refdma_props.sv
 track_cover: read_slang -D PROGRESS -G ENTRIES=8 --top track_props msa_refdma_track.sv refdma_props.sv
 track_full_cover: read_slang -D PROGRESS -G ENTRIES=16 --top track_props msa_refdma_track.sv refdma_props.sv
-refdma_progress: read_slang -D REFDMA --top refdma_props msa_pkg.sv msa_fifo.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_rd.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
-refdma_cover: read_slang -D REFDMA --top refdma_props msa_pkg.sv msa_fifo.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_rd.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
+refdma_progress: read_slang -D REFDMA --top refdma_props msa_pkg.sv msa_fifo.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
+refdma_cover: read_slang -D REFDMA --top refdma_props msa_pkg.sv msa_fifo.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
 track_safety: prep -top track_props
 track_full: prep -top track_props
 track_progress: prep -top track_props
@@ -47,7 +47,11 @@ refdma_cover: prep -top refdma_props
 ../../build/formal/rtl/msa_fifo.sv
 ../../build/formal/rtl/msa_refdma_track.sv
 ../../build/formal/rtl/msa_refdma_walk.sv
+../../build/formal/rtl/msa_refdma_dec.sv
+../../build/formal/rtl/msa_refdma_rd_rows.sv
+../../build/formal/rtl/msa_refdma_rd_codes.sv
 ../../build/formal/rtl/msa_refdma_rd.sv
+../../build/formal/rtl/msa_refdma_enc.sv
 ../../build/formal/rtl/msa_refdma_wr.sv
 ../../build/formal/rtl/msa_refdma.sv
 refdma_props.sv

@@ -260,6 +260,7 @@ module refdma_props
   logic         wr_row_end;
   logic         rd_error;
   logic         wr_error;
+  logic         fmt_error;
   logic         drained;
   logic         busy;
 
@@ -286,6 +287,8 @@ module refdma_props
       .wr_ready     (wr_ready),
       .take         (take),
       .take_filter  (take_filter),
+      .enc_run      (1'b0),
+      .dec_run      (1'b0),
       .ref_pop      (ref_pop),
       .ref_code     (ref_code),
       .wr_valid     (wr_valid),
@@ -295,6 +298,7 @@ module refdma_props
       .axi_rsp_i    (axi_rsp),
       .rd_error     (rd_error),
       .wr_error     (wr_error),
+      .fmt_error    (fmt_error),
       .drained      (drained),
       .busy         (busy)
   );
@@ -451,6 +455,7 @@ module refdma_props
       a_one_demand_request :
       assert (!(u_dut.rd_want && u_dut.rd_demand) || u_dut.u_track.demand_count_q == '0);
       a_demand_bound : assert (32'(demand_wait_q) < DEMAND_BOUND);
+      a_no_format_error : assert (!fmt_error);
     end
   end
 
@@ -477,6 +482,15 @@ module msa_ram_sp #(
     output logic [ WIDTH-1:0] rdata
 );
   assign rdata = '0;
+endmodule
+
+module msa_clk_gate (
+    input  logic clk,
+    input  logic en,
+    input  logic test_en,
+    output logic gclk
+);
+  assign gclk = clk;
 endmodule
 
 module msa_ram_1r1w #(
