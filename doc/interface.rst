@@ -787,10 +787,10 @@ every read burst of row r has returned, whatever the lengths of the old and new 
 condition applies once the frame has stopped filtering.
 
 The output waits for reference data while the frame filters and the next pixel that the head issues
-is held by either condition. While it waits, the oldest read not yet requested is the demand read,
-and it may take the entry of the tracker that no look-ahead read or write takes. It is a burst of
-the row that the output is in or waits to start, or, when every burst of that row has been
-requested, a burst of a later row. Every other read is a look-ahead read, limited by
+is held by either condition. While it waits and no demand read is outstanding, the oldest read not
+yet requested is the demand read, and it may take the entry of the tracker that no look-ahead read
+or write takes. It is a burst of the row that the output is in or waits to start, or, when every
+burst of that row has been requested, a burst of a later row. Every other read is a look-ahead read, limited by
 ``DMA_LIMIT.LA_MAX`` as in uncompressed frames.
 
 A compressed frame with ``TNR_EN`` set counts the room of the write buffer in beats, 64 in all. The
@@ -820,10 +820,12 @@ The padding bits after a row's last field are not checked.
 A format error raises ``REF_FMT`` and increments its counter, and acts as a read error response
 does: the frame stops filtering, no new read is requested, the reads outstanding complete and their
 data is dropped, and the head no longer waits for reference data. It does not raise ``AXI_ERR``, and
-at most one format error is counted per frame. The error is found after the faulty row's data has
-returned and before the head issues the first pixel whose code the decoder could not rebuild (the
-row's first pixel for a table entry, the first pixel of the faulty block for a width field or a row
-that needs more beats, and the row's last pixel for an unused beat). Pixels that enter the
+at most one format error is counted per frame. A table entry is checked when it is looked up, and
+the other checks when the faulty row's data has returned. Either way the error is found before the
+head issues the first pixel whose code the decoder could not rebuild (the row's first pixel for a
+table entry, the first pixel of the faulty block for a width field or a row that needs more beats,
+and the row's last pixel for an unused beat). A frame that has stopped filtering for another reason
+checks no further rows, so it raises no format error. Pixels that enter the
 pipeline from the clock after it is found carry BYPASS. The output of such a frame is therefore
 filtered up to a pixel at or before that one and bypassed from there on, and which pixel that is
 depends on memory timing. Writes go on, so the next frame's reference is complete and valid.
