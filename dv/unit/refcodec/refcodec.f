@@ -1,0 +1,4 @@
+rtl/msa_pkg.sv
+rtl/msa_refdma_enc.sv
+rtl/msa_refdma_dec.sv
+dv/unit/refcodec/tb_refcodec.sv
