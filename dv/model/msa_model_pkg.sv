@@ -126,6 +126,7 @@ package msa_model_pkg;
         next.triple = data[5];
         next.lfm = data[6];
         next.split = data[7];
+        next.ref_comp = data[8];
       end
       MSA_REG_WIDTH: next.width = data[11:0];
       MSA_REG_HEIGHT: next.height = data[11:0];
@@ -1079,7 +1080,8 @@ package msa_model_pkg;
   // fields that must match the frame before for the reference to be reused
   function automatic bit msa_model_ref_key_same(input msa_cfg_t a, input msa_cfg_t b);
     return a.width == b.width && a.height == b.height && a.ref_base == b.ref_base &&
-           a.ref_stride == b.ref_stride && a.ref_nseg == b.ref_nseg && a.refc == b.refc;
+           a.ref_stride == b.ref_stride && a.ref_nseg == b.ref_nseg && a.refc == b.refc &&
+           a.ref_comp == b.ref_comp;
   endfunction
 
   // entry of a frame into the pipeline, returns whether it filters
@@ -1253,6 +1255,264 @@ package msa_model_pkg;
   function automatic longint msa_model_vshort_bin(input logic [1:0] valid,
                                                   input longint hist_vshort[MSA_MODEL_HIST_BINS], input int bin);
     return valid[1] ? hist_vshort[bin] : 0;
+  endfunction
+
+
+  // compressed reference rows
+
+  localparam int MSA_MODEL_BEAT_BITS = 128;
+  localparam int MSA_MODEL_BLOCK = 8;
+  localparam int MSA_MODEL_BURST_BEATS = 16;
+
+  // reference format errors the decoder finds in a stored row
+  typedef enum int {
+    MSA_MODEL_FMT_NONE  = 0,
+    MSA_MODEL_FMT_ENTRY = 1,
+    MSA_MODEL_FMT_WIDTH = 2,
+    MSA_MODEL_FMT_LONG  = 3,
+    MSA_MODEL_FMT_SHORT = 4
+  } msa_model_fmt_e;
+
+  // kind of error and the first pixel that the decoder cannot rebuild
+  typedef struct {
+    msa_model_fmt_e kind;
+    int             pixel;
+  } msa_model_fmt_t;
+
+  function automatic int msa_model_bitlen(input logic [15:0] value);
+    for (int i = 15; i >= 0; i--) if (value[i]) return i + 1;
+    return 0;
+  endfunction
+
+  // folded prediction error u of a code against the code two columns to its left
+  function automatic logic [15:0] msa_model_ref_fold(input logic [15:0] code, input logic [15:0] prediction);
+    logic signed [15:0] error;
+    error = signed'(code - prediction);
+    if (error >= 0) return 16'(2 * int'(error));
+    return 16'(-2 * int'(error) - 1);
+  endfunction
+
+  function automatic logic [15:0] msa_model_ref_unfold(input logic [15:0] folded, input logic [15:0] prediction);
+    int error;
+    error = folded[0] ? -(int'(folded) + 1) / 2 : int'(folded) / 2;
+    return 16'(int'(prediction) + error);
+  endfunction
+
+  function automatic void msa_model_ref_put(ref logic [127:0] beats[], inout int position, input int bits,
+                                            input logic [15:0] value);
+    int          beat;
+    int          offset;
+    logic [127:0] field;
+    if (bits == 0) return;
+    beat = position / MSA_MODEL_BEAT_BITS;
+    offset = position % MSA_MODEL_BEAT_BITS;
+    field = 128'(value & 16'((32'd1 << bits) - 1));
+    beats[beat] |= field << offset;
+    if (offset + bits > MSA_MODEL_BEAT_BITS) beats[beat+1] |= field >> (MSA_MODEL_BEAT_BITS - offset);
+    position += bits;
+  endfunction
+
+  // a field read past the last beat reads as zero
+  function automatic logic [15:0] msa_model_ref_get(ref logic [127:0] beats[], inout int position, input int bits);
+    int          beat;
+    int          offset;
+    logic [127:0] word;
+    if (bits == 0) return 16'd0;
+    beat = position / MSA_MODEL_BEAT_BITS;
+    offset = position % MSA_MODEL_BEAT_BITS;
+    word = (beat < beats.size()) ? beats[beat] >> offset : '0;
+    if (offset + bits > MSA_MODEL_BEAT_BITS && beat + 1 < beats.size())
+      word |= beats[beat+1] << (MSA_MODEL_BEAT_BITS - offset);
+    position += bits;
+    return 16'(word) & 16'((32'd1 << bits) - 1);
+  endfunction
+
+  // One row of W codes into its beats, padding included, with its length L in beats and raw start R
+  function automatic void msa_model_ref_encode_row(input logic [15:0] codes[], output logic [127:0] beats[],
+                                                   output int length, output int raw_start);
+    int          blocks;
+    int          position;
+    int          bits;
+    int          size;
+    int          first;
+    logic [15:0] folded[MSA_MODEL_BLOCK];
+
+    blocks = codes.size() / MSA_MODEL_BLOCK;
+    beats = new[blocks];
+    foreach (beats[i]) beats[i] = '0;
+    position = 0;
+    raw_start = blocks;
+    for (int k = 0; k < blocks; k++) begin
+      // width of the predicted pixels
+      first = (k == 0) ? 2 : 0;
+      bits = 0;
+      for (int j = first; j < MSA_MODEL_BLOCK; j++) begin
+        folded[j] = msa_model_ref_fold(codes[8*k+j], codes[8*k+j-2]);
+        if (msa_model_bitlen(folded[j]) > bits) bits = msa_model_bitlen(folded[j]);
+      end
+      size = (k == 0) ? 5 + 32 + 6 * bits : 5 + 8 * bits;
+      if (raw_start == blocks && position + size > MSA_MODEL_BEAT_BITS * (k + 1)) raw_start = k;
+
+      if (k >= raw_start) begin
+        for (int j = 0; j < MSA_MODEL_BLOCK; j++) msa_model_ref_put(beats, position, 16, codes[8*k+j]);
+      end else begin
+        msa_model_ref_put(beats, position, 5, 16'(bits));
+        if (k == 0) begin
+          msa_model_ref_put(beats, position, 16, codes[0]);
+          msa_model_ref_put(beats, position, 16, codes[1]);
+        end
+        for (int j = first; j < MSA_MODEL_BLOCK; j++) msa_model_ref_put(beats, position, bits, folded[j]);
+      end
+    end
+    length = (position + MSA_MODEL_BEAT_BITS - 1) / MSA_MODEL_BEAT_BITS;
+    beats = new[length] (beats);
+  endfunction
+
+  // Rebuilds a row from its first L beats and raw start R, checking its framing. Codes from the
+  // reported pixel on are zero.
+  function automatic msa_model_fmt_t msa_model_ref_decode_row(input logic [127:0] beats[], input int width,
+                                                              input int length, input int raw_start,
+                                                              output logic [15:0] codes[]);
+    msa_model_fmt_t result;
+    logic [127:0]   data[];
+    int             blocks;
+    int             limit;
+    int             position;
+    int             bits;
+    int             first;
+
+    blocks = width / MSA_MODEL_BLOCK;
+    codes = new[width];
+    foreach (codes[i]) codes[i] = '0;
+    result.kind = MSA_MODEL_FMT_NONE;
+    result.pixel = -1;
+    if (length < 1 || length > blocks || raw_start < 0 || raw_start > blocks) begin
+      result.kind = MSA_MODEL_FMT_ENTRY;
+      result.pixel = 0;
+      return result;
+    end
+    data = new[length];
+    foreach (data[i]) data[i] = (i < beats.size()) ? beats[i] : '0;
+    limit = MSA_MODEL_BEAT_BITS * length;
+    position = 0;
+
+    for (int k = 0; k < blocks; k++) begin
+      if (k >= raw_start) begin
+        if (position + 16 * MSA_MODEL_BLOCK > limit) begin
+          result.kind = MSA_MODEL_FMT_LONG;
+          result.pixel = 8 * k;
+          return result;
+        end
+        for (int j = 0; j < MSA_MODEL_BLOCK; j++) codes[8*k+j] = msa_model_ref_get(data, position, 16);
+        continue;
+      end
+
+      if (position + 5 > limit) begin
+        result.kind = MSA_MODEL_FMT_LONG;
+        result.pixel = 8 * k;
+        return result;
+      end
+      bits = int'(msa_model_ref_get(data, position, 5));
+      if (bits > 16) begin
+        result.kind = MSA_MODEL_FMT_WIDTH;
+        result.pixel = 8 * k;
+        return result;
+      end
+      if (position + ((k == 0) ? 32 + 6 * bits : 8 * bits) > limit) begin
+        result.kind = MSA_MODEL_FMT_LONG;
+        result.pixel = 8 * k;
+        return result;
+      end
+      first = (k == 0) ? 2 : 0;
+      if (k == 0) begin
+        codes[0] = msa_model_ref_get(data, position, 16);
+        codes[1] = msa_model_ref_get(data, position, 16);
+      end
+      for (int j = first; j < MSA_MODEL_BLOCK; j++)
+        codes[8*k+j] = msa_model_ref_unfold(msa_model_ref_get(data, position, bits), codes[8*k+j-2]);
+    end
+
+    if ((position + MSA_MODEL_BEAT_BITS - 1) / MSA_MODEL_BEAT_BITS < length) begin
+      result.kind = MSA_MODEL_FMT_SHORT;
+      result.pixel = width - 1;
+    end
+    return result;
+  endfunction
+
+  // Every row of a frame of codes: row r holds its L(r) beats from beat r x W/8 of rows, zero after them
+  function automatic void msa_model_ref_encode_frame(input msa_cfg_t cfg, input logic [15:0] codes[],
+                                                     output logic [127:0] rows[], output int lengths[],
+                                                     output int raw_starts[]);
+    int           width;
+    int           height;
+    int           blocks;
+    logic [15:0]  row_codes[];
+    logic [127:0] beats[];
+
+    width = int'(cfg.width);
+    height = int'(cfg.height);
+    blocks = width / MSA_MODEL_BLOCK;
+    rows = new[blocks * height];
+    foreach (rows[i]) rows[i] = '0;
+    lengths = new[height];
+    raw_starts = new[height];
+    if (codes.size() != width * height) begin
+      $error("msa_model_ref_encode_frame: %0d codes for a %0dx%0d frame", codes.size(), width, height);
+      return;
+    end
+    row_codes = new[width];
+    for (int row = 0; row < height; row++) begin
+      for (int col = 0; col < width; col++) row_codes[col] = codes[row*width+col];
+      msa_model_ref_encode_row(row_codes, beats, lengths[row], raw_starts[row]);
+      foreach (beats[j]) rows[row*blocks+j] = beats[j];
+    end
+  endfunction
+
+  // the DRAM image of a compressed frame: the byte address and data of every stored beat
+  function automatic void msa_model_ref_image(input msa_cfg_t cfg, input logic [15:0] codes[],
+                                              output longint unsigned addrs[$], output logic [127:0] words[$]);
+    logic [127:0] rows[];
+    int           lengths[];
+    int           raw_starts[];
+    int           blocks;
+    longint unsigned row_addr;
+    addrs.delete();
+    words.delete();
+    msa_model_ref_encode_frame(cfg, codes, rows, lengths, raw_starts);
+    blocks = int'(cfg.width) / MSA_MODEL_BLOCK;
+    foreach (lengths[row]) begin
+      row_addr = longint'(cfg.ref_base) + longint'(row) * longint'(cfg.ref_stride);
+      for (int j = 0; j < lengths[row]; j++) begin
+        addrs.push_back(row_addr + 16 * longint'(j));
+        words.push_back(rows[row*blocks+j]);
+      end
+    end
+  endfunction
+
+  // bytes moved for rows of the given lengths, 16 x sum of L
+  function automatic longint msa_model_ref_bytes(input int lengths[]);
+    longint total;
+    total = 0;
+    foreach (lengths[i]) total += 16 * longint'(lengths[i]);
+    return total;
+  endfunction
+
+  // bursts of a row of L beats, and the beats of burst j
+  function automatic int msa_model_ref_bursts(input int length);
+    return (length + MSA_MODEL_BURST_BEATS - 1) / MSA_MODEL_BURST_BEATS;
+  endfunction
+
+  function automatic int msa_model_ref_burst_beats(input int length, input int burst);
+    int rest;
+    rest = length - MSA_MODEL_BURST_BEATS * burst;
+    return (rest > MSA_MODEL_BURST_BEATS) ? MSA_MODEL_BURST_BEATS : rest;
+  endfunction
+
+  // write room the encoder keeps after block k of a row, with P the row's bits so far
+  function automatic int msa_model_ref_hold(input int blocks, input int block, input int position);
+    int kept;
+    kept = (position + 5 * (blocks - 1 - block) + MSA_MODEL_BEAT_BITS - 1) / MSA_MODEL_BEAT_BITS;
+    return (block + 1 < kept) ? block + 1 : kept;
   endfunction
 
 
