@@ -5,6 +5,7 @@ module msa_axi_mem (
     output msa_pkg::msa_axi_rsp_t rsp
 );
   import msa_pkg::*;
+  import msa_model_pkg::*;
   import msa_tb_pkg::*;
 
   int unsigned read_latency_min = 50;
@@ -13,6 +14,8 @@ module msa_axi_mem (
   int unsigned write_latency_max = 1000;
   int unsigned ready_permille = 900;
   int unsigned beat_permille = 950;
+  // in compressed frames, flag a write of a row before every read of the row has returned
+  bit comp_order_check = 1;
 
   typedef struct {
     logic [MSA_AXI_ID_W-1:0] id;
@@ -52,6 +55,8 @@ module msa_axi_mem (
   int w_beat;
   longint unsigned ar_since;
   bit ar_waiting;
+  longint unsigned aw_since;
+  bit aw_waiting;
   int violations;
 
   // settings
@@ -98,6 +103,243 @@ module msa_axi_mem (
       for (int col = 0; col < frame.width; col++) codes[row*frame.width+col] = peek_code(frame.pixel_addr(row, col));
   endfunction
 
+  // compressed frames
+
+  function automatic void take_rows(msa_ref_frame frame, output logic [127:0] rows[]);
+    int beats = frame.row_beats();
+    rows = new[frame.height * beats];
+    for (int row = 0; row < frame.height; row++)
+      for (int j = 0; j < beats; j++) rows[row*beats+j] = peek_word(frame.base + longint'(row) * frame.stride + 16 * j);
+  endfunction
+
+  // the rows a compressed frame left, once its traffic has ended
+  function automatic void comp_take_image(msa_ref_frame frame);
+    take_rows(frame, frame.image);
+    frame.image_taken = 1;
+  endfunction
+
+  function automatic void order_violation(msa_ref_frame f, string text);
+    f.order_violations++;
+    violation($sformatf("AXI order: %s %s", f.name, text));
+  endfunction
+
+  // rows in order, the bursts of a row from 0 in order, each but the last of 16 beats
+  function automatic void comp_read(msa_ref_frame f, int row, int burst, int beats);
+    int last_row = f.comp_next_row - 1;
+    check_sequence(f, "read", row, burst, last_row, f.comp_next_burst,
+                        burst == 0 || f.row_read_beats[row] == 16 * burst);
+    if (f.row_writes[row] != 0) order_violation(f, $sformatf("reads row %0d after a write to it", row));
+    f.comp_next_row = row + 1;
+    f.comp_next_burst = burst + 1;
+    f.row_reads[row]++;
+    f.row_read_beats[row] += beats;
+  endfunction
+
+  function automatic void check_sequence(msa_ref_frame f, string kind, int row, int burst, int last_row,
+                                              int next_burst, bit previous_full);
+    bit in_order = (row == last_row && burst == next_burst && previous_full) || (row == last_row + 1 && burst == 0);
+    if (!in_order)
+      violation($sformatf("AXI %s of %s row %0d burst %0d out of order after row %0d burst %0d", kind, f.name, row,
+                          burst, last_row, next_burst - 1));
+  endfunction
+
+  function automatic void comp_write(msa_ref_frame f, int row, int burst, int beats);
+    bit filtering = f.seen_read0 && f.read_error_cycle < 0 && f.write_error_cycle < 0;
+    int last_row = f.comp_next_write_row - 1;
+    check_sequence(f, "write", row, burst, last_row, f.comp_next_write_burst,
+                        burst == 0 || (f.row_write_open[row] && f.row_write_beats[row] == 16 * burst));
+    if (f.row_returned[row] < f.row_reads[row])
+      order_violation(f, $sformatf("writes row %0d while %0d of its reads are outstanding", row,
+                                   f.row_reads[row] - f.row_returned[row]));
+    if (f.row_writes[row] == 0) begin
+      f.row_first_write[row] = longint'(aw_since);
+      f.row_returned_at_write[row] = f.row_returned[row];
+      if (comp_order_check && filtering && !f.order_relaxed) begin
+        if (f.row_reads[row] == 0) order_violation(f, $sformatf("writes row %0d before reading it", row));
+        else if (f.row_last_return[row] >= longint'(aw_since))
+          order_violation(f, $sformatf("requests a write of row %0d at cycle %0d, not after its last read returned at cycle %0d",
+                                       row, aw_since, f.row_last_return[row]));
+      end
+    end
+    f.comp_next_write_row = row + 1;
+    f.comp_next_write_burst = burst + 1;
+    f.row_write_open[row] = (beats == 16);
+    f.row_writes[row]++;
+    f.row_write_beats[row] += beats;
+  endfunction
+
+  // the model's lengths and raw starts of the rows a compressed frame writes
+  function automatic void comp_set_table(msa_ref_frame f, logic [15:0] codes[]);
+    logic [15:0] row_codes[];
+    logic [127:0] beats[];
+    f.lengths = new[f.height];
+    f.raw_starts = new[f.height];
+    row_codes = new[f.width];
+    for (int row = 0; row < f.height; row++) begin
+      for (int col = 0; col < f.width; col++) row_codes[col] = codes[row*f.width+col];
+      msa_model_ref_encode_row(row_codes, beats, f.lengths[row], f.raw_starts[row]);
+    end
+    f.table_set = 1;
+  endfunction
+
+  // the frame whose rows a compressed frame reads: the one before it, complete and compressed
+  function automatic msa_ref_frame comp_stored(msa_ref_frame f);
+    int index = -1;
+    foreach (frames[i]) if (frames[i] == f) index = i;
+    if (index <= 0) begin
+      tb_error($sformatf("%s reads a compressed reference, but no frame before it wrote one", f.name));
+      return null;
+    end
+    if (!frames[index-1].comp || frames[index-1].abandoned || !frames[index-1].table_set) begin
+      tb_error($sformatf("%s reads a compressed reference, but %s before it is %s", f.name, frames[index-1].name,
+                         !frames[index-1].comp ? "uncompressed" : frames[index-1].abandoned ? "cut by a reset" :
+                         "not yet known to the model"));
+      return null;
+    end
+    return frames[index-1];
+  endfunction
+
+  // the codes a compressed frame reads, decoded from the rows it found with the table of the stored frame
+  function automatic void comp_prev_ref(msa_ref_frame f, output logic [15:0] codes[]);
+    msa_ref_frame stored = comp_stored(f);
+    int beats = f.row_beats();
+    logic [127:0] row_beats[];
+    logic [15:0] row_codes[];
+    msa_model_fmt_t result;
+    codes = new[f.width * f.height];
+    if (stored == null) return;
+    row_beats = new[beats];
+    for (int row = 0; row < f.height; row++) begin
+      for (int j = 0; j < beats; j++) row_beats[j] = f.prev_rows[row*beats+j];
+      result = msa_model_ref_decode_row(row_beats, f.width, stored.lengths[row], stored.raw_starts[row], row_codes);
+      if (result.kind != MSA_MODEL_FMT_NONE)
+        tb_error($sformatf("%s: stored row %0d of %s does not decode (format error %0d at pixel %0d)", f.name, row,
+                           stored.name, result.kind, result.pixel));
+      for (int col = 0; col < f.width; col++) codes[row*f.width+col] = row_codes[col];
+    end
+  endfunction
+
+  // A finished compressed frame against the model's encoding of the codes it wrote: its stored rows
+  // bit for bit, the beats of every row and the byte counts, and the reads of a frame that filters
+  // against the table of the stored frame. A bad frame writes only the rows it sent.
+  function automatic void comp_check_frame(msa_ref_frame f, logic [15:0] codes[], msa_filter_e filter,
+                                           int rows_sent);
+    msa_ref_frame stored;
+    int beats = f.row_beats();
+    int wrong_rows = 0;
+    int wrong_lengths = 0;
+    int wrong_reads = 0;
+    int early_writes = 0;
+    longint written_expected = 0;
+    longint read_expected = 0;
+    logic [15:0] row_codes[];
+    logic [127:0] row_beats[];
+    int length;
+    int raw_start;
+    checks++;
+    if (!f.comp) begin
+      tb_error($sformatf("%s: compressed check of an uncompressed frame", f.name));
+      return;
+    end
+    if (f.abandoned) begin
+      int rows_written = 0;
+      foreach (f.row_writes[row]) rows_written += (f.row_writes[row] != 0);
+      $display("%s: cut by a core reset after writes to %0d rows, %0d bytes; its rows are not compared", f.name,
+               rows_written, f.write_bytes);
+      return;
+    end
+    if (!f.started) begin
+      tb_error($sformatf("%s: a compressed frame that never accessed the reference", f.name));
+      return;
+    end
+    if (codes.size() != f.width * f.height) begin
+      tb_error($sformatf("%s: %0d expected codes for %0dx%0d", f.name, codes.size(), f.width, f.height));
+      return;
+    end
+    comp_set_table(f, codes);
+    if (!f.image_taken) begin
+      if (current >= 0 && frames[current] == f && axi_outstanding == 0) comp_take_image(f);
+      else begin
+        tb_error($sformatf("%s: its stored rows were not taken before a later frame", f.name));
+        return;
+      end
+    end
+
+    // stored rows and written beats
+    row_codes = new[f.width];
+    for (int row = 0; row < f.height; row++) begin
+      if (row >= rows_sent) begin
+        if (f.row_writes[row] != 0) begin
+          wrong_lengths++;
+          if (wrong_lengths <= 6) tb_error($sformatf("%s: row %0d written, but only %0d rows sent", f.name, row,
+                                                     rows_sent));
+        end
+        continue;
+      end
+      for (int col = 0; col < f.width; col++) row_codes[col] = codes[row*f.width+col];
+      msa_model_ref_encode_row(row_codes, row_beats, length, raw_start);
+      written_expected += 16 * length;
+      foreach (row_beats[j]) begin
+        if (f.image[row*beats+j] !== row_beats[j]) begin
+          wrong_rows++;
+          if (wrong_rows <= 6)
+            tb_error($sformatf("%s: row %0d beat %0d of %0d (raw start %0d) stored %032h, expected %032h", f.name,
+                               row, j, length, raw_start, f.image[row*beats+j], row_beats[j]));
+          break;
+        end
+      end
+      if (f.row_write_beats[row] != length || f.row_writes[row] != msa_model_ref_bursts(length)) begin
+        wrong_lengths++;
+        if (wrong_lengths <= 6)
+          tb_error($sformatf("%s: row %0d written in %0d bursts of %0d beats in all, expected %0d beats", f.name, row,
+                             f.row_writes[row], f.row_write_beats[row], length));
+      end
+    end
+    tb_check(f.write_bytes == written_expected, $sformatf("%s: %0d bytes written, expected 16 x sum of L = %0d",
+                                                          f.name, f.write_bytes, written_expected));
+
+    // reads against the stored table
+    if (filter == FILTER_NONE) begin
+      tb_check(f.read_bytes == 0, $sformatf("%s: %0d bytes read by a frame that does not filter", f.name,
+                                            f.read_bytes));
+    end else begin
+      stored = comp_stored(f);
+      if (stored != null) begin
+        read_expected = msa_model_ref_bytes(stored.lengths);
+        for (int row = 0; row < f.height; row++) begin
+          int old_length = stored.lengths[row];
+          bit ok = (filter == FILTER_ALL) ?
+              (f.row_read_beats[row] == old_length && f.row_reads[row] == msa_model_ref_bursts(old_length)) :
+              (f.row_read_beats[row] <= old_length);
+          if (!ok) begin
+            wrong_reads++;
+            if (wrong_reads <= 6)
+              tb_error($sformatf("%s: row %0d read in %0d bursts of %0d beats in all, stored with %0d beats", f.name,
+                                 row, f.row_reads[row], f.row_read_beats[row], old_length));
+          end
+          if (filter == FILTER_ALL && comp_order_check && !f.order_relaxed &&
+              f.row_returned_at_write[row] != msa_model_ref_bursts(old_length)) begin
+            early_writes++;
+            if (early_writes <= 6)
+              order_violation(f, $sformatf("wrote row %0d when %0d of its %0d reads had returned", row,
+                                           f.row_returned_at_write[row], msa_model_ref_bursts(old_length)));
+          end
+        end
+        if (filter == FILTER_ALL)
+          tb_check(f.read_bytes == read_expected, $sformatf("%s: %0d bytes read, expected 16 x sum of L = %0d",
+                                                            f.name, f.read_bytes, read_expected));
+        else
+          tb_check(f.read_bytes <= read_expected, $sformatf("%s: %0d bytes read, more than the %0d stored", f.name,
+                                                            f.read_bytes, read_expected));
+      end
+    end
+    if (wrong_rows > 6) tb_error($sformatf("%s: %0d stored rows differ from the model", f.name, wrong_rows));
+    if (wrong_lengths > 6) tb_error($sformatf("%s: %0d rows written with the wrong length", f.name, wrong_lengths));
+    if (wrong_reads > 6) tb_error($sformatf("%s: %0d rows read with the wrong length", f.name, wrong_reads));
+    $display("%s: compressed, %0d bytes written (model %0d), %0d read (model %0d), %0d rows differ, %0d order violations",
+             f.name, f.write_bytes, written_expected, f.read_bytes, read_expected, wrong_rows, f.order_violations);
+  endfunction
+
   // port rules
 
   function automatic void violation(string text);
@@ -139,11 +381,14 @@ module msa_axi_mem (
     tb_check(axi_outstanding == 0,
              $sformatf("AXI: %s opens frame %s while %0d bursts of the previous frame are outstanding",
                        write ? "write" : "read", axi_frames[0].name, axi_outstanding));
-    if (current >= 0 && !current_closed && frames[current].abandoned == 0)
+    if (current >= 0 && !current_closed && frames[current].abandoned == 0) begin
       $display("reference frame %s ended: read %0d bytes, wrote %0d bytes", frames[current].name,
                frames[current].read_bytes, frames[current].write_bytes);
+      if (frames[current].comp) comp_take_image(frames[current]);
+    end
     frame = axi_frames.pop_front();
     snapshot(frame, frame.prev_ref);
+    if (frame.comp) take_rows(frame, frame.prev_rows);
     frame.started = 1;
     frame.start_cycle = cycle;
     frames.push_back(frame);
@@ -172,9 +417,10 @@ module msa_axi_mem (
                           ax.addr, frame.name, row, in_row));
       return -1;
     end
-    tb_check(int'(ax.len) + 1 == frame.burst_beats(burst),
-             $sformatf("AXI %s of %s row %0d burst %0d has %0d beats, expected %0d", channel, frame.name, row, burst,
-                       ax.len + 1, frame.burst_beats(burst)));
+    if (!frame.comp)
+      tb_check(int'(ax.len) + 1 == frame.burst_beats(burst),
+               $sformatf("AXI %s of %s row %0d burst %0d has %0d beats, expected %0d", channel, frame.name, row, burst,
+                         ax.len + 1, frame.burst_beats(burst)));
     return row * frame.bursts + burst;
   endfunction
 
@@ -231,9 +477,11 @@ module msa_axi_mem (
       automatic msa_ref_frame f = frames[burst.frame];
       index = locate(f, ax, "read", burst.row, burst.burst);
       if (index == 0) f.seen_read0 = 1;
+      if (index >= 0 && f.comp) comp_read(f, burst.row, burst.burst, burst.len + 1);
       if (index >= 0) begin
-        tb_check(index == f.next_read, $sformatf("AXI read of %s row %0d burst %0d out of raster order (expected #%0d)",
-                                                 f.name, burst.row, burst.burst, f.next_read));
+        if (!f.comp)
+          tb_check(index == f.next_read, $sformatf("AXI read of %s row %0d burst %0d out of raster order (expected #%0d)",
+                                                   f.name, burst.row, burst.burst, f.next_read));
         tb_check(!f.read_issued[index], $sformatf("AXI: %s row %0d burst %0d read twice", f.name, burst.row,
                                                   burst.burst));
         tb_check(!f.write_issued[index], $sformatf("AXI: %s row %0d burst %0d read after its write", f.name, burst.row,
@@ -271,9 +519,11 @@ module msa_axi_mem (
       automatic msa_ref_frame f = frames[burst.frame];
       index = locate(f, ax, "write", burst.row, burst.burst);
       if (index == 0) f.seen_write0 = 1;
+      if (index >= 0 && f.comp) comp_write(f, burst.row, burst.burst, burst.len + 1);
       if (index >= 0) begin
-        tb_check(index == f.next_write, $sformatf("AXI write of %s row %0d burst %0d out of raster order (expected #%0d)",
-                                                  f.name, burst.row, burst.burst, f.next_write));
+        if (!f.comp)
+          tb_check(index == f.next_write, $sformatf("AXI write of %s row %0d burst %0d out of raster order (expected #%0d)",
+                                                    f.name, burst.row, burst.burst, f.next_write));
         tb_check(!f.write_issued[index], $sformatf("AXI: %s row %0d burst %0d written twice", f.name, burst.row,
                                                    burst.burst));
         f.write_issued[index] = 1;
@@ -301,7 +551,7 @@ module msa_axi_mem (
       int first = burst.row * f.width + 128 * burst.burst + 8 * w_beat;
       f.write_bytes += 16;
       for (int k = 0; k < 8; k++) begin
-        if (128 * burst.burst + 8 * w_beat + k < f.width) begin
+        if (!f.comp && 128 * burst.burst + 8 * w_beat + k < f.width) begin
           tb_check(!f.written_mask[first+k], $sformatf("AXI: %s pixel %0d written twice", f.name, first + k));
           f.written[first+k] = beat.data[16*k+:16];
           f.written_mask[first+k] = 1;
@@ -327,6 +577,7 @@ module msa_axi_mem (
     b_busy = 0;
     w_beat = 0;
     ar_waiting = 0;
+    aw_waiting = 0;
     axi_writes_outstanding = 0;
     axi_reads_outstanding = 0;
     axi_outstanding = 0;
@@ -378,6 +629,10 @@ module msa_axi_mem (
           end
         end
         if (r_beat == burst.len) begin
+          if (burst.frame >= 0 && burst.row >= 0 && frames[burst.frame].comp) begin
+            frames[burst.frame].row_returned[burst.row]++;
+            frames[burst.frame].row_last_return[burst.row] = cycle;
+          end
           void'(read_q[r_id].pop_front());
           free_id(4'(r_id), 0);
           r_busy = 0;
@@ -405,7 +660,11 @@ module msa_axi_mem (
       if (!r_busy) next.r_valid = 1'b0;
 
       // write address and data, data in address order
-      if (req.aw_valid && rsp.aw_ready) accept_write(req.aw);
+      if (req.aw_valid && !aw_waiting) aw_since = cycle;
+      if (req.aw_valid && rsp.aw_ready) begin
+        accept_write(req.aw);
+        aw_waiting = 0;
+      end else aw_waiting = req.aw_valid;
       next.aw_ready = $urandom_range(0, 999) < ready_permille;
       if (req.w_valid && rsp.w_ready) begin
         automatic wbeat_t beat;
@@ -455,7 +714,8 @@ module msa_axi_mem (
       end
 
       // the head issues a pixel only when the write buffer of four bursts has room for it
-      if (axi_check_write_room && out_frame_beats > axi_w_pixels - axi_w_pixels_at_sof) begin
+      // the write buffer of a compressed frame counts beats, which this bound does not model
+      if (axi_check_write_room && !(current >= 0 && frames[current].comp) && out_frame_beats > axi_w_pixels - axi_w_pixels_at_sof) begin
         automatic longint unsigned ahead = out_frame_beats - (axi_w_pixels - axi_w_pixels_at_sof);
         if (ahead > axi_write_room_worst) axi_write_room_worst = ahead;
         if (ahead > 4 * 128)

@@ -835,7 +835,7 @@ package msa_tb_pkg;
     addr.delete();
     data.delete();
     addr.push_back(MSA_REG_CTRL);
-    data.push_back({24'd0, cfg.split, cfg.lfm, cfg.triple, cfg.motion_en, cfg.stats_en, cfg.tnr_en,
+    data.push_back({23'd0, cfg.ref_comp, cfg.split, cfg.lfm, cfg.triple, cfg.motion_en, cfg.stats_en, cfg.tnr_en,
                     cfg.linear_force, cfg.enable});
     addr.push_back(MSA_REG_WIDTH);
     data.push_back({20'd0, cfg.width});
@@ -1154,6 +1154,31 @@ package msa_tb_pkg;
     int max_outstanding;
     int full_tracker_reads;
 
+    // compressed rows: per row, bursts and beats requested, bursts returned, the clock of the last
+    // return and the valid clock of the first write; then the stored rows and the model's table
+    bit comp;
+    bit order_relaxed;
+    int row_reads[];
+    int row_read_beats[];
+    int row_returned[];
+    longint row_last_return[];
+    int row_returned_at_write[];
+    int row_writes[];
+    int row_write_beats[];
+    bit row_write_open[];
+    longint row_first_write[];
+    int comp_next_row;
+    int comp_next_burst;
+    int comp_next_write_row;
+    int comp_next_write_burst;
+    logic [127:0] prev_rows[];
+    logic [127:0] image[];
+    bit image_taken;
+    int lengths[];
+    int raw_starts[];
+    bit table_set;
+    int order_violations;
+
     function new(string name, msa_cfg_t cfg);
       this.name = name;
       width = int'(cfg.width);
@@ -1167,6 +1192,25 @@ package msa_tb_pkg;
       written_mask = new[width * height];
       read_issued = new[bursts * height];
       write_issued = new[bursts * height];
+      comp = cfg.ref_comp;
+      if (comp) begin
+        row_reads = new[height];
+        row_read_beats = new[height];
+        row_returned = new[height];
+        row_last_return = new[height];
+        row_returned_at_write = new[height];
+        row_writes = new[height];
+        row_write_beats = new[height];
+        row_write_open = new[height];
+        row_first_write = new[height];
+        foreach (row_last_return[i]) row_last_return[i] = -1;
+        foreach (row_first_write[i]) row_first_write[i] = -1;
+      end
+    endfunction
+
+    // beats of a compressed row, W/8 at most
+    function int row_beats();
+      return width / 8;
     endfunction
 
     function int burst_beats(int burst);

@@ -174,7 +174,9 @@ function automatic void tnr_expect(msa_tnr_frame f, int start, int count);
     end
     default: f.filtered = 0;
   endcase
-  if (f.ref_frame != null && f.ref_frame.started) prev = f.ref_frame.prev_ref;
+  if (f.ref_frame != null && f.ref_frame.started && f.ref_frame.comp && f.filtered > 0)
+    u_mem.comp_prev_ref(f.ref_frame, prev);
+  else if (f.ref_frame != null && f.ref_frame.started) prev = f.ref_frame.prev_ref;
   else prev = new[f.width * f.height];
   if (f.filtered > 0)
     tb_check(f.ref_frame != null && f.ref_frame.started,
@@ -207,6 +209,8 @@ function automatic void tnr_expect(msa_tnr_frame f, int start, int count);
   end
   f.beats = beats;
   f.ref_expected = ref_out;
+  // the next frame of a sequence decodes its reference with these lengths before this frame is checked
+  if (f.ref_frame != null && f.ref_frame.comp && !f.cut) u_mem.comp_set_table(f.ref_frame, ref_out);
   $display("%s: %s, %0d pixels sent, first BYPASS pixel %0d, model filters %0d pixels", f.name, filter_name(f.filter),
            count, first, f.filtered);
 endfunction
@@ -222,6 +226,12 @@ function automatic void tnr_check_written(msa_tnr_frame f);
   if (r == null) return;
   sent = (f.out_start >= 0) ? f.out_count : 0;
   fill_code = msa_model_encode_ref(f.cfg, 28'd0);
+  if (r.comp) begin
+    logic [15:0] codes[] = new[f.width * f.height];
+    foreach (codes[i]) codes[i] = (f.fill_from >= 0 && i >= f.fill_from) ? fill_code : f.ref_expected[i];
+    u_mem.comp_check_frame(r, codes, f.filter, sent / f.width);
+    return;
+  end
   for (int i = 0; i < f.width * f.height; i++) begin
     logic [15:0] expected = (f.fill_from >= 0 && i >= f.fill_from) ? fill_code : f.ref_expected[i];
     bit should = (i < sent);
