@@ -222,6 +222,7 @@ module tb_refcodec;
       int first;
       int width;
       int size;
+      int held;
       bit coded;
       first = (k == 0) ? 2 : BLOCK * k;
       width = 0;
@@ -256,12 +257,52 @@ module tb_refcodec;
           at += 16;
         end
       end
-      row.held[k] = min_int(k + 1, ceil_div(at + FIELD_BITS * (row.blocks - 1 - k), BEAT_BITS));
+      held = min_int(k + 1, ceil_div(at + FIELD_BITS * (row.blocks - 1 - k), BEAT_BITS));
+      row.held[k] = msa_model_pkg::msa_model_ref_hold(row.blocks, k, at);
+      check(row.held[k] == held, $sformatf("model keeps %0d beats after block %0d, testbench %0d",
+            row.held[k], k, held));
     end
     row.bits  = at;
     row.beats = ceil_div(at, BEAT_BITS);
     row.data  = new[row.beats] (data);
+
+    // the expected beats and entry are the model's, checked against the testbench's own
+    if (raw_limit < 0) begin
+      logic [127:0] beats[];
+      int           length;
+      int           raw_start;
+      msa_model_pkg::msa_model_ref_encode_row(codes, beats, length, raw_start);
+      check(length == row.beats && raw_start == row.raw_start,
+            $sformatf("model row of L %0d R %0d, testbench L %0d R %0d", length, raw_start,
+            row.beats, row.raw_start));
+      if (length == row.beats) begin
+        foreach (beats[j]) begin
+          check(beats[j] === row.data[j], $sformatf("model beat %0d %h, testbench %h", j, beats[j],
+                row.data[j]));
+        end
+        row.data = beats;
+      end
+      row.raw_start = raw_start;
+    end
     return row;
+  endfunction
+
+  // the model's decoder: first pixel it cannot rebuild and the rule, in the testbench's terms
+  function automatic int model_decode(input beat_t data[], input msa_ref_len_t stored,
+                                      input int blocks, output code_t codes[], output string rule);
+    msa_model_pkg::msa_model_fmt_t result;
+    logic [15:0]                   rebuilt[];
+    result = msa_model_pkg::msa_model_ref_decode_row(data, BLOCK * blocks, int'(stored.beats),
+                                                     int'(stored.raw_start), rebuilt);
+    codes = rebuilt;
+    case (result.kind)
+      msa_model_pkg::MSA_MODEL_FMT_ENTRY: rule = "table entry";
+      msa_model_pkg::MSA_MODEL_FMT_WIDTH: rule = "width field";
+      msa_model_pkg::MSA_MODEL_FMT_LONG: rule = "more beats";
+      msa_model_pkg::MSA_MODEL_FMT_SHORT: rule = "unused beat";
+      default: rule = "";
+    endcase
+    return result.pixel;
   endfunction
 
   // Decodes one row as the specification frames it and returns the first pixel that cannot be
@@ -452,15 +493,18 @@ module tb_refcodec;
     code_t codes[];
     string rule;
     int    fault;
-    check(row.beats >= 1 && row.beats <= row.blocks, $sformatf("model row of %0d beats",
+    check(row.beats >= 1 && row.beats <= row.blocks, $sformatf("row of %0d beats",
           row.beats));
     for (int k = 1; k < row.blocks; k++) begin
-      check(row.held[k] >= row.held[k-1], "model held count falls");
+      check(row.held[k] >= row.held[k-1], "held count falls");
     end
-    check(row.held[row.blocks-1] == row.beats, "model holds other than L after the last block");
+    check(row.held[row.blocks-1] == row.beats, "held count other than L after the last block");
     fault = decode_row(row.data, entry_of(row), row.blocks, codes, rule);
-    check(fault < 0, $sformatf("model decoder fails its own row (%s)", rule));
-    if (fault < 0) foreach (codes[i]) check(codes[i] == row.codes[i], "model round trip differs");
+    check(fault < 0, $sformatf("testbench decoder fails a legal row (%s)", rule));
+    if (fault < 0) foreach (codes[i]) check(codes[i] == row.codes[i], "testbench rebuilds others");
+    fault = model_decode(row.data, entry_of(row), row.blocks, codes, rule);
+    check(fault < 0, $sformatf("model decoder fails a legal row (%s)", rule));
+    if (fault < 0) foreach (codes[i]) check(codes[i] == row.codes[i], "model rebuilds other codes");
   endfunction
 
   function automatic bit exact_fit(coded_row row);
@@ -1247,6 +1291,14 @@ module tb_refcodec;
         endcase
         local_fault = decode_row(data, stored, blocks, codes, rule);
         check(rule == wanted, $sformatf("row %0d built for '%s' breaks '%s'", r, wanted, rule));
+        begin
+          int    model_fault;
+          string model_rule;
+          model_fault = model_decode(data, stored, blocks, codes, model_rule);
+          check(model_fault == local_fault && model_rule == rule,
+                $sformatf("row %0d: model finds '%s' at pixel %0d, testbench '%s' at %0d", r,
+                model_rule, model_fault, rule, local_fault));
+        end
         if (local_fault >= 0 && fault < 0) begin
           fault = BLOCK * blocks * r + local_fault;
           fault_row = r;
