@@ -421,6 +421,64 @@ Temporal filter and reference DMA
    * - responses out of order, short last bursts, 4 KB, slot reuse
      - ``refdma_out_of_order``, ``refdma_width_*``, ``refdma_stride_*``, ``refdma_slot_reuse``
 
+Reference compression codec
+===========================
+
+The unit testbench ``tb_refcodec`` drives the reference encoder with rows of codes and feeds the
+beats and table entries that it writes to the reference decoder. The expected beats, entries and
+held counts come from the row format functions of the model. The testbench also holds an encoder
+and a decoder of its own, written from the specification apart from the model, and every row and
+every hand-made faulty row is checked against both.
+
+Every beat of the encoder is compared in all 128 bits, padding included, together with its
+``beat_row_end`` and every table entry. The give-backs of a row must add up to B - L. They are
+counted in row order, and a row may not have given back more than (k + 1) - H(k) after block k has
+been input, which also limits it to one per block. The beats packed for a row must never exceed the
+beats that it holds (its charge less its give-backs), every give-back of a row must come before the
+entry of the next row, and ``busy`` must be high while a row taken in is not finished.
+
+Every code of the decoder is compared with the encoder's input. A frame with a format error must
+pulse ``fmt_error`` for exactly one clock, and a clean frame never. No code at or after the first
+pixel that cannot be rebuilt (see "Format errors" in the interface) may be taken before the clock
+after the pulse, and every beat offered after the error must be taken. After ``stop``, no code is
+offered and no entry or beat is taken until the next ``start``. A code offered while
+``code_ready`` is low must be held until it is taken. A cycle watchdog ends a hung run with an
+error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - tests
+   * - every width 0 to 16 in block 0 (16 as a plain block), in a middle block, in the last block
+       and in whole rows
+     - ``refcodec_widths``
+   * - raw start 0, 1 to 19, B - 1 and none
+     - ``refcodec_raw_start``
+   * - a row end at each of the 128 bit offsets of a beat
+     - ``refcodec_offsets``
+   * - a coded block that ends on the last bit of its beat, and a raw start at a block one bit over
+     - ``refcodec_fit``
+   * - WIDTH 8 and 3840, and 4,094 rows of WIDTH 8 in one frame
+     - ``refcodec_width_*``
+   * - random rows and widths over many frames with a start between frames, gaps on every input and
+       ``code_ready`` low at random
+     - ``refcodec_random_*``, ``refcodec_sequential``, ``refcodec_feed_model``
+   * - one code per clock with every input offered and ``code_ready`` high: the codes of a frame
+       span exactly as many clocks as there are codes
+     - ``refcodec_rate_*``
+   * - legal rows that the encoder never writes: a lower raw start, padding that is not zero, and
+       blocks coded past their own beat within B beats
+     - ``refcodec_noncanonical``, ``refcodec_overfull``
+   * - a width above 16, a row that needs more than L beats, an unused beat, length 0, length above
+       B, raw start above B, and two faulty rows in one frame, each followed by a clean frame
+     - ``refcodec_err_*``
+   * - ``stop`` in mid-row, at a row boundary, before the first code and with ``code_ready`` mostly
+       low, each followed by a clean frame
+     - ``refcodec_stop``
+   * - reset from a random state
+     - ``refcodec_random_init_*``
+
 Cover points
 ============
 
