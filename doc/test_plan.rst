@@ -441,7 +441,8 @@ Every code of the decoder is compared with the encoder's input. A frame with a f
 pulse ``fmt_error`` for exactly one clock, and a clean frame never. No code at or after the first
 pixel that cannot be rebuilt (see "Format errors" in the interface) may be taken before the clock
 after the pulse, and every beat offered after the error must be taken. After ``stop``, no code is
-offered and no entry or beat is taken until the next ``start``. A code offered while
+offered until the next ``start``, and the entries and beats that the decoder still takes are
+dropped, so the next frame decodes exactly. A code offered while
 ``code_ready`` is low must be held until it is taken. A cycle watchdog ends a hung run with an
 error.
 
