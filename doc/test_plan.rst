@@ -32,17 +32,24 @@ These tests run triple frames, and dual frames with ``CTRL.LFM`` set, against th
 like every other top-level test. Their own checks rest on a second, independent evaluation of the
 merge formulas of the specification (``triple_terms`` in the testbench), and the accuracy and LED
 scenes are written at test time by ``dv/scripts/msa_scenes.py`` into ``build/scenes/triple`` with
-the double-precision model of ``dv/scripts/msa_double.py``.
+the double-precision model of ``dv/scripts/msa_double.py``. The scenes of ``top_*_triple_basic``
+and ``top_front_triple_tnr_throughput`` are drawn from a generator of the test's own
+(``msa_draw``), so they are the same in every simulator and in every build of the testbench.
 
 .. list-table::
    :header-rows: 1
 
    * - check
      - tests
+   * - triple frames with LFM off and on, then a dual and a forced linear frame fed very-short
+       lines: every beat equal to the model. Stage 2 must change pixels of both triple frames, and LFM
+       must change pixels of the second triple frame and of the dual frame
+     - ``top_*_triple_basic``
    * - 3840 wide at STAGGER 24 and STAGGER_VS 8, sink ready 95%: no ready clock without a pixel
        inside a row, no input beat lost, output equal to the model
      - ``top_*_triple_throughput``, ``top_front_triple_tnr_throughput`` (filter on, read and write
-       latency 50 to 1,000 clocks)
+       latency 50 to 1,000 clocks, the second frame the first one's scene with fresh noise, which
+       the filter must change)
    * - merge accuracy of the noise-free static triple scenes: 99.9% of pixels within 1 LSB or
        2^-12 of the double model, and every pixel outside printed
      - ``top_front_triple_accuracy``

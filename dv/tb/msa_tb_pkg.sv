@@ -411,9 +411,36 @@ package msa_tb_pkg;
     endfunction
   endclass
 
-  function automatic real gauss();
+  // A generator of a test's own (xorshift32). Its draws do not depend on the simulator or on what
+  // the testbench drew before, so a scene built from it is the same in every build.
+  class msa_draw;
+    local int unsigned state;
+
+    function new(int unsigned seed);
+      state = (seed == 0) ? 32'h9E37_79B9 : seed;
+    endfunction
+
+    function int unsigned next();
+      state = state ^ (state << 13);
+      state = state ^ (state >> 17);
+      state = state ^ (state << 5);
+      return state;
+    endfunction
+
+    function int range(int low, int high);
+      return low + int'(next() % unsigned'(high - low + 1));
+    endfunction
+  endclass
+
+  // a draw from the generator, or from the thread's stream when there is none
+  function automatic int draw_range(msa_draw draw, int low, int high);
+    if (draw == null) return $urandom_range(low, high);
+    return draw.range(low, high);
+  endfunction
+
+  function automatic real gauss(msa_draw draw = null);
     real sum = 0.0;
-    for (int i = 0; i < 12; i++) sum += real'($urandom_range(0, 65535)) / 65536.0;
+    for (int i = 0; i < 12; i++) sum += real'(draw_range(draw, 0, 65535)) / 65536.0;
     return sum - 6.0;
   endfunction
 
@@ -437,22 +464,25 @@ package msa_tb_pkg;
 
   // the scene generators, compiled once as the report functions above
   class msa_scene_fill;
-    // radiance in long linear units: gradient, texture, bright discs and a bar that moves between
-    // the two exposures
-    static function void fill_natural(msa_frame f, bit with_motion, bit with_noise, bit border_disc);
+    // Radiance in long linear units: gradient, texture, bright discs and a bar that moves between
+    // the two exposures. The shape and the noise come from the generators when given (the noise
+    // from the shape's generator when it has none of its own), else from the thread's stream.
+    static function void fill_natural(msa_frame f, bit with_motion, bit with_noise, bit border_disc,
+                                      msa_draw shape = null, msa_draw noise = null);
       msa_scene scene = new(f.cfg);
       real ratio = ratio_real(f.cfg);
       real ratio_vs = ratio_vs_real(f.cfg);
       bit vshort = scene_has_vshort(f);
-      real base = real'($urandom_range(0, 20000));
-      real slope_x = (real'($urandom_range(0, 60000)) - 20000.0) / real'(f.width);
-      real slope_y = (real'($urandom_range(0, 40000)) - 10000.0) / real'(f.height);
-      real disc_r = real'($urandom_range(2, 8));
-      real disc_x = border_disc ? 0.0 : real'($urandom_range(0, f.width - 1));
-      real disc_y = border_disc ? real'(f.height - 1) : real'($urandom_range(0, f.height - 1));
-      int bar_x = $urandom_range(0, f.width - 1);
-      int bar_w = $urandom_range(2, 6);
-      int shift = with_motion ? $urandom_range(1, 6) : 0;
+      real base = real'(draw_range(shape, 0, 20000));
+      real slope_x = (real'(draw_range(shape, 0, 60000)) - 20000.0) / real'(f.width);
+      real slope_y = (real'(draw_range(shape, 0, 40000)) - 10000.0) / real'(f.height);
+      real disc_r = real'(draw_range(shape, 2, 8));
+      real disc_x = border_disc ? 0.0 : real'(draw_range(shape, 0, f.width - 1));
+      real disc_y = border_disc ? real'(f.height - 1) : real'(draw_range(shape, 0, f.height - 1));
+      int bar_x = draw_range(shape, 0, f.width - 1);
+      int bar_w = draw_range(shape, 2, 6);
+      int shift = with_motion ? draw_range(shape, 1, 6) : 0;
+      if (noise == null) noise = shape;
       for (int row = 0; row < f.height; row++) begin
         for (int col = 0; col < f.width; col++) begin
           int ch = int'(msa_channel(f.cfg.cfa_phase, msa_row_idx_t'(row), msa_col_idx_t'(col)));
@@ -473,9 +503,9 @@ package msa_tb_pkg;
           short_rad = short_rad / ratio;
           vshort_rad = vshort_rad / ratio_vs;
           if (with_noise) begin
-            long_rad += gauss() * $sqrt(4.0 + long_rad / 16.0);
-            short_rad += gauss() * $sqrt(4.0 + short_rad / 16.0);
-            if (vshort) vshort_rad += gauss() * $sqrt(4.0 + vshort_rad / 16.0);
+            long_rad += gauss(noise) * $sqrt(4.0 + long_rad / 16.0);
+            short_rad += gauss(noise) * $sqrt(4.0 + short_rad / 16.0);
+            if (vshort) vshort_rad += gauss(noise) * $sqrt(4.0 + vshort_rad / 16.0);
           end
           f.long_px[row*f.width+col] = scene.code_for(ch, long_rad);
           f.short_px[row*f.width+col] = scene.code_for(ch, short_rad);
@@ -579,17 +609,18 @@ package msa_tb_pkg;
     endfunction
   endclass
 
-  function automatic void fill_natural(msa_frame f, bit with_motion, bit with_noise, bit border_disc);
-    msa_scene_fill::fill_natural(f, with_motion, with_noise, border_disc);
+  function automatic void fill_natural(msa_frame f, bit with_motion, bit with_noise, bit border_disc,
+                                       msa_draw shape = null, msa_draw noise = null);
+    msa_scene_fill::fill_natural(f, with_motion, with_noise, border_disc, shape, noise);
   endfunction
 
   // LEDs that are dark in the short or very-short exposure: discs whose codes drop to a quarter
-  function automatic void add_flicker(msa_frame f, int discs);
+  function automatic void add_flicker(msa_frame f, int discs, msa_draw draw = null);
     for (int k = 0; k < discs; k++) begin
-      int centre_row = $urandom_range(0, f.height - 1);
-      int centre_col = $urandom_range(0, f.width - 1);
-      int radius = $urandom_range(2, 6);
-      bit vshort = $urandom_range(0, 1);
+      int centre_row = draw_range(draw, 0, f.height - 1);
+      int centre_col = draw_range(draw, 0, f.width - 1);
+      int radius = draw_range(draw, 2, 6);
+      bit vshort = draw_range(draw, 0, 1);
       for (int row = 0; row < f.height; row++)
         for (int col = 0; col < f.width; col++)
           if ((row - centre_row) * (row - centre_row) + (col - centre_col) * (col - centre_col) <= radius * radius) begin

@@ -390,6 +390,15 @@ module tb;
     return f;
   endfunction
 
+  // the natural scene from a generator of the test's own, so that it comes out alike in every build
+  function automatic msa_frame make_natural_frame(string name, msa_cfg_t pending, msa_draw draw);
+    msa_frame f = new(name, pending);
+    fill_natural(f, 1, 1, draw.range(0, 3) == 0, draw);
+    build_lines(f, slot_for(f.width), 4, 0);
+    f.vblank = 2 * slot_for(f.width);
+    return f;
+  endfunction
+
   function automatic longint good_beats(msa_frame frames[$]);
     longint total = 0;
     foreach (frames[i]) if (frames[i].expect_kind == EXPECT_GOOD) total += frames[i].width * frames[i].height;

@@ -1317,6 +1317,8 @@ endtask
 
 // three exposures end to end
 
+localparam int unsigned TRIPLE_BASIC_SEED = 1;
+
 function automatic msa_cfg_t triple_base_cfg(int width, int height, int stagger, int stagger_vs);
   msa_cfg_t cfg = base_cfg(width, height, stagger);
   cfg.triple = 1;
@@ -1360,29 +1362,32 @@ function automatic int lfm_pixels(msa_frame f, bit front);
   return count;
 endfunction
 
-// triple frames with LFM off and on, then a dual and a linear frame that discard very-short lines
+// Triple frames with LFM off and on, then a dual and a linear frame that discard very-short lines.
+// The scenes come from the test's own generator, so that stage 2 and LFM change pixels in every
+// simulator and whatever the testbench drew before.
 task automatic test_triple_basic();
   msa_cfg_t cfg = triple_base_cfg(64, 16, 4, 3);
+  msa_draw draw = new(TRIPLE_BASIC_SEED);
   msa_frame frames[$];
   msa_frame f;
   logic [31:0] ctrl;
-  frames.push_back(make_frame("triple0", cfg, SCENE_NATURAL));
+  frames.push_back(make_natural_frame("triple0", cfg, draw));
   cfg.lfm = 1;
   cfg.lfm_min = 6'd4;
   cfg.stagger_vs = 4'd8;
   cfg.ratio_vs = 16'h2000;
-  f = make_frame("triple1", cfg, SCENE_NATURAL);
-  add_flicker(f, 4);
+  f = make_natural_frame("triple1", cfg, draw);
+  add_flicker(f, 4, draw);
   frames.push_back(f);
   cfg.triple = 0;
-  f = make_frame("dual_vs", cfg, SCENE_NATURAL);
+  f = make_natural_frame("dual_vs", cfg, draw);
   f.send_vshort = 1;
   build_lines(f, slot_for(f.width), 4, 0);
   frames.push_back(f);
   cfg.triple = 1;
   cfg.lfm = 0;
   cfg.linear_force = 1;
-  f = make_frame("linear_vs", cfg, SCENE_NATURAL);
+  f = make_natural_frame("linear_vs", cfg, draw);
   f.send_vshort = 1;
   build_lines(f, slot_for(f.width), 4, 0);
   frames.push_back(f);
@@ -1393,6 +1398,9 @@ task automatic test_triple_basic();
     show_triple(frames[i]);
   end
   foreach (frames[i]) frames[i].predict(FRONT);
+  for (int i = 0; i < 3; i++)
+    $display("%s: stage 2 changes %0d pixels, LFM %0d", frames[i].name, stage2_pixels(frames[i], FRONT),
+             lfm_pixels(frames[i], FRONT));
   for (int i = 0; i < 2; i++)
     tb_check(stage2_pixels(frames[i], FRONT) != 0, $sformatf("%s: stage 2 changes no pixel", frames[i].name));
   tb_check(lfm_pixels(frames[1], FRONT) != 0, "triple1: LFM changes no pixel");

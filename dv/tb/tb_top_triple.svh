@@ -353,6 +353,8 @@ task automatic test_triple_throughput();
   expect_events(event_bit(MSA_EV_FRAME_DONE), ERROR_EVENTS | event_bit(MSA_EV_DUAL) | event_bit(MSA_EV_LINEAR));
 endtask
 
+localparam int unsigned TRIPLE_TNR_SCENE_SEED = 17;
+
 // the same with the temporal filter on, read and write latency 50 to 1,000 clocks
 task automatic test_triple_tnr_throughput();
   msa_tnr_frame frames[$];
@@ -368,10 +370,14 @@ task automatic test_triple_tnr_throughput();
   cfg.mot2_b = triple_cfg(8, 36, 24, 8, cfg.ratio, cfg.ratio_vs).mot2_b;
   tnr_begin(950);
   u_mem.set_latency(50, 1000, 50, 1000);
+  // one scene with fresh noise in each frame, from generators of the test's own, so that the filter
+  // changes pixels of the second frame in every build
   for (int i = 0; i < 2; i++) begin
     msa_tnr_frame f = tnr_frame($sformatf("triple_tput%0d", i), cfg, "natural", i, 4259,
                                 i == 0 ? FILTER_NONE : FILTER_ALL, -1);
-    fill_natural(f, 1, 1, 0);
+    msa_draw shape = new(TRIPLE_TNR_SCENE_SEED);
+    msa_draw noise = new(TRIPLE_TNR_SCENE_SEED + 1 + i);
+    fill_natural(f, 1, 1, 0, shape, noise);
     f.vblank = 8 * 4259;
     frames.push_back(f);
   end
