@@ -311,6 +311,31 @@ completes) are taken from this count.
 An armed line buffer double error goes to the long word, so the short plane is checked with a
 single error only (see `Cover points`_).
 
+Event and reset clocks
+======================
+
+These tests check the clock of an event or of a reset's effect at the ports. Clock b is the clock in
+which the first beat of a line is taken. Each read is aimed at a first access clock, and the
+testbench checks from the APB signals that the read was sampled in that clock. The sink is always
+ready and the sensor sends without gaps, so every pass of a frame has the same timing, which each
+pass checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - tests
+   * - a dual frame fed the long exposure alone, and triple frames fed two exposures and the long
+       exposure alone, with the line that causes the fallback (L(S), S(V) and L(S)) starting in
+       clock b: EVENT reads the LINEAR or DUAL bit as 0 in b + 1 and as 1 in b + 2, b + 3 and
+       b + 4, STATUS reads HEAD_ACTIVE and the committed mode in b and the mode of the fallback in
+       b + 1, b + 2 and b + 3 (one read in each of eight passes), and irq, enabled for that event
+       alone, rises in b + 3. Every frame is exact with no other error event
+     - ``top_*_fallback_clock``
+   * - the same for a split dual frame fed the high gain alone, and split triple frames fed two
+       captures and the high gain alone, with L1 as the line that causes the fallback
+     - ``top_*_split_fallback_clock``
+
 Corner cases
 ============
 

@@ -581,8 +581,13 @@ module tb;
     else if (is_split_test(name)) run_split_test(name);
     else if (is_split2_test(name)) run_split2_test(name);
     else if (is_split_err_test(name)) run_split_err_test(name);
+    else if (is_timing_test(name)) run_timing_test(name);
     else run_test(name);
     test_done = 1;
     finish_test();
   end
+
+  // Included after the initial block, because a process placed ahead of it changes the random
+  // stream of every test in the simulator.
+  `include "tb_top_timing.svh"
 endmodule
