@@ -335,6 +335,21 @@ pass checks.
    * - the same for a split dual frame fed the high gain alone, and split triple frames fed two
        captures and the high gain alone, with L1 as the line that causes the fallback
      - ``top_*_split_fallback_clock``
+   * - ``presetn`` alone, low for six clocks from clock f, around the end of a 64 x 12 dual frame at
+       STAGGER 1 whose last output beat is in clock L. The pin falls 40, 9, 8, 7, 4, 2 and 1 clocks
+       before L, in L, 1, 2 and 5 clocks after it, 300 clocks after it in blanking, in the first
+       and the fourth clock of long line 8, and so that the next start of frame falls 4 clocks
+       after f or in the first clock after the release. Counter 0 reads 0 in the first clock after
+       the release (R). Read after the frames, counter 0 and EVENT.FRAME_DONE count exactly the
+       frame ends in R or later, among them that of the next frame whose commit the reset blocked.
+       Every frame is exact
+     - ``top_*_reset_apb_frame_end``
+
+With the pin low from clock f for six clocks, the registers are in reset from f + 3 and R is f + 8.
+A frame end up to f + 1 is counted and then cleared by the reset, one from f + 2 to R - 1 is lost
+because the early copy of the reset stops event captures and the counters are held in reset, and
+one from R on is counted. A read does not see an increment of its own first access clock, so the
+read in R returns 0 in every case. L is taken from a frame sent without a reset.
 
 Corner cases
 ============
