@@ -349,7 +349,9 @@ With the pin low from clock f for six clocks, the registers are in reset from f 
 A frame end up to f + 1 is counted and then cleared by the reset, one from f + 2 to R - 1 is lost
 because the early copy of the reset stops event captures and the counters are held in reset, and
 one from R on is counted. A read does not see an increment of its own first access clock, so the
-read in R returns 0 in every case. L is taken from a frame sent without a reset.
+read in R returns 0 in every case. A frame that does not write a reference ends in the clock of its
+last output beat (interface "Flow control"), so FRAME_DONE falls in L. L is taken from a frame sent
+without a reset.
 
 Corner cases
 ============
