@@ -117,9 +117,9 @@ Input stream
 
 Lines arrive on ``s_axis`` as ``WIDTH / 4`` beats. The exposure of a line is taken from
 ``TUSER[2:1]`` of its first beat. ``TUSER[0]`` on a beat starts a new frame at that beat, which is
-then the first beat of long line 0. A line starts in the clock in which its first beat is taken
-(``TVALID`` and ``TREADY`` high), and every clock that this document gives relative to a line start
-counts from that clock. ``TREADY`` is high whenever the core is out of reset and not
+then the first beat of long line 0. A line starts two clocks after the clock in which its first
+beat is taken (``TVALID`` and ``TREADY`` high), when the intake presents that beat to the order
+check, and every clock that this document gives relative to a line start counts from that clock. ``TREADY`` is high whenever the core is out of reset and not
 stopped by the Q-channel. The block never stalls the sensor. A frame whose ``ENABLE`` bit is 0
 when it is committed is accepted and dropped without any SRAM access.
 

@@ -326,11 +326,12 @@ pass checks.
    * - check
      - tests
    * - a dual frame fed the long exposure alone, and triple frames fed two exposures and the long
-       exposure alone, with the line that causes the fallback (L(S), S(V) and L(S)) starting in
-       clock b: EVENT reads the LINEAR or DUAL bit as 0 in b + 1 and as 1 in b + 2, b + 3 and
-       b + 4, STATUS reads HEAD_ACTIVE and the committed mode in b and the mode of the fallback in
-       b + 1, b + 2 and b + 3 (one read in each of eight passes), and irq, enabled for that event
-       alone, rises in b + 3. Every frame is exact with no other error event
+       exposure alone, with the first beat of the line that causes the fallback (L(S), S(V) and
+       L(S)) taken in clock b, so that the line starts in b + 2: EVENT reads the LINEAR or DUAL
+       bit as 0 in b + 3 and as 1 in b + 4, b + 5 and b + 6, STATUS reads HEAD_ACTIVE and the
+       committed mode in b + 2 and the mode of the fallback in b + 3, b + 4 and b + 5 (one read in
+       each of eight passes), and irq, enabled for that event alone, rises in b + 5. Every frame
+       is exact with no other error event
      - ``top_*_fallback_clock``
    * - the same for a split dual frame fed the high gain alone, and split triple frames fed two
        captures and the high gain alone, with L1 as the line that causes the fallback

@@ -73,15 +73,17 @@ function automatic timing_fallback_t timing_fallback_case(string name, msa_frame
   return c;
 endfunction
 
-// A line starts in the clock in which its first beat is taken (clock b), and the event is raised in
-// the clock after it (b + 1). EVENT reads it from clock b + 2, and irq, a register behind EVENT AND
-// IRQ_ENABLE, is high from clock b + 3. The live STATUS mode bits change in b + 1. Each pass of the
-// same frame makes one read, aimed at one of these clocks, and dates the rise of irq.
+// The first beat of the line is taken in clock b, and the line starts two clocks later, when the
+// intake presents it (b + 2). The event is raised in the clock after the start (b + 3), EVENT reads
+// it from clock b + 4, and irq, a register behind EVENT AND IRQ_ENABLE, is high from clock b + 5.
+// The live STATUS mode bits change in b + 3. Each pass of the same frame makes one read, aimed at
+// one of these clocks, and dates the rise of irq.
+localparam int TIMING_START = 2;
 localparam int TIMING_PASSES = 8;
 localparam logic [12:0] TIMING_PROBE_ADDR[TIMING_PASSES] = '{
     MSA_REG_EVENT, MSA_REG_EVENT, MSA_REG_EVENT, MSA_REG_EVENT,
     MSA_REG_STATUS, MSA_REG_STATUS, MSA_REG_STATUS, MSA_REG_STATUS};
-localparam int TIMING_PROBE_CLOCK[TIMING_PASSES] = '{1, 2, 3, 4, 0, 1, 2, 3};
+localparam int TIMING_PROBE_CLOCK[TIMING_PASSES] = '{3, 4, 5, 6, 2, 3, 4, 5};
 
 task automatic timing_fallback_run(timing_fallback_t c);
   longint starts[$];
@@ -142,10 +144,11 @@ task automatic timing_fallback_run(timing_fallback_t c);
     logic [31:0] value = read_value[pass];
     if (TIMING_PROBE_ADDR[pass] == MSA_REG_EVENT) begin
       seen = {seen, $sformatf(" EVENT %0d in b + %0d,", value[int'(c.ev)], clock)};
-      tb_check(value[int'(c.ev)] == (clock >= 2), $sformatf("%s: EVENT.%s reads %0d in clock b + %0d, expected %0d",
-                                                             c.name, c.ev.name(), value[int'(c.ev)], clock, clock >= 2));
+      tb_check(value[int'(c.ev)] == (clock >= TIMING_START + 2),
+               $sformatf("%s: EVENT.%s reads %0d in clock b + %0d, expected %0d", c.name, c.ev.name(),
+                         value[int'(c.ev)], clock, clock >= TIMING_START + 2));
     end else begin
-      logic [2:0] mode = (clock >= 1) ? c.fallen : c.committed;
+      logic [2:0] mode = (clock >= TIMING_START + 1) ? c.fallen : c.committed;
       seen = {seen, $sformatf(" STATUS %03b in b + %0d,", value[7:5], clock)};
       tb_check(value[1] && value[7:5] == mode,
                $sformatf("%s: STATUS reads HEAD_ACTIVE %0d, SPLIT TRIPLE LINEAR %03b in clock b + %0d, expected 1 and %03b",
@@ -155,8 +158,9 @@ task automatic timing_fallback_run(timing_fallback_t c);
              $sformatf("%s: irq rises in clock b + %0d in pass %0d and in b + %0d in the first", c.name, rise[pass] - b,
                        pass, rise[0] - begin_clock[0]));
   end
-  tb_check(rise[0] == begin_clock[0] + 3, $sformatf("%s: irq rises in clock b + %0d, expected b + 3 (event in b + 1)",
-                                                    c.name, rise[0] - begin_clock[0]));
+  tb_check(rise[0] == begin_clock[0] + TIMING_START + 3,
+           $sformatf("%s: irq rises in clock b + %0d, expected b + %0d (event in b + %0d)", c.name,
+                     rise[0] - begin_clock[0], TIMING_START + 3, TIMING_START + 1));
   $display("%s: line %0d (first beat in clock b) causes %s; read%s irq rises in b + %0d", c.name, c.cause,
            c.ev.name(), seen, rise[0] - begin_clock[0]);
 endtask
