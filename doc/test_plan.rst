@@ -32,17 +32,24 @@ These tests run triple frames, and dual frames with ``CTRL.LFM`` set, against th
 like every other top-level test. Their own checks rest on a second, independent evaluation of the
 merge formulas of the specification (``triple_terms`` in the testbench), and the accuracy and LED
 scenes are written at test time by ``dv/scripts/msa_scenes.py`` into ``build/scenes/triple`` with
-the double-precision model of ``dv/scripts/msa_double.py``.
+the double-precision model of ``dv/scripts/msa_double.py``. The scenes of ``top_*_triple_basic``
+and ``top_front_triple_tnr_throughput`` are drawn from a generator of the test's own
+(``msa_draw``), so they are the same in every simulator and in every build of the testbench.
 
 .. list-table::
    :header-rows: 1
 
    * - check
      - tests
+   * - triple frames with LFM off and on, then a dual and a forced linear frame fed very-short
+       lines: every beat equal to the model. Stage 2 must change pixels of both triple frames, and LFM
+       must change pixels of the second triple frame and of the dual frame
+     - ``top_*_triple_basic``
    * - 3840 wide at STAGGER 24 and STAGGER_VS 8, sink ready 95%: no ready clock without a pixel
        inside a row, no input beat lost, output equal to the model
      - ``top_*_triple_throughput``, ``top_front_triple_tnr_throughput`` (filter on, read and write
-       latency 50 to 1,000 clocks)
+       latency 50 to 1,000 clocks, the second frame the first one's scene with fresh noise, which
+       the filter must change)
    * - merge accuracy of the noise-free static triple scenes: 99.9% of pixels within 1 LSB or
        2^-12 of the double model, and every pixel outside printed
      - ``top_front_triple_accuracy``
@@ -304,6 +311,49 @@ completes) are taken from this count.
 An armed line buffer double error goes to the long word, so the short plane is checked with a
 single error only (see `Cover points`_).
 
+Event and reset clocks
+======================
+
+These tests check the clock of an event or of a reset's effect at the ports. Clock b is the clock in
+which the first beat of a line is taken. Each read is aimed at a first access clock, and the
+testbench checks from the APB signals that the read was sampled in that clock. The sink is always
+ready and the sensor sends without gaps, so every pass of a frame has the same timing, which each
+pass checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - tests
+   * - a dual frame fed the long exposure alone, and triple frames fed two exposures and the long
+       exposure alone, with the first beat of the line that causes the fallback (L(S), S(V) and
+       L(S)) taken in clock b, so that the line starts in b + 2: EVENT reads the LINEAR or DUAL
+       bit as 0 in b + 3 and as 1 in b + 4, b + 5 and b + 6, STATUS reads HEAD_ACTIVE and the
+       committed mode in b + 2 and the mode of the fallback in b + 3, b + 4 and b + 5 (one read in
+       each of eight passes), and irq, enabled for that event alone, rises in b + 5. Every frame
+       is exact with no other error event
+     - ``top_*_fallback_clock``
+   * - the same for a split dual frame fed the high gain alone, and split triple frames fed two
+       captures and the high gain alone, with L1 as the line that causes the fallback
+     - ``top_*_split_fallback_clock``
+   * - ``presetn`` alone, low for six clocks from clock f, around the end of a 64 x 12 dual frame at
+       STAGGER 1 whose last output beat is in clock L. The pin falls 40, 9, 8, 7, 4, 2 and 1 clocks
+       before L, in L, 1, 2 and 5 clocks after it, 300 clocks after it in blanking, in the first
+       and the fourth clock of long line 8, and so that the next start of frame falls 4 clocks
+       after f or in the first clock after the release. Counter 0 reads 0 in the first clock after
+       the release (R). Read after the frames, counter 0 and EVENT.FRAME_DONE count exactly the
+       frame ends in R or later, among them that of the next frame whose commit the reset blocked.
+       Every frame is exact
+     - ``top_*_reset_apb_frame_end``
+
+With the pin low from clock f for six clocks, the registers are in reset from f + 3 and R is f + 8.
+A frame end up to f + 1 is counted and then cleared by the reset, one from f + 2 to R - 1 is lost
+because the early copy of the reset stops event captures and the counters are held in reset, and
+one from R on is counted. A read does not see an increment of its own first access clock, so the
+read in R returns 0 in every case. A frame that does not write a reference ends in the clock of its
+last output beat (interface "Flow control"), so FRAME_DONE falls in L. L is taken from a frame sent
+without a reset.
+
 Corner cases
 ============
 
@@ -420,6 +470,65 @@ Temporal filter and reference DMA
      - ``top_front_tnr_q``
    * - responses out of order, short last bursts, 4 KB, slot reuse
      - ``refdma_out_of_order``, ``refdma_width_*``, ``refdma_stride_*``, ``refdma_slot_reuse``
+
+Reference compression codec
+===========================
+
+The unit testbench ``tb_refcodec`` drives the reference encoder with rows of codes and feeds the
+beats and table entries that it writes to the reference decoder. The expected beats, entries and
+held counts come from the row format functions of the model. The testbench also holds an encoder
+and a decoder of its own, written from the specification apart from the model, and every row and
+every hand-made faulty row is checked against both.
+
+Every beat of the encoder is compared in all 128 bits, padding included, together with its
+``beat_row_end`` and every table entry. The give-backs of a row must add up to B - L. They are
+counted in row order, and a row may not have given back more than (k + 1) - H(k) after block k has
+been input, which also limits it to one per block. The beats packed for a row must never exceed the
+beats that it holds (its charge less its give-backs), every give-back of a row must come before the
+entry of the next row, and ``busy`` must be high while a row taken in is not finished.
+
+Every code of the decoder is compared with the encoder's input. A frame with a format error must
+pulse ``fmt_error`` for exactly one clock, and a clean frame never. No code at or after the first
+pixel that cannot be rebuilt (see "Format errors" in the interface) may be taken before the clock
+after the pulse, and every beat offered after the error must be taken. After ``stop``, no code is
+offered until the next ``start``, and the entries and beats that the decoder still takes are
+dropped, so the next frame decodes exactly. A code offered while
+``code_ready`` is low must be held until it is taken. A cycle watchdog ends a hung run with an
+error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - tests
+   * - every width 0 to 16 in block 0 (16 as a plain block), in a middle block, in the last block
+       and in whole rows
+     - ``refcodec_widths``
+   * - raw start 0, 1 to 19, B - 1 and none
+     - ``refcodec_raw_start``
+   * - a row end at each of the 128 bit offsets of a beat
+     - ``refcodec_offsets``
+   * - a coded block that ends on the last bit of its beat, and a raw start at a block one bit over
+     - ``refcodec_fit``
+   * - WIDTH 8 and 3840, and 4,094 rows of WIDTH 8 in one frame
+     - ``refcodec_width_*``
+   * - random rows and widths over many frames with a start between frames, gaps on every input and
+       ``code_ready`` low at random
+     - ``refcodec_random_*``, ``refcodec_sequential``, ``refcodec_feed_model``
+   * - one code per clock with every input offered and ``code_ready`` high: the codes of a frame
+       span exactly as many clocks as there are codes
+     - ``refcodec_rate_*``
+   * - legal rows that the encoder never writes: a lower raw start, padding that is not zero, and
+       blocks coded past their own beat within B beats
+     - ``refcodec_noncanonical``, ``refcodec_overfull``
+   * - a width above 16, a row that needs more than L beats, an unused beat, length 0, length above
+       B, raw start above B, and two faulty rows in one frame, each followed by a clean frame
+     - ``refcodec_err_*``
+   * - ``stop`` in mid-row, at a row boundary, before the first code and with ``code_ready`` mostly
+       low, each followed by a clean frame
+     - ``refcodec_stop``
+   * - reset from a random state
+     - ``refcodec_random_init_*``
 
 Cover points
 ============
