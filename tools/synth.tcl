@@ -43,6 +43,10 @@ set_design_rules -same_polarity
 read_liberty -dont_use $dont_use {*}$libraries
 read_rtl -top $top {*}$include_options {*}$sources
 read_sdc $sdc_file
+# Signals that reach 16 or more data pins of registers and macros get their buffer trees here. By
+# default such trees are left to layout, and an address register that drives the 33 stagger macros
+# through one inverter then failed the ideal-clock check by 14 ps.
+set_layout_estimate -figures {pin_trees 16}
 # speed goal: the default balanced goal sizes to the layout estimate and leaves ripple adders
 # that miss the ideal-clock check
 synthesize -goal speed
