@@ -421,6 +421,67 @@ Temporal filter and reference DMA
    * - responses out of order, short last bursts, 4 KB, slot reuse
      - ``refdma_out_of_order``, ``refdma_width_*``, ``refdma_stride_*``, ``refdma_slot_reuse``
 
+Reference compression
+=====================
+
+These tests run frames with ``CTRL.REF_COMP`` set on the front variant. The model encodes the
+reference codes that it expects a frame to write into rows of the format of interface "Reference
+compression (front)", and decodes them again with the checks of its "Format errors". After each
+compressed frame the AXI memory model compares every stored row bit for bit with that encoding,
+padding included, and counts 16 x sum of L(r) bytes written and, in a frame that filters, 16 x sum
+of L(r) of the stored frame read. It reads every row of a compressed frame as one run of bursts of
+16 beats and a shorter last one, and it decodes the codes that a filtering frame reads from the
+rows that it finds in memory with the lengths and raw starts of the stored frame. The test
+configuration sets K_MAX to 160, so that every filtered pixel keeps part of its reference and a
+wrongly decoded code shows in the output.
+
+The memory model's order flag, set by default, marks a write request of a row whose reads have
+not all returned while the frame filters, a write of a row with a read of it outstanding, and a
+read of a row after a write to it in the same frame. A write request must be raised in a clock
+after the handshake of the row's last read beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - tests
+   * - row format, L and R, hand-packed rows of W = 8, 16 and 32 (flat, ramp, plain from block 0
+       and from block 1), full-width rows, each format error with its first pixel, 400 random rows
+       decoded back, the write charge H(k) of interface "Flow control"
+     - ``model_comp``
+   * - eight frames (TNR_EN cleared in one, flat, ramp, noisy and random content) give the same
+       output with REF_COMP clear and set, 384, 8 and 1000 pixels wide, and the first compressed
+       frame after uncompressed ones does not filter
+     - ``top_front_comp_equal``, ``top_front_comp_equal_w8``, ``top_front_comp_equal_w1000``
+   * - random codes store every row at W/8 beats; one pixel per ready clock at latency 50 to
+       1,000, and at a constant 1,000 clocks a head rate not below that of uncompressed frames on
+       the same frames (memory handshakes and sink always ready)
+     - ``top_front_comp_raw_rows``
+   * - WIDTH 3688, flat and random frames in turn, AWREADY and WREADY held low for 3,000 clocks in
+       every 4,000: no hang, no input loss, stored rows equal to the model
+     - ``top_front_comp_write_stall``
+   * - a core reset in the middle of a row while a write burst is on W; the next frame does not
+       filter and the one after it filters and matches the model
+     - ``top_front_comp_reset``
+   * - in-place update at LA_MAX 1 and 1,000 clocks, frames of flat, random and ramp rows in turn,
+       so that rows shrink from eight bursts to one and grow back
+     - ``top_front_comp_order``
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - test
+   * - 3840 wide, STAGGER 32, read latency 50 to 1,000, sink ready 95%: no ready clock without a
+       pixel inside a row and no input beat lost, on the noisy scene and on random codes
+     - ``top_front_comp_throughput``, ``top_front_comp_raw_rows``
+   * - denoising at k = 1/4 over 16 frames within the bound of uncompressed frames
+     - ``top_front_comp_denoise``
+   * - bytes per pixel read and written by a filtering frame, printed for the flat, ramp, noisy
+       static (frame 16) and random scenes at 3840 x 16
+     - ``top_front_comp_traffic_flat``, ``top_front_comp_traffic_ramp``,
+       ``top_front_comp_traffic_noisy``, ``top_front_comp_traffic_random``
+
 Cover points
 ============
 

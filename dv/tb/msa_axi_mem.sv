@@ -16,6 +16,8 @@ module msa_axi_mem (
   int unsigned beat_permille = 950;
   // in compressed frames, flag a write of a row before every read of the row has returned
   bit comp_order_check = 1;
+  // AWREADY and WREADY low while set
+  bit hold_writes;
 
   typedef struct {
     logic [MSA_AXI_ID_W-1:0] id;
@@ -148,7 +150,8 @@ module msa_axi_mem (
     int last_row = f.comp_next_write_row - 1;
     check_sequence(f, "write", row, burst, last_row, f.comp_next_write_burst,
                         burst == 0 || (f.row_write_open[row] && f.row_write_beats[row] == 16 * burst));
-    if (f.row_returned[row] < f.row_reads[row])
+    // a frame that has stopped filtering may write a row whose reads are still outstanding
+    if (comp_order_check && filtering && !f.order_relaxed && f.row_returned[row] < f.row_reads[row])
       order_violation(f, $sformatf("writes row %0d while %0d of its reads are outstanding", row,
                                    f.row_reads[row] - f.row_returned[row]));
     if (f.row_writes[row] == 0) begin
@@ -665,7 +668,7 @@ module msa_axi_mem (
         accept_write(req.aw);
         aw_waiting = 0;
       end else aw_waiting = req.aw_valid;
-      next.aw_ready = $urandom_range(0, 999) < ready_permille;
+      next.aw_ready = ($urandom_range(0, 999) < ready_permille) && !hold_writes;
       if (req.w_valid && rsp.w_ready) begin
         automatic wbeat_t beat;
         beat.data = req.w.data;
@@ -673,7 +676,7 @@ module msa_axi_mem (
         beat.last = req.w.last;
         w_q.push_back(beat);
       end
-      next.w_ready = $urandom_range(0, 999) < ready_permille;
+      next.w_ready = ($urandom_range(0, 999) < ready_permille) && !hold_writes;
       while (aw_q.size() != 0 && w_q.size() != 0) take_wbeat(w_q.pop_front());
       if (w_q.size() > 64) begin
         violation($sformatf("AXI: %0d W beats without a write address", w_q.size()));

@@ -323,7 +323,7 @@ module tb;
   endtask
 
   task automatic clear_events();
-    u_apb.write(MSA_REG_EVENT, 32'hFFFF);
+    u_apb.write(MSA_REG_EVENT, 32'h1_FFFF);
   endtask
 
   task automatic expect_counter(msa_counter_e counter, int unsigned low, int unsigned high = 32'hFFFF);

@@ -4,8 +4,434 @@ function automatic bit is_comp_test(string name);
   return name.len() > 5 && name.substr(0, 4) == "comp_";
 endfunction
 
+// K_MAX 160 keeps at least 96/256 of the reference in every filtered pixel, so that a code decoded
+// wrongly always shows in the output, random codes included
+function automatic msa_cfg_t comp_cfg(int width, int height, int stagger);
+  msa_cfg_t cfg = tnr_cfg(width, height, stagger);
+  cfg.ref_comp = 1;
+  cfg.k_max = 9'd160;
+  return cfg;
+endfunction
+
+// reference content: flat, a noise-free ramp, random codes, or the static scene of the temporal
+// filter tests with fresh noise in every frame
+function automatic void comp_fill(msa_frame f, string scene, int index);
+  msa_scene lut = new(f.cfg);
+  real ratio = ratio_real(f.cfg);
+  case (scene)
+    "flat": begin
+      foreach (f.long_px[i]) begin
+        f.long_px[i] = 12'd1000;
+        f.short_px[i] = 12'd500;
+      end
+    end
+    "ramp": begin
+      for (int row = 0; row < f.height; row++) begin
+        for (int col = 0; col < f.width; col++) begin
+          int ch = int'(msa_channel(f.cfg.cfa_phase, msa_row_idx_t'(row), msa_col_idx_t'(col)));
+          real rad = 500.0 + 30000.0 * real'(col) / real'(f.width) + 2000.0 * real'(row) / real'(f.height);
+          f.long_px[row*f.width+col] = lut.code_for(ch, rad);
+          f.short_px[row*f.width+col] = lut.code_for(ch, rad / ratio);
+        end
+      end
+    end
+    "random": fill_random(f, 100);
+    default: tnr_fill(f, "natural", index);
+  endcase
+endfunction
+
+function automatic msa_tnr_frame comp_frame(string name, msa_cfg_t cfg, string scene, int index, int slot,
+                                            msa_filter_e filter, int valid_after);
+  msa_tnr_frame f = new(name, cfg);
+  comp_fill(f, scene, index);
+  build_lines(f, slot, 4, 0);
+  f.vblank = slot;
+  f.filter = filter;
+  f.ref_valid_after = valid_after;
+  return f;
+endfunction
+
+// the same frame under another name, with REF_COMP as given
+function automatic msa_tnr_frame comp_copy(msa_tnr_frame from, string name, bit ref_comp);
+  msa_cfg_t pending = from.pending;
+  msa_tnr_frame f;
+  pending.ref_comp = ref_comp;
+  f = new(name, pending);
+  f.long_px = from.long_px;
+  f.short_px = from.short_px;
+  f.vshort_px = from.vshort_px;
+  f.lines = from.lines;
+  f.vblank = from.vblank;
+  f.filter = from.filter;
+  f.ref_valid_after = from.ref_valid_after;
+  return f;
+endfunction
+
+// checked compressed rows of a frame that are shorter than W/8 beats
+function automatic int comp_short_rows(msa_tnr_frame f);
+  int count = 0;
+  if (f.ref_frame == null || !f.ref_frame.table_set) return -1;
+  foreach (f.ref_frame.lengths[row]) count += (f.ref_frame.lengths[row] != f.width / 8);
+  return count;
+endfunction
+
+function automatic void comp_expect_raw_rows(msa_tnr_frame frames[$]);
+  foreach (frames[i]) begin
+    if (frames[i].ref_frame == null) continue;
+    tb_check(comp_short_rows(frames[i]) == 0,
+             $sformatf("%s: %0d rows of its random codes are shorter than W/8 beats", frames[i].name,
+                       comp_short_rows(frames[i])));
+  end
+endfunction
+
+task automatic comp_end(bit allow_loss = 0);
+  expect_events(0, event_bit(MSA_EV_REF_FMT) | event_bit(MSA_EV_AXI_ERR));
+  expect_counter(MSA_CNT_REF_FMT, 0, 0);
+  expect_counter(MSA_CNT_AXI_RD, 0, 0);
+  expect_counter(MSA_CNT_AXI_WR, 0, 0);
+  tb_check(u_mem.violations == 0, $sformatf("%0d AXI violations", u_mem.violations));
+  tnr_end(allow_loss);
+endtask
+
+task automatic comp_run_sequence(msa_tnr_frame frames[$]);
+  tnr_send_sequence(frames);
+  drain(tnr_good_beats(frames), 64);
+  tnr_settle();
+  tnr_check_sequence(frames);
+endtask
+
+// the same frames with REF_COMP clear and then set give the same output, frame by frame
+task automatic test_comp_equal();
+  int width;
+  string scenes[8] = '{"natural", "flat", "ramp", "random", "natural", "natural", "ramp", "flat"};
+  bit tnr_on[8] = '{1, 1, 1, 1, 0, 1, 1, 1};
+  msa_filter_e filter[8] = '{FILTER_NONE, FILTER_ALL, FILTER_ALL, FILTER_ALL, FILTER_NONE, FILTER_NONE, FILTER_ALL,
+                             FILTER_ALL};
+  msa_tnr_frame plain[$];
+  msa_tnr_frame compressed[$];
+  int differ_frames = 0;
+  if (!$value$plusargs("width=%d", width)) width = 384;
+  tnr_begin();
+  u_mem.set_latency(50, 1000, 50, 1000);
+  $display("output equality: %0d x 12, STAGGER 4, eight frames with REF_COMP clear, then the same eight with it set",
+           width);
+  for (int i = 0; i < 8; i++) begin
+    msa_cfg_t cfg = comp_cfg(width, 12, 4);
+    msa_tnr_frame f;
+    cfg.tnr_en = tnr_on[i];
+    cfg.ref_comp = 0;
+    f = comp_frame($sformatf("plain%0d_%s", i, scenes[i]), cfg, scenes[i], i, tnr_slot(width), filter[i], -1);
+    plain.push_back(f);
+    compressed.push_back(comp_copy(f, $sformatf("comp%0d_%s", i, scenes[i]), 1'b1));
+  end
+
+  // the first compressed frame follows an uncompressed one, so it does not filter either
+  comp_run_sequence(plain);
+  comp_run_sequence(compressed);
+
+  foreach (plain[i]) begin
+    int differ = 0;
+    tb_check(plain[i].out_start >= 0 && compressed[i].out_start >= 0 && plain[i].out_count == compressed[i].out_count,
+             $sformatf("%s and %s: %0d and %0d output beats", plain[i].name, compressed[i].name, plain[i].out_count,
+                       compressed[i].out_count));
+    if (plain[i].out_start < 0 || compressed[i].out_start < 0) continue;
+    for (int k = 0; k < plain[i].out_count && k < compressed[i].out_count; k++) begin
+      logic [31:0] a = out_beats[plain[i].out_start+k].data;
+      logic [31:0] b = out_beats[compressed[i].out_start+k].data;
+      if (a !== b) begin
+        differ++;
+        if (differ <= 4)
+          tb_error($sformatf("%s pixel %0d: %08h with REF_COMP clear, %08h with it set", compressed[i].name, k, a, b));
+      end
+    end
+    differ_frames += (differ != 0);
+    $display("%s against %s: %0d beats, %0d differ", compressed[i].name, plain[i].name, compressed[i].out_count, differ);
+  end
+  tb_check(differ_frames == 0, $sformatf("%0d frames differ between REF_COMP clear and set", differ_frames));
+  comp_end();
+endtask
+
+// one pixel per clock on every active row at 3840 wide, STAGGER 32, latency 50 to 1,000, sink 95%
+task automatic test_comp_throughput();
+  int height;
+  string scene;
+  msa_cfg_t cfg;
+  msa_tnr_frame frames[$];
+  real rate;
+  if (!$value$plusargs("height=%d", height)) height = 40;
+  if (!$value$plusargs("scene=%s", scene)) scene = "natural";
+  cfg = comp_cfg(3840, height, 32);
+  tnr_begin(950);
+  u_mem.set_latency(50, 1000, 50, 1000);
+  $display("compressed throughput, %s scene: 3840x%0d (height cut from 2160 for run time), STAGGER 32, latency 50 to 1,000, sink ready 95%%",
+           scene, height);
+  for (int i = 0; i < 3; i++) begin
+    msa_tnr_frame f = comp_frame($sformatf("tput%0d", i), cfg, scene, i, 4259, i == 0 ? FILTER_NONE : FILTER_ALL,
+                                 -1);
+    f.vblank = 8 * 4259;
+    frames.push_back(f);
+  end
+  throughput_enable = 1;
+  tnr_send_sequence(frames);
+  drain(tnr_good_beats(frames), 64);
+  throughput_enable = 0;
+  tnr_settle();
+  tnr_check_sequence(frames);
+  rate = throughput_ready_cycles == 0 ? 0.0 : real'(throughput_beats) / real'(throughput_ready_cycles);
+  $display("FIGURE comp_%s_rows %0d", scene, throughput_rows);
+  $display("FIGURE comp_%s_row_bubbles %0d", scene, throughput_bubbles);
+  $display("FIGURE comp_%s_pixels_per_ready_clock %0.4f", scene, rate);
+  $display("FIGURE comp_%s_input_beats_lost %0d", scene, in_lost);
+  tnr_traffic_figures(frames, $sformatf("comp_%s", scene));
+  tb_check(throughput_rows == 3 * height, $sformatf("%0d rows measured", throughput_rows));
+  tb_check(throughput_bubbles == 0, $sformatf("%0d ready clocks without a pixel inside rows", throughput_bubbles));
+  foreach (frames[i]) tb_check(frames[i].out_count == 3840 * height, $sformatf("%s incomplete", frames[i].name));
+  if (scene == "random") comp_expect_raw_rows(frames);
+  expect_events(event_bit(MSA_EV_FRAME_DONE), ERROR_EVENTS);
+  comp_end();
+endtask
+
+// Random codes store every row at W/8 beats. At uniform latency the output keeps one pixel per
+// ready clock, and at a constant 1,000 clocks the head keeps the rate of uncompressed frames on the
+// same frames, measured here with every memory handshake and the sink always ready.
+task automatic test_comp_raw_rows();
+  int height;
+  msa_cfg_t cfg;
+  msa_tnr_frame uniform[$];
+  msa_tnr_frame plain[$];
+  msa_tnr_frame compressed[$];
+  msa_tnr_frame plain_filtering[$];
+  msa_tnr_frame compressed_filtering[$];
+  real plain_rate;
+  real compressed_rate;
+  if (!$value$plusargs("height=%d", height)) height = 40;
+  cfg = comp_cfg(3840, height, 32);
+  tnr_begin(950);
+  u_mem.set_latency(50, 1000, 50, 1000);
+  $display("random codes: 3840x%0d, STAGGER 32, latency 50 to 1,000 and sink ready 95%%, then 1,000 and 100%%", height);
+  for (int i = 0; i < 3; i++) begin
+    msa_tnr_frame f = comp_frame($sformatf("uniform%0d", i), cfg, "random", i, 4259, i == 0 ? FILTER_NONE :
+                                 FILTER_ALL, -1);
+    f.vblank = 8 * 4259;
+    uniform.push_back(f);
+  end
+  throughput_enable = 1;
+  tnr_send_sequence(uniform);
+  drain(tnr_good_beats(uniform), 64);
+  throughput_enable = 0;
+  tnr_settle();
+  tnr_check_sequence(uniform);
+  $display("FIGURE comp_random_uniform_row_bubbles %0d", throughput_bubbles);
+  tb_check(throughput_rows == 3 * height, $sformatf("%0d rows measured", throughput_rows));
+  tb_check(throughput_bubbles == 0, $sformatf("%0d ready clocks without a pixel inside rows at uniform latency",
+                                              throughput_bubbles));
+  comp_expect_raw_rows(uniform);
+
+  // constant latency, REF_COMP clear and then set; the first frame of each does not filter
+  sink_ready_permille = 1000;
+  u_mem.ready_permille = 1000;
+  u_mem.beat_permille = 1000;
+  u_mem.set_latency(1000, 1000, 1000, 1000);
+  for (int i = 0; i < 3; i++) begin
+    msa_cfg_t plain_cfg = cfg;
+    msa_tnr_frame f;
+    plain_cfg.ref_comp = 0;
+    f = comp_frame($sformatf("plain%0d", i), plain_cfg, "random", 3 + i, 4259, i == 0 ? FILTER_NONE : FILTER_ALL,
+                   -1);
+    f.vblank = 8 * 4259;
+    plain.push_back(f);
+    compressed.push_back(comp_copy(f, $sformatf("compressed%0d", i), 1'b1));
+    if (i != 0) begin
+      plain_filtering.push_back(plain[i]);
+      compressed_filtering.push_back(compressed[i]);
+    end
+  end
+  comp_run_sequence(plain);
+  comp_run_sequence(compressed);
+  plain_rate = tnr_row_rate(plain_filtering);
+  compressed_rate = tnr_row_rate(compressed_filtering);
+  $display("FIGURE comp_random_head_pixels_per_clock_latency1000_uncompressed %0.4f", plain_rate);
+  $display("FIGURE comp_random_head_pixels_per_clock_latency1000_compressed %0.4f", compressed_rate);
+  tb_check(plain_rate > 0.0 && compressed_rate > 0.0, "no head rate measured");
+  tb_check(compressed_rate >= plain_rate, $sformatf("compressed head rate %0.4f below the uncompressed %0.4f",
+                                                compressed_rate, plain_rate));
+  comp_expect_raw_rows(compressed);
+  comp_end();
+endtask
+
+// WIDTH 3688, flat and random rows in turn, with AWREADY and WREADY held low three clocks in four
+task automatic test_comp_write_stall();
+  int width = 3688;
+  int slot = 4 * 3688;
+  msa_cfg_t cfg = comp_cfg(width, 8, 4);
+  string scenes[4] = '{"flat", "random", "flat", "random"};
+  msa_tnr_frame frames[$];
+  bit stalling = 1;
+  longint unsigned held = 0;
+  longint unsigned held_with_data = 0;
+  tnr_begin(950);
+  u_mem.set_latency(50, 1000, 1000, 4000);
+  $display("write stall: %0dx8, STAGGER 4, write channel held for 3,000 clocks in every 4,000, write responses after 1,000 to 4,000",
+           width);
+  for (int i = 0; i < 4; i++) begin
+    msa_tnr_frame f = comp_frame($sformatf("stall%0d_%s", i, scenes[i]), cfg, scenes[i], i, slot,
+                                 i == 0 ? FILTER_NONE : FILTER_ALL, -1);
+    frames.push_back(f);
+  end
+  fork
+    begin
+      tnr_send_sequence(frames);
+      drain(tnr_good_beats(frames), 64);
+      tnr_settle();
+      stalling = 0;
+    end
+    while (stalling) begin
+      u_mem.hold_writes = 1;
+      for (int t = 0; t < 3000 && stalling; t++) begin
+        @(posedge aclk);
+        held++;
+        held_with_data += (axi_req.aw_valid || axi_req.w_valid);
+      end
+      u_mem.hold_writes = 0;
+      repeat (1000) @(posedge aclk);
+    end
+  join
+  u_mem.hold_writes = 0;
+  tnr_check_sequence(frames);
+  $display("write channel held for %0d clocks, in %0d of them with a write request waiting", held, held_with_data);
+  tb_check(held_with_data > 1000, $sformatf("the master had a write waiting in only %0d held clocks", held_with_data));
+  foreach (frames[i]) begin
+    int short_rows = comp_short_rows(frames[i]);
+    $display("%s: %0d of 8 rows shorter than W/8 beats", frames[i].name, short_rows);
+    if (scenes[i] == "flat") tb_check(short_rows == 8, $sformatf("%s: the flat rows are not short", frames[i].name));
+    else comp_expect_raw_rows('{frames[i]});
+  end
+  comp_end();
+endtask
+
+// core reset in the middle of a row of a compressed frame that filters
+task automatic test_comp_reset();
+  int width = 512;
+  msa_cfg_t cfg = comp_cfg(width, 16, 4);
+  msa_tnr_frame cut;
+  msa_tnr_frame after;
+  tnr_begin();
+  u_mem.set_latency(200, 1000, 200, 1000);
+  tnr_run(comp_frame("before0", cfg, "natural", 0, tnr_slot(width), FILTER_NONE, 1));
+  tnr_run(comp_frame("before1", cfg, "natural", 1, tnr_slot(width), FILTER_ALL, 1));
+  cut = comp_frame("cut", cfg, "natural", 2, tnr_slot(width), FILTER_ALL, 0);
+  cut.expect_kind = EXPECT_CUT;
+  cut.cut = 1;
+  tnr_prepare(cut);
+  tnr_enter(cut);
+  write_cfg(cut.pending);
+  fork
+    u_sensor.send_frame_then_blank(cut);
+    begin
+      int waited = 0;
+      int column;
+      while (!(out_frame_beats > 5 * width && out_frame_beats % width > width / 4 &&
+               out_frame_beats % width < 3 * width / 4 && u_mem.w_beat > 0 && axi_outstanding >= 2) &&
+             waited < 400000) begin
+        @(posedge aclk);
+        waited++;
+      end
+      tb_check(waited < 400000, "no write burst in progress in the middle of a row");
+      column = int'(out_frame_beats % width);
+      $display("core reset at cycle %0d: output row %0d column %0d, %0d bursts outstanding, write beat %0d", cycle,
+               out_frame_beats / width, column, axi_outstanding, u_mem.w_beat);
+      aresetn <= 1'b0;
+      repeat (5) @(posedge aclk);
+      aresetn <= 1'b1;
+    end
+  join
+  tnr_settle();
+  axi_quiet = 1;
+  tnr_finish(cut, 0);
+  msa_model_ref_event(tnr_state, 1'b1, 1'b0, 1'b0);
+  tnr_run(comp_frame("after0", cfg, "natural", 3, tnr_slot(width), FILTER_NONE, 1));
+  after = comp_frame("after1", cfg, "natural", 4, tnr_slot(width), FILTER_ALL, 1);
+  tnr_run(after);
+  tb_check(after.ref_frame.read_bytes != 0, "after1 read nothing");
+  comp_end(1);
+endtask
+
+// rows that shrink from full length to a few bursts and grow back, read one burst ahead
+task automatic test_comp_order();
+  int width = 1024;
+  msa_cfg_t cfg = comp_cfg(width, 12, 3);
+  string scenes[6] = '{"flat", "random", "flat", "random", "ramp", "random"};
+  msa_tnr_frame frames[$];
+  cfg.la_max = 4'd1;
+  tnr_begin();
+  u_mem.set_latency(1000, 1000, 1000, 1000);
+  u_mem.comp_order_check = 1;
+  $display("in-place order: %0dx12, LA_MAX 1, latency 1,000, frames of flat and random rows in turn", width);
+  for (int i = 0; i < 6; i++) begin
+    msa_tnr_frame f = comp_frame($sformatf("order%0d_%s", i, scenes[i]), cfg, scenes[i], i, 8 * width,
+                                 i == 0 ? FILTER_NONE : FILTER_ALL, 1);
+    tnr_run(f);
+    frames.push_back(f);
+  end
+  foreach (frames[i]) begin
+    msa_ref_frame r = frames[i].ref_frame;
+    int bursts = 0;
+    foreach (r.row_writes[row]) bursts += r.row_writes[row];
+    $display("%s: %0d write bursts, %0d rows shorter than W/8 beats, %0d order violations", frames[i].name, bursts,
+             comp_short_rows(frames[i]), r.order_violations);
+    tb_check(r.order_violations == 0, $sformatf("%s: %0d order violations", frames[i].name, r.order_violations));
+  end
+  tb_check(comp_short_rows(frames[0]) == 12 && comp_short_rows(frames[1]) == 0,
+           "the flat rows are not short or the random rows not full length, so the order is not exercised");
+  comp_end();
+endtask
+
+// bytes per pixel of a filtering frame on one scene; the noisy static scene runs 16 frames
+task automatic test_comp_traffic();
+  string scene;
+  int count;
+  int height = 16;
+  msa_cfg_t cfg;
+  msa_tnr_frame frames[$];
+  msa_tnr_frame last;
+  real pixels;
+  if (!$value$plusargs("scene=%s", scene)) scene = "flat";
+  count = (scene == "noisy") ? 16 : 3;
+  cfg = comp_cfg(3840, height, 4);
+  tnr_begin(950);
+  // the flat and ramp frames repeat without noise, so filtering leaves them as they are
+  tnr_expect_change = (scene == "noisy" || scene == "random");
+  u_mem.set_latency(50, 1000, 50, 1000);
+  for (int i = 0; i < count; i++) begin
+    msa_tnr_frame f = comp_frame($sformatf("%s%02d", scene, i), cfg, scene, i, 4259,
+                                 i == 0 ? FILTER_NONE : FILTER_ALL, 1);
+    tnr_run(f);
+    frames.push_back(f);
+  end
+  last = frames[count-1];
+  pixels = real'(last.width * last.height);
+  $display("traffic, %s scene: 3840x%0d, STAGGER 4, frame %0d of %0d, %0d rows shorter than W/8 beats", scene,
+           height, count, count, comp_short_rows(last));
+  $display("FIGURE comp_traffic_%s_read_bytes_per_pixel %0.3f", scene, real'(last.ref_frame.read_bytes) / pixels);
+  $display("FIGURE comp_traffic_%s_write_bytes_per_pixel %0.3f", scene, real'(last.ref_frame.write_bytes) / pixels);
+  tb_check(last.ref_frame.read_bytes != 0, "the last frame read nothing");
+  tb_check(last.ref_frame.read_bytes == msa_model_ref_bytes(frames[count-2].ref_frame.lengths),
+           "the last frame did not read 16 x sum of L of the frame before it");
+  tb_check(last.ref_frame.write_bytes == msa_model_ref_bytes(last.ref_frame.lengths),
+           "the last frame did not write 16 x sum of L");
+  comp_end();
+endtask
+
 task automatic run_comp_test(string name);
   case (name)
+    "comp_equal": fork test_comp_equal(); join
+    "comp_throughput": fork test_comp_throughput(); join
+    "comp_raw_rows": fork test_comp_raw_rows(); join
+    "comp_write_stall": fork test_comp_write_stall(); join
+    "comp_reset": fork test_comp_reset(); join
+    "comp_order": fork test_comp_order(); join
+    "comp_traffic": fork test_comp_traffic(); join
+    "comp_denoise": fork test_tnr_denoise(1); join
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask

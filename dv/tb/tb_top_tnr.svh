@@ -3,6 +3,8 @@
 msa_model_ref_state_t tnr_state;
 int tnr_frames_checked;
 int tnr_bad_frames;
+// a filtering frame must change some pixel, unless it repeats a noise-free frame
+bit tnr_expect_change = 1;
 
 function automatic longint tnr_good_beats(msa_tnr_frame frames[$]);
   longint total = 0;
@@ -205,7 +207,8 @@ function automatic void tnr_expect(msa_tnr_frame f, int start, int count);
     int changed = 0;
     foreach (beats[i]) changed += (beats[i][23:0] != f.merged[i][23:0]);
     $display("%s: the filter changes %0d of %0d pixels in the model", f.name, changed, beats.size());
-    tb_check(changed != 0, $sformatf("%s: the model's filter changes no pixel, so the frame tests nothing", f.name));
+    tb_check(changed != 0 || !tnr_expect_change,
+             $sformatf("%s: the model's filter changes no pixel, so the frame tests nothing", f.name));
   end
   f.beats = beats;
   f.ref_expected = ref_out;
@@ -902,8 +905,9 @@ task automatic test_tnr_rate();
   tnr_end();
 endtask
 
-// denoising on the static noisy scene: residual of frame 16 against frame 1
-task automatic test_tnr_denoise();
+// denoising on the static noisy scene: residual of frame 16 against frame 1, with the reference
+// compressed when comp is set
+task automatic test_tnr_denoise(bit comp = 0);
   string dir;
   msa_cfg_t pending;
   msa_tnr_frame frames[$];
@@ -919,6 +923,7 @@ task automatic test_tnr_denoise();
   real first_var;
   real last_var;
   real residual;
+  string label = comp ? "comp" : "tnr";
   if (!$value$plusargs("scene_dir=%s", dir)) begin
     dir = "build/scenes/denoise";
     fd = $fopen({dir, "/registers.txt"}, "r");
@@ -929,6 +934,7 @@ task automatic test_tnr_denoise();
     tb_error($sformatf("cannot read the denoise registers in %s", dir));
     return;
   end
+  pending.ref_comp = comp;
   tb_check(pending.k_min == 9'd64 && pending.k_max == 9'd64,
            $sformatf("denoise registers give K_MIN %0d and K_MAX %0d, not 64", pending.k_min, pending.k_max));
   tnr_begin(950);
@@ -950,8 +956,8 @@ task automatic test_tnr_denoise();
     f.ref_valid_after = 1;
     frames.push_back(f);
   end
-  $display("denoise: %0dx%0d, STAGGER %0d, 16 frames, K_MIN %0d K_MAX %0d, latency 50 to 1,000, sink ready 95%%",
-           width, height, pending.stagger, pending.k_min, pending.k_max);
+  $display("denoise: %0dx%0d, REF_COMP %0d, STAGGER %0d, 16 frames, K_MIN %0d K_MAX %0d, latency 50 to 1,000, sink ready 95%%",
+           width, height, comp, pending.stagger, pending.k_min, pending.k_max);
   foreach (frames[i]) tnr_run(frames[i]);
 
   if (!msa_model_read_hex({dir, "/clean.hex"}, width, height, values)) begin
@@ -989,9 +995,9 @@ task automatic test_tnr_denoise();
   k = real'(pending.k_min) / 256.0;
   target = $sqrt(k / (2.0 - k));
   residual = $sqrt(last_var) / $sqrt(first_var);
-  $display("FIGURE tnr_denoise_residual %0.4f", residual);
-  $display("FIGURE tnr_denoise_target %0.4f", target);
-  $display("FIGURE tnr_denoise_ratio_to_target %0.4f", residual / target);
+  $display("FIGURE %s_denoise_residual %0.4f", label, residual);
+  $display("FIGURE %s_denoise_target %0.4f", label, target);
+  $display("FIGURE %s_denoise_ratio_to_target %0.4f", label, residual / target);
   tb_check(residual >= 0.9 * target && residual <= 1.1 * target,
            $sformatf("residual %0.4f outside 10%% of %0.4f", residual, target));
   tnr_end();
