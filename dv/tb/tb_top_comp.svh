@@ -84,6 +84,26 @@ function automatic void comp_expect_raw_rows(msa_tnr_frame frames[$]);
   end
 endfunction
 
+// The first pixel of a row of a filtering frame enters the pipeline only after every read of the
+// row has returned, so its output beat comes later still.
+function automatic void comp_check_row_starts(msa_tnr_frame frames[$]);
+  foreach (frames[i]) begin
+    msa_tnr_frame f = frames[i];
+    int early = 0;
+    if (f.ref_frame == null || !f.ref_frame.comp || f.filter != FILTER_ALL || f.out_start < 0) continue;
+    for (int row = 0; row < f.out_count / f.width; row++) begin
+      longint unsigned first = out_beats[f.out_start+row*f.width].cycle;
+      if (f.ref_frame.row_last_return[row] < 0 || longint'(first) <= f.ref_frame.row_last_return[row]) begin
+        early++;
+        if (early <= 4)
+          tb_error($sformatf("%s: row %0d starts at cycle %0d, its last read returned at cycle %0d", f.name, row,
+                             first, f.ref_frame.row_last_return[row]));
+      end
+    end
+    checks++;
+  end
+endfunction
+
 task automatic comp_end(bit allow_loss = 0);
   expect_events(0, event_bit(MSA_EV_REF_FMT) | event_bit(MSA_EV_AXI_ERR));
   expect_counter(MSA_CNT_REF_FMT, 0, 0);
@@ -98,6 +118,7 @@ task automatic comp_run_sequence(msa_tnr_frame frames[$]);
   drain(tnr_good_beats(frames), 64);
   tnr_settle();
   tnr_check_sequence(frames);
+  comp_check_row_starts(frames);
 endtask
 
 // the same frames with REF_COMP clear and then set give the same output, frame by frame
@@ -177,6 +198,7 @@ task automatic test_comp_throughput();
   throughput_enable = 0;
   tnr_settle();
   tnr_check_sequence(frames);
+  comp_check_row_starts(frames);
   rate = throughput_ready_cycles == 0 ? 0.0 : real'(throughput_beats) / real'(throughput_ready_cycles);
   $display("FIGURE comp_%s_rows %0d", scene, throughput_rows);
   $display("FIGURE comp_%s_row_bubbles %0d", scene, throughput_bubbles);
@@ -221,6 +243,7 @@ task automatic test_comp_raw_rows();
   throughput_enable = 0;
   tnr_settle();
   tnr_check_sequence(uniform);
+  comp_check_row_starts(uniform);
   $display("FIGURE comp_random_uniform_row_bubbles %0d", throughput_bubbles);
   tb_check(throughput_rows == 3 * height, $sformatf("%0d rows measured", throughput_rows));
   tb_check(throughput_bubbles == 0, $sformatf("%0d ready clocks without a pixel inside rows at uniform latency",
@@ -298,6 +321,7 @@ task automatic test_comp_write_stall();
   join
   u_mem.hold_writes = 0;
   tnr_check_sequence(frames);
+  comp_check_row_starts(frames);
   $display("write channel held for %0d clocks, in %0d of them with a write request waiting", held, held_with_data);
   tb_check(held_with_data > 1000, $sformatf("the master had a write waiting in only %0d held clocks", held_with_data));
   foreach (frames[i]) begin
@@ -352,6 +376,7 @@ task automatic test_comp_reset();
   tnr_run(comp_frame("after0", cfg, "natural", 3, tnr_slot(width), FILTER_NONE, 1));
   after = comp_frame("after1", cfg, "natural", 4, tnr_slot(width), FILTER_ALL, 1);
   tnr_run(after);
+  comp_check_row_starts('{after});
   tb_check(after.ref_frame.read_bytes != 0, "after1 read nothing");
   comp_end(1);
 endtask
@@ -373,6 +398,7 @@ task automatic test_comp_order();
     tnr_run(f);
     frames.push_back(f);
   end
+  comp_check_row_starts(frames);
   foreach (frames[i]) begin
     msa_ref_frame r = frames[i].ref_frame;
     int bursts = 0;
@@ -408,6 +434,7 @@ task automatic test_comp_traffic();
     tnr_run(f);
     frames.push_back(f);
   end
+  comp_check_row_starts(frames);
   last = frames[count-1];
   pixels = real'(last.width * last.height);
   $display("traffic, %s scene: 3840x%0d, STAGGER 4, frame %0d of %0d, %0d rows shorter than W/8 beats", scene,
