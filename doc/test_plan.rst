@@ -449,6 +449,10 @@ after the handshake of the row's last read beat.
        and from block 1), full-width rows, each format error with its first pixel, 400 random rows
        decoded back, the write charge H(k) of interface "Flow control"
      - ``model_comp``
+   * - the memory model's own checks against a scripted AXI master: a clean write-only and a clean
+       filtering frame, a write before the row's reads, a write during one, a flipped data bit,
+       write bursts out of order and a row one beat too long, each raising exactly its errors
+     - ``axi_mem_comp``
    * - eight frames (TNR_EN cleared in one, flat, ramp, noisy and random content) give the same
        output with REF_COMP clear and set, 384, 8 and 1000 pixels wide, and the first compressed
        frame after uncompressed ones does not filter
