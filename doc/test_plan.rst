@@ -440,6 +440,10 @@ not all returned while the frame filters, a write of a row with a read of it out
 read of a row after a write to it in the same frame. A write request must be raised in a clock
 after the handshake of the row's last read beat.
 
+In a frame whose rows all take W/8 beats the encoder gives back no charge, so output pixel i may
+lead the W beats accepted by then by at most 64 blocks, ``ceil((i + 1) / 8) - W <= 64``. The
+random-code tests check this bound on every output pixel.
+
 .. list-table::
    :header-rows: 1
 

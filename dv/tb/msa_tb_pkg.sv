@@ -1178,6 +1178,7 @@ package msa_tb_pkg;
     int raw_starts[];
     bit table_set;
     int order_violations;
+    longint w_cycles[$];
 
     function new(string name, msa_cfg_t cfg);
       this.name = name;

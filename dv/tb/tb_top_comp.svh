@@ -104,6 +104,28 @@ function automatic void comp_check_row_starts(msa_tnr_frame frames[$]);
   end
 endfunction
 
+// In a frame whose rows all take W/8 beats the encoder gives no charge back, so the head has
+// charged a beat for every block it issued and the 64 beats of room are freed only by W beats.
+// Output pixel i was issued before it was accepted, so ceil((i + 1) / 8) may exceed the W beats
+// accepted by then by at most 64. Returns the largest excess, or -1 for a frame with short rows.
+function automatic int comp_check_write_room(msa_tnr_frame f);
+  msa_ref_frame r = f.ref_frame;
+  int sent = 0;
+  int worst = 0;
+  if (r == null || !r.comp || f.out_start < 0 || comp_short_rows(f) != 0) return -1;
+  for (int i = 0; i < f.out_count; i++) begin
+    longint accepted = longint'(out_beats[f.out_start+i].cycle);
+    int ahead;
+    while (sent < r.w_cycles.size() && r.w_cycles[sent] <= accepted) sent++;
+    ahead = (i + 8) / 8 - sent;
+    if (ahead > worst) worst = ahead;
+  end
+  $display("%s: the output ran at most %0d blocks ahead of the beats written (room 64)", f.name, worst);
+  tb_check(worst <= 64, $sformatf("%s: %0d blocks output ahead of the W beats, beyond the 64 beats of room", f.name,
+                                  worst));
+  return worst;
+endfunction
+
 task automatic comp_end(bit allow_loss = 0);
   expect_events(0, event_bit(MSA_EV_REF_FMT) | event_bit(MSA_EV_AXI_ERR));
   expect_counter(MSA_CNT_REF_FMT, 0, 0);
@@ -249,6 +271,7 @@ task automatic test_comp_raw_rows();
   tb_check(throughput_bubbles == 0, $sformatf("%0d ready clocks without a pixel inside rows at uniform latency",
                                               throughput_bubbles));
   comp_expect_raw_rows(uniform);
+  foreach (uniform[i]) void'(comp_check_write_room(uniform[i]));
 
   // constant latency, REF_COMP clear and then set; the first frame of each does not filter
   sink_ready_permille = 1000;
@@ -279,6 +302,7 @@ task automatic test_comp_raw_rows();
   tb_check(compressed_rate >= plain_rate, $sformatf("compressed head rate %0.4f below the uncompressed %0.4f",
                                                 compressed_rate, plain_rate));
   comp_expect_raw_rows(compressed);
+  foreach (compressed[i]) void'(comp_check_write_room(compressed[i]));
   comp_end();
 endtask
 
@@ -327,8 +351,13 @@ task automatic test_comp_write_stall();
   foreach (frames[i]) begin
     int short_rows = comp_short_rows(frames[i]);
     $display("%s: %0d of 8 rows shorter than W/8 beats", frames[i].name, short_rows);
-    if (scenes[i] == "flat") tb_check(short_rows == 8, $sformatf("%s: the flat rows are not short", frames[i].name));
-    else comp_expect_raw_rows('{frames[i]});
+    if (scenes[i] == "flat") begin
+      tb_check(short_rows == 8, $sformatf("%s: the flat rows are not short", frames[i].name));
+    end else begin
+      comp_expect_raw_rows('{frames[i]});
+      // the held writes must fill the room, or the stall tested nothing
+      tb_check(comp_check_write_room(frames[i]) > 32, $sformatf("%s: the write room never filled", frames[i].name));
+    end
   end
   comp_end();
 endtask
