@@ -35,6 +35,7 @@ module msa_axi_mem (
     logic [MSA_AXI_DATA_W-1:0] data;
     logic [MSA_AXI_STRB_W-1:0] strb;
     logic                      last;
+    longint unsigned           cycle;
   } wbeat_t;
 
   logic [127:0] words[longint unsigned];
@@ -553,7 +554,7 @@ module msa_axi_mem (
       automatic msa_ref_frame f = frames[burst.frame];
       int first = burst.row * f.width + 128 * burst.burst + 8 * w_beat;
       f.write_bytes += 16;
-      if (f.comp) f.w_cycles.push_back(longint'(cycle));
+      if (f.comp) f.w_cycles.push_back(longint'(beat.cycle));
       for (int k = 0; k < 8; k++) begin
         if (!f.comp && 128 * burst.burst + 8 * w_beat + k < f.width) begin
           tb_check(!f.written_mask[first+k], $sformatf("AXI: %s pixel %0d written twice", f.name, first + k));
@@ -675,6 +676,7 @@ module msa_axi_mem (
         beat.data = req.w.data;
         beat.strb = req.w.strb;
         beat.last = req.w.last;
+        beat.cycle = cycle;
         w_q.push_back(beat);
       end
       next.w_ready = ($urandom_range(0, 999) < ready_permille) && !hold_writes;

@@ -13,6 +13,14 @@ function automatic msa_cfg_t comp_cfg(int width, int height, int stagger);
   return cfg;
 endfunction
 
+// k of every pixel fixed: 0 keeps the reference as it was, so random codes stay random and the
+// output is the decoded reference itself; 256 makes the reference follow the input, so that rows
+// change length from frame to frame as the scene does
+function automatic void comp_fixed_k(ref msa_cfg_t cfg, input int k);
+  cfg.k_min = 9'(k);
+  cfg.k_max = 9'(k);
+endfunction
+
 // reference content: flat, a noise-free ramp, random codes, or the static scene of the temporal
 // filter tests with fresh noise in every frame
 function automatic void comp_fill(msa_frame f, string scene, int index);
@@ -250,6 +258,7 @@ task automatic test_comp_raw_rows();
   real compressed_rate;
   if (!$value$plusargs("height=%d", height)) height = 40;
   cfg = comp_cfg(3840, height, 32);
+  comp_fixed_k(cfg, 0);
   tnr_begin(950);
   u_mem.set_latency(50, 1000, 50, 1000);
   $display("random codes: 3840x%0d, STAGGER 32, latency 50 to 1,000 and sink ready 95%%, then 1,000 and 100%%", height);
@@ -316,7 +325,9 @@ task automatic test_comp_write_stall();
   bit stalling = 1;
   longint unsigned held = 0;
   longint unsigned held_with_data = 0;
+  comp_fixed_k(cfg, 256);
   tnr_begin(950);
+  tnr_expect_change = 0;
   u_mem.set_latency(50, 1000, 1000, 4000);
   $display("write stall: %0dx8, STAGGER 4, write channel held for 3,000 clocks in every 4,000, write responses after 1,000 to 4,000",
            width);
@@ -417,7 +428,9 @@ task automatic test_comp_order();
   string scenes[6] = '{"flat", "random", "flat", "random", "ramp", "random"};
   msa_tnr_frame frames[$];
   cfg.la_max = 4'd1;
+  comp_fixed_k(cfg, 256);
   tnr_begin();
+  tnr_expect_change = 0;
   u_mem.set_latency(1000, 1000, 1000, 1000);
   u_mem.comp_order_check = 1;
   $display("in-place order: %0dx12, LA_MAX 1, latency 1,000, frames of flat and random rows in turn", width);
@@ -441,7 +454,8 @@ task automatic test_comp_order();
   comp_end();
 endtask
 
-// bytes per pixel of a filtering frame on one scene; the noisy static scene runs 16 frames
+// bytes per pixel of the third frame on a noise-free scene or random codes; the noisy static scene
+// is the denoising scene, whose test prints its figures
 task automatic test_comp_traffic();
   string scene;
   int count;
@@ -451,11 +465,12 @@ task automatic test_comp_traffic();
   msa_tnr_frame last;
   real pixels;
   if (!$value$plusargs("scene=%s", scene)) scene = "flat";
-  count = (scene == "noisy") ? 16 : 3;
+  count = 3;
   cfg = comp_cfg(3840, height, 4);
+  if (scene == "random") comp_fixed_k(cfg, 0);
   tnr_begin(950);
   // the flat and ramp frames repeat without noise, so filtering leaves them as they are
-  tnr_expect_change = (scene == "noisy" || scene == "random");
+  tnr_expect_change = (scene == "random");
   u_mem.set_latency(50, 1000, 50, 1000);
   for (int i = 0; i < count; i++) begin
     msa_tnr_frame f = comp_frame($sformatf("%s%02d", scene, i), cfg, scene, i, 4259,
@@ -464,6 +479,7 @@ task automatic test_comp_traffic();
     frames.push_back(f);
   end
   comp_check_row_starts(frames);
+  if (scene == "random") comp_expect_raw_rows(frames);
   last = frames[count-1];
   pixels = real'(last.width * last.height);
   $display("traffic, %s scene: 3840x%0d, STAGGER 4, frame %0d of %0d, %0d rows shorter than W/8 beats", scene,

@@ -1000,6 +1000,14 @@ task automatic test_tnr_denoise(bit comp = 0);
   $display("FIGURE %s_denoise_ratio_to_target %0.4f", label, residual / target);
   tb_check(residual >= 0.9 * target && residual <= 1.1 * target,
            $sformatf("residual %0.4f outside 10%% of %0.4f", residual, target));
+  // traffic of the last frame, whose byte counts the memory model has checked against the model
+  if (comp) begin
+    msa_tnr_frame last = frames[frames.size()-1];
+    real pixels = real'(width * height);
+    $display("FIGURE comp_traffic_noisy_read_bytes_per_pixel %0.3f", real'(last.ref_frame.read_bytes) / pixels);
+    $display("FIGURE comp_traffic_noisy_write_bytes_per_pixel %0.3f", real'(last.ref_frame.write_bytes) / pixels);
+    tb_check(last.ref_frame.read_bytes != 0 && last.ref_frame.table_set, "the last frame read nothing");
+  end
   tnr_end();
 endtask
 
