@@ -433,7 +433,10 @@ of L(r) of the stored frame read. It reads every row of a compressed frame as on
 16 beats and a shorter last one, and it decodes the codes that a filtering frame reads from the
 rows that it finds in memory with the lengths and raw starts of the stored frame. The test
 configuration sets K_MAX to 160, so that every filtered pixel keeps part of its reference and a
-wrongly decoded code shows in the output.
+wrongly decoded code shows in the output. The random-code tests fix k at 0 instead, which keeps
+the stored codes random and makes the output the decoded reference itself. The order and write
+stall tests fix k at 256, so that the stored rows follow the scene and change length from frame to
+frame.
 
 The memory model's order flag, set by default, marks a write request of a row whose reads have
 not all returned while the frame filters, a write of a row with a read of it outstanding, and a
@@ -485,10 +488,10 @@ random-code tests check this bound on every output pixel.
      - ``top_front_comp_throughput``, ``top_front_comp_raw_rows``
    * - denoising at k = 1/4 over 16 frames within the bound of uncompressed frames
      - ``top_front_comp_denoise``
-   * - bytes per pixel read and written by a filtering frame, printed for the flat, ramp, noisy
-       static (frame 16) and random scenes at 3840 x 16
+   * - bytes per pixel read and written by a filtering frame, printed for the flat, ramp and random
+       scenes at 3840 x 16 (third frame) and for the denoising scene at 3840 x 40 (frame 16)
      - ``top_front_comp_traffic_flat``, ``top_front_comp_traffic_ramp``,
-       ``top_front_comp_traffic_noisy``, ``top_front_comp_traffic_random``
+       ``top_front_comp_traffic_random``, ``top_front_comp_denoise``
 
 Cover points
 ============
