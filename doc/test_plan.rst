@@ -467,7 +467,7 @@ random-code tests check this bound on every output pixel.
    * - random codes store every row at W/8 beats; one pixel per ready clock at latency 50 to
        1,000, and at a constant 1,000 clocks a head rate not below that of uncompressed frames on
        the same frames (memory handshakes and sink always ready)
-     - ``top_front_comp_raw_rows``
+     - ``top_front_comp_raw_rows``, ``top_front_comp_raw_rows_1000``
    * - WIDTH 3688, flat and random frames in turn, AWREADY and WREADY held low for 3,000 clocks in
        every 4,000: no hang, no input loss, stored rows equal to the model
      - ``top_front_comp_write_stall``

@@ -554,7 +554,7 @@ module msa_axi_mem (
       automatic msa_ref_frame f = frames[burst.frame];
       int first = burst.row * f.width + 128 * burst.burst + 8 * w_beat;
       f.write_bytes += 16;
-      if (f.comp) f.w_cycles.push_back(longint'(beat.cycle));
+      f.w_cycles.push_back(longint'(beat.cycle));
       for (int k = 0; k < 8; k++) begin
         if (!f.comp && 128 * burst.burst + 8 * w_beat + k < f.width) begin
           tb_check(!f.written_mask[first+k], $sformatf("AXI: %s pixel %0d written twice", f.name, first + k));

@@ -115,12 +115,13 @@ endfunction
 // In a frame whose rows all take W/8 beats the encoder gives no charge back, so the head has
 // charged a beat for every block it issued and the 64 beats of room are freed only by W beats.
 // Output pixel i was issued before it was accepted, so ceil((i + 1) / 8) may exceed the W beats
-// accepted by then by at most 64. Returns the largest excess, or -1 for a frame with short rows.
+// accepted by then by at most 64. An uncompressed frame's four bursts of write buffer give the same
+// bound. Returns the largest excess, or -1 for a compressed frame with short rows.
 function automatic int comp_check_write_room(msa_tnr_frame f);
   msa_ref_frame r = f.ref_frame;
   int sent = 0;
   int worst = 0;
-  if (r == null || !r.comp || f.out_start < 0 || comp_short_rows(f) != 0) return -1;
+  if (r == null || f.out_start < 0 || (r.comp && comp_short_rows(f) != 0)) return -1;
   for (int i = 0; i < f.out_count; i++) begin
     longint accepted = longint'(out_beats[f.out_start+i].cycle);
     int ahead;
@@ -244,24 +245,25 @@ task automatic test_comp_throughput();
 endtask
 
 // Random codes store every row at W/8 beats. At uniform latency the output keeps one pixel per
-// ready clock, and at a constant 1,000 clocks the head keeps the rate of uncompressed frames on the
-// same frames, measured here with every memory handshake and the sink always ready.
+// ready clock, and at a constant 1,000 clocks (+latency=1000) the head keeps the rate of
+// uncompressed frames on the same frames, measured with every memory handshake and the sink always
+// ready.
 task automatic test_comp_raw_rows();
   int height;
   msa_cfg_t cfg;
   msa_tnr_frame uniform[$];
-  msa_tnr_frame plain[$];
-  msa_tnr_frame compressed[$];
-  msa_tnr_frame plain_filtering[$];
-  msa_tnr_frame compressed_filtering[$];
-  real plain_rate;
-  real compressed_rate;
+  string latency;
   if (!$value$plusargs("height=%d", height)) height = 40;
+  if (!$value$plusargs("latency=%s", latency)) latency = "uniform";
   cfg = comp_cfg(3840, height, 32);
   comp_fixed_k(cfg, 0);
+  if (latency == "1000") begin
+    comp_raw_rows_1000(cfg);
+    return;
+  end
   tnr_begin(950);
   u_mem.set_latency(50, 1000, 50, 1000);
-  $display("random codes: 3840x%0d, STAGGER 32, latency 50 to 1,000 and sink ready 95%%, then 1,000 and 100%%", height);
+  $display("random codes: 3840x%0d, STAGGER 32, latency 50 to 1,000, sink ready 95%%", height);
   for (int i = 0; i < 3; i++) begin
     msa_tnr_frame f = comp_frame($sformatf("uniform%0d", i), cfg, "random", i, 4259, i == 0 ? FILTER_NONE :
                                  FILTER_ALL, -1);
@@ -281,8 +283,21 @@ task automatic test_comp_raw_rows();
                                               throughput_bubbles));
   comp_expect_raw_rows(uniform);
   foreach (uniform[i]) void'(comp_check_write_room(uniform[i]));
+  comp_end();
+endtask
 
-  // constant latency, REF_COMP clear and then set; the first frame of each does not filter
+// the same random frames with REF_COMP clear and then set at a constant latency of 1,000 clocks;
+// the first frame of each run does not filter
+task automatic comp_raw_rows_1000(msa_cfg_t cfg);
+  msa_tnr_frame plain[$];
+  msa_tnr_frame compressed[$];
+  msa_tnr_frame plain_filtering[$];
+  msa_tnr_frame compressed_filtering[$];
+  real plain_rate;
+  real compressed_rate;
+  tnr_begin(1000);
+  $display("random codes: 3840x%0d, STAGGER 32, latency 1,000 on both channels, every handshake and the sink ready",
+           cfg.height);
   sink_ready_permille = 1000;
   u_mem.ready_permille = 1000;
   u_mem.beat_permille = 1000;
@@ -311,6 +326,7 @@ task automatic test_comp_raw_rows();
   tb_check(compressed_rate >= plain_rate, $sformatf("compressed head rate %0.4f below the uncompressed %0.4f",
                                                 compressed_rate, plain_rate));
   comp_expect_raw_rows(compressed);
+  foreach (plain[i]) void'(comp_check_write_room(plain[i]));
   foreach (compressed[i]) void'(comp_check_write_room(compressed[i]));
   comp_end();
 endtask
