@@ -472,30 +472,7 @@ Temporal filter and reference DMA
      - ``refdma_out_of_order``, ``refdma_width_*``, ``refdma_stride_*``, ``refdma_slot_reuse``
 
 Reference compression codec
-===========================
-
-The unit testbench ``tb_refcodec`` drives the reference encoder with rows of codes and feeds the
-beats and table entries that it writes to the reference decoder. The expected beats, entries and
-held counts come from the row format functions of the model. The testbench also holds an encoder
-and a decoder of its own, written from the specification apart from the model, and every row and
-every hand-made faulty row is checked against both.
-
-Every beat of the encoder is compared in all 128 bits, padding included, together with its
-``beat_row_end`` and every table entry. The give-backs of a row must add up to B - L. They are
-counted in row order, and a row may not have given back more than (k + 1) - H(k) after block k has
-been input, which also limits it to one per block. The beats packed for a row must never exceed the
-beats that it holds (its charge less its give-backs), every give-back of a row must come before the
-entry of the next row, and ``busy`` must be high while a row taken in is not finished.
-
-Every code of the decoder is compared with the encoder's input. A frame with a format error must
-pulse ``fmt_error`` for exactly one clock, and a clean frame never. No code at or after the first
-pixel that cannot be rebuilt (see "Format errors" in the interface) may be taken before the clock
-after the pulse, and every beat offered after the error must be taken. After ``stop``, no code is
-offered until the next ``start``, and the entries and beats that the decoder still takes are
-dropped, so the next frame decodes exactly. A code offered while
-``code_ready`` is low must be held until it is taken. A cycle watchdog ends a hung run with an
-error.
-
+====================
 .. list-table::
    :header-rows: 1
 
@@ -529,6 +506,101 @@ error.
      - ``refcodec_stop``
    * - reset from a random state
      - ``refcodec_random_init_*``
+
+
+The unit testbench ``tb_refcodec`` drives the reference encoder with rows of codes and feeds the
+beats and table entries that it writes to the reference decoder. The expected beats, entries and
+held counts come from the row format functions of the model. The testbench also holds an encoder
+and a decoder of its own, written from the specification apart from the model, and every row and
+every hand-made faulty row is checked against both.
+
+Every beat of the encoder is compared in all 128 bits, padding included, together with its
+``beat_row_end`` and every table entry. The give-backs of a row must add up to B - L. They are
+counted in row order, and a row may not have given back more than (k + 1) - H(k) after block k has
+been input, which also limits it to one per block. The beats packed for a row must never exceed the
+beats that it holds (its charge less its give-backs), every give-back of a row must come before the
+entry of the next row, and ``busy`` must be high while a row taken in is not finished.
+
+Every code of the decoder is compared with the encoder's input. A frame with a format error must
+pulse ``fmt_error`` for exactly one clock, and a clean frame never. No code at or after the first
+pixel that cannot be rebuilt (see "Format errors" in the interface) may be taken before the clock
+after the pulse, and every beat offered after the error must be taken. After ``stop``, no code is
+offered until the next ``start``, and the entries and beats that the decoder still takes are
+dropped, so the next frame decodes exactly. A code offered while
+``code_ready`` is low must be held until it is taken. A cycle watchdog ends a hung run with an
+error.
+=======
+Reference compression
+=====================
+
+These tests run frames with ``CTRL.REF_COMP`` set on the front variant. The model encodes the
+reference codes that it expects a frame to write into rows of the format of interface "Reference
+compression (front)", and decodes them again with the checks of its "Format errors". After each
+compressed frame the AXI memory model compares every stored row bit for bit with that encoding,
+padding included, and counts 16 x sum of L(r) bytes written and, in a frame that filters, 16 x sum
+of L(r) of the stored frame read. It reads every row of a compressed frame as one run of bursts of
+16 beats and a shorter last one, and it decodes the codes that a filtering frame reads from the
+rows that it finds in memory with the lengths and raw starts of the stored frame. The test
+configuration sets K_MAX to 160, so that every filtered pixel keeps part of its reference and a
+wrongly decoded code shows in the output. The random-code tests fix k at 0 instead, which keeps
+the stored codes random and makes the output the decoded reference itself. The order and write
+stall tests fix k at 256, so that the stored rows follow the scene and change length from frame to
+frame.
+
+The memory model's order flag, set by default, marks a write request of a row whose reads have
+not all returned while the frame filters, a write of a row with a read of it outstanding, and a
+read of a row after a write to it in the same frame. A write request must be raised in a clock
+after the handshake of the row's last read beat.
+
+In a frame whose rows all take W/8 beats the encoder gives back no charge, so output pixel i may
+lead the W beats accepted by then by at most 64 blocks, ``ceil((i + 1) / 8) - W <= 64``. The
+random-code tests check this bound on every output pixel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - tests
+   * - row format, L and R, hand-packed rows of W = 8, 16 and 32 (flat, ramp, plain from block 0
+       and from block 1), full-width rows, each format error with its first pixel, 400 random rows
+       decoded back, the write charge H(k) of interface "Flow control"
+     - ``model_comp``
+   * - the memory model's own checks against a scripted AXI master: a clean write-only and a clean
+       filtering frame, a write before the row's reads, a write during one, a flipped data bit,
+       write bursts out of order and a row one beat too long, each raising exactly its errors
+     - ``axi_mem_comp``
+   * - eight frames (TNR_EN cleared in one, flat, ramp, noisy and random content) give the same
+       output with REF_COMP clear and set, 384, 8 and 1000 pixels wide, and the first compressed
+       frame after uncompressed ones does not filter
+     - ``top_front_comp_equal``, ``top_front_comp_equal_w8``, ``top_front_comp_equal_w1000``
+   * - random codes store every row at W/8 beats; one pixel per ready clock at latency 50 to
+       1,000, and at a constant 1,000 clocks a head rate not below that of uncompressed frames on
+       the same frames (memory handshakes and sink always ready)
+     - ``top_front_comp_raw_rows``, ``top_front_comp_raw_rows_1000``
+   * - WIDTH 3688, flat and random frames in turn, AWREADY and WREADY held low for 3,000 clocks in
+       every 4,000: no hang, no input loss, stored rows equal to the model
+     - ``top_front_comp_write_stall``
+   * - a core reset in the middle of a row while a write burst is on W; the next frame does not
+       filter and the one after it filters and matches the model
+     - ``top_front_comp_reset``
+   * - in-place update at LA_MAX 1 and 1,000 clocks, frames of flat, random and ramp rows in turn,
+       so that rows shrink from eight bursts to one and grow back
+     - ``top_front_comp_order``
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - test
+   * - 3840 wide, STAGGER 32, read latency 50 to 1,000, sink ready 95%: no ready clock without a
+       pixel inside a row and no input beat lost, on the noisy scene and on random codes
+     - ``top_front_comp_throughput``, ``top_front_comp_raw_rows``
+   * - denoising at k = 1/4 over 16 frames within the bound of uncompressed frames
+     - ``top_front_comp_denoise``
+   * - bytes per pixel read and written by a filtering frame, printed for the flat, ramp and random
+       scenes at 3840 x 16 (third frame) and for the denoising scene at 3840 x 40 (frame 16)
+     - ``top_front_comp_traffic_flat``, ``top_front_comp_traffic_ramp``,
+       ``top_front_comp_traffic_random``, ``top_front_comp_denoise``
 
 Cover points
 ============
