@@ -543,6 +543,7 @@ module tb;
   `include "tb_top_split2.svh"
   `include "tb_top_split_err.svh"
   `include "tb_top_comp.svh"
+  `include "tb_top_comp_err.svh"
 
   initial begin
     string name;
@@ -574,6 +575,7 @@ module tb;
     else if (is_split2_test(name)) run_split2_test(name);
     else if (is_split_err_test(name)) run_split_err_test(name);
     else if (is_comp_test(name)) run_comp_test(name);
+    else if (is_refcomp_err_test(name)) run_refcomp_err_test(name);
     else run_test(name);
     test_done = 1;
     finish_test();
