@@ -421,6 +421,66 @@ Temporal filter and reference DMA
    * - responses out of order, short last bursts, 4 KB, slot reuse
      - ``refdma_out_of_order``, ``refdma_width_*``, ``refdma_stride_*``, ``refdma_slot_reuse``
 
+Reference compression: errors, modes, resets and power
+======================================================
+
+These tests run compressed frames (``CTRL.REF_COMP`` set) of the front variant and check each
+output frame against the model, with the reference codes of a filtering frame decoded from the
+memory model's contents through the length table that the testbench keeps. After every compressed
+frame each stored row is compared bit for bit, padding included, with the testbench's own encoding of
+the codes the frame wrote, and the bytes read and written with 16 times the sum of the row lengths.
+Events, counters and ``STATUS.REF_VALID`` are checked after every frame, and the counter of
+reference format errors at the end of every test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - tests
+   * - an AXI read error on the first burst of a row and on the last, short burst of a row of
+       more than 16 beats, and a write error: ``AXI_ERR``, its counter and the interrupt, no read
+       requested after the response, the first BYPASS pixel at or before the first pixel of the
+       failed row, the reference valid after a read error and invalid after a write error, and no
+       format error
+     - ``top_front_refcomp_read_error_first``, ``top_front_refcomp_read_error_last``,
+       ``top_front_refcomp_write_error``
+   * - a format error made in memory between frames: a width field above 16 (and a second one two
+       rows later, which is not counted again), a row that needs more beats than its length, and a
+       row that leaves its last beat unused. ``REF_FMT``, counter 15 at 1 and the interrupt, no
+       ``AXI_ERR``, no read requested after the interrupt, the first BYPASS pixel from the first
+       pixel two rows before the faulty row to the bound of the specification, the padding bits
+       of an earlier row set without effect, and the next frame filtering against a valid reference
+     - ``top_front_refcomp_format_width``, ``top_front_refcomp_format_long``,
+       ``top_front_refcomp_format_short``
+   * - ``REF_COMP`` changed between frames in both directions, one frame without filtering after
+       each change, with the byte counts of each format
+     - ``top_front_refcomp_mode_change``
+   * - the first frame after reset and the first after a frame with ``ENABLE`` 0 read nothing and
+       write the reference, and the next frame filters
+     - ``top_front_refcomp_first_frame``
+   * - a filtering frame made bad in mid-row by a dropped line while the output is held: fill from
+       a pixel inside the row, the fill codes stored, no frame filtering against it, the one after
+       filtering
+     - ``top_front_refcomp_bad_mid_row``
+   * - a core reset with read or write bursts in progress, a STATUS read and the start of frame of
+       the next frame in the first clock after the release, no event for the cut frame, the next
+       frame not filtering and the one after it filtering
+     - ``top_front_refcomp_reset_core``
+   * - an APB reset while a compressed frame filters: the frame stays compressed, CTRL reads 0 in
+       the first clock after the release, and a frame configured without writing the byte of CTRL
+       that holds ``REF_COMP`` runs uncompressed
+     - ``top_front_refcomp_reset_apb``
+   * - Q-channel requests between compressed frames accepted, no SRAM access and no AXI request
+       while stopped, and the next frame filtering
+     - ``top_front_refcomp_q``
+   * - ``LA_MAX`` and ``WR_MAX`` at 1 and at 15 in compressed frames
+     - ``top_front_refcomp_limits_1``, ``top_front_refcomp_limits_15``
+   * - no enable of the encoder and decoder clock gates and no access of the length table in
+       frames without ``REF_COMP`` or without ``TNR_EN``, no decoder enable in compressed frames
+       that do not filter (after a format change and after a frame without ``TNR_EN``), activity of
+       each in the frames that use it, and no SRAM access or enable in blanking
+     - ``top_front_refcomp_power``
+
 Cover points
 ============
 
