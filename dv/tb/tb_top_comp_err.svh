@@ -193,12 +193,6 @@ endclass
 // the reference frame of the last complete compressed frame, whose rows the next frame reads
 msa_ref_frame refcomp_stored;
 
-function automatic msa_cfg_t refcomp_cfg(int width, int height, int stagger);
-  msa_cfg_t cfg = tnr_cfg(width, height, stagger);
-  cfg.ref_comp = 1;
-  return cfg;
-endfunction
-
 function automatic refcomp_frame refcomp_new(string name, msa_cfg_t cfg, int index, msa_filter_e filter,
                                              int valid_after);
   refcomp_frame f = new(name, cfg);
@@ -316,7 +310,6 @@ function automatic void refcomp_check_write_error(refcomp_frame f);
   int wrong = 0;
   refcomp_written_codes(f, codes);
   u_mem.comp_set_table(r, codes);
-  if (!r.image_taken && axi_outstanding == 0) u_mem.comp_take_image(r);
   for (int row = 0; row < sent / f.width; row++) begin
     logic [127:0] words[];
     logic [15:0] row_codes[];
@@ -388,7 +381,7 @@ endtask
 // AXI errors: a read error on the first or the last, short burst of a row, a write error
 task automatic test_refcomp_axi_error(string kind);
   bit write = (kind == "write");
-  msa_cfg_t cfg = refcomp_cfg(640, 14, 3);
+  msa_cfg_t cfg = comp_cfg(640, 14, 3);
   refcomp_frame faulty;
   int error_row = -1;
   int error_burst = -1;
@@ -456,7 +449,7 @@ endtask
 // format errors made in memory between frames: a width field above 16, a row that needs more
 // beats than its length, and a row that leaves its last beat unused
 task automatic test_refcomp_format(string kind);
-  msa_cfg_t cfg = refcomp_cfg(512, 16, 3);
+  msa_cfg_t cfg = comp_cfg(512, 16, 3);
   int blocks = cfg.width / 8;
   refcomp_frame stored;
   refcomp_frame faulty;
@@ -540,7 +533,9 @@ task automatic test_refcomp_format(string kind);
   refcomp_late_reads = 0;
   refcomp_run(faulty);
   refcomp_irq_armed = 0;
-  tb_check(faulty.fault != REFCOMP_ROW_OK, "the decoding of memory found no format error");
+  tb_check(faulty.fault == (kind == "width" ? MSA_MODEL_FMT_WIDTH : kind == "long" ? MSA_MODEL_FMT_LONG :
+                            MSA_MODEL_FMT_SHORT),
+           $sformatf("the decoding of memory found %s, not a %s fault", faulty.fault.name(), kind));
   tb_check(faulty.fault_pixel / faulty.width == fault_row,
            $sformatf("the first format error decoded is in row %0d, not in the faulty row %0d",
                      faulty.fault_pixel / faulty.width, fault_row));
@@ -567,7 +562,7 @@ task automatic test_refcomp_mode_change();
   msa_filter_e filter[6] = '{FILTER_NONE, FILTER_ALL, FILTER_NONE, FILTER_ALL, FILTER_NONE, FILTER_ALL};
   refcomp_begin();
   for (int i = 0; i < 6; i++) begin
-    msa_cfg_t cfg = refcomp_cfg(384, 12, 3);
+    msa_cfg_t cfg = comp_cfg(384, 12, 3);
     cfg.ref_comp = comp[i];
     refcomp_run(refcomp_new($sformatf("%s%0d", comp[i] ? "comp" : "plain", i), cfg, i, filter[i], 1));
   end
@@ -577,7 +572,7 @@ endtask
 
 // a filtering frame turns bad in mid-row: the output is held in mid-row and a line is dropped
 task automatic test_refcomp_bad_mid_row();
-  msa_cfg_t cfg = refcomp_cfg(512, 16, 4);
+  msa_cfg_t cfg = comp_cfg(512, 16, 4);
   refcomp_frame bad;
   int base;
   refcomp_begin();
@@ -600,9 +595,11 @@ task automatic test_refcomp_bad_mid_row();
       // the line after the next one to start has not been handed to the sensor yet
       next = int'(u_sensor.lines_sent) - base + 1;
       tb_check(next + 1 < bad.lines.size(), $sformatf("line %0d is too late in the frame to drop", next));
-      bad.lines[next].beats = 0;
-      $display("output held at pixel %0d of the frame, line %0d (%s%0d) dropped", out_beats.size() - out_consumed,
-               next, exposure_prefix(line_exposure(bad.lines[next])), bad.lines[next].row);
+      if (next + 1 < bad.lines.size()) begin
+        bad.lines[next].beats = 0;
+        $display("output held at pixel %0d of the frame, line %0d (%s%0d) dropped", out_beats.size() - out_consumed,
+                 next, exposure_prefix(line_exposure(bad.lines[next])), bad.lines[next].row);
+      end
       while (irq !== 1'b1 && waited < 40000) begin
         @(posedge aclk);
         waited++;
@@ -629,7 +626,7 @@ endtask
 // core reset in mid-traffic; a STATUS access and the next frame's first beat in the first clock
 // after the release
 task automatic test_refcomp_reset_core();
-  msa_cfg_t cfg = refcomp_cfg(512, 16, 4);
+  msa_cfg_t cfg = comp_cfg(512, 16, 4);
   refcomp_frame cut;
   refcomp_frame restart;
   int base;
@@ -705,7 +702,7 @@ endtask
 // APB reset alone while a compressed frame filters; a CTRL access in the first clock after the
 // release, and a frame that keeps REF_COMP at its reset value
 task automatic test_refcomp_reset_apb();
-  msa_cfg_t cfg = refcomp_cfg(256, 16, 4);
+  msa_cfg_t cfg = comp_cfg(256, 16, 4);
   msa_cfg_t plain = cfg;
   refcomp_frame running;
   refcomp_frame after;
@@ -751,7 +748,7 @@ endtask
 
 // a Q-channel request between compressed frames
 task automatic test_refcomp_q();
-  msa_cfg_t cfg = refcomp_cfg(256, 12, 3);
+  msa_cfg_t cfg = comp_cfg(256, 12, 3);
   bit accepted;
   refcomp_begin();
   refcomp_run(refcomp_new("q_first", cfg, 0, FILTER_NONE, 1));
@@ -773,7 +770,7 @@ endtask
 
 // the first frame after reset and after a frame with ENABLE 0
 task automatic test_refcomp_first_frame();
-  msa_cfg_t cfg = refcomp_cfg(384, 12, 3);
+  msa_cfg_t cfg = comp_cfg(384, 12, 3);
   msa_cfg_t off = cfg;
   refcomp_frame dropped;
   logic [31:0] status;
@@ -795,7 +792,7 @@ endtask
 task automatic test_refcomp_limits();
   int la;
   int wr;
-  msa_cfg_t cfg = refcomp_cfg(1024, 12, 3);
+  msa_cfg_t cfg = comp_cfg(1024, 12, 3);
   refcomp_frame frames[$];
   if (!$value$plusargs("la=%d", la)) la = 1;
   if (!$value$plusargs("wr=%d", wr)) wr = 1;
@@ -829,7 +826,7 @@ function automatic int refcomp_power_index(string path);
 endfunction
 
 task automatic test_refcomp_power();
-  msa_cfg_t cfg = refcomp_cfg(256, 12, 3);
+  msa_cfg_t cfg = comp_cfg(256, 12, 3);
   bit comp[7] = '{0, 0, 1, 1, 1, 1, 1};
   bit tnr_on[7] = '{1, 1, 1, 1, 0, 1, 1};
   msa_filter_e filter[7] = '{FILTER_NONE, FILTER_ALL, FILTER_NONE, FILTER_ALL, FILTER_NONE, FILTER_NONE, FILTER_ALL};
