@@ -345,12 +345,15 @@ endfunction
 // check one frame whose output starts at out_consumed
 task automatic refcomp_finish(refcomp_frame f, bit read_status = 1);
   msa_frame one[$];
+  msa_tnr_frame rows[$];
   msa_ref_frame r = f.ref_frame;
   int count = out_beats.size() - out_consumed;
   bit bad = (f.expect_kind == EXPECT_BAD);
   if (f.expect_kind != EXPECT_NONE && FRONT) refcomp_expect(f, out_consumed, count);
   one.push_back(f);
   void'(check_output(one, FRONT));
+  rows.push_back(f);
+  comp_check_row_starts(rows);
   if (f.expect_kind == EXPECT_NONE) tb_check(count == 0, $sformatf("%s: %0d beats sent by a dropped frame", f.name,
                                                                    count));
   if (r != null && r.comp && r.write_errors != 0) refcomp_check_write_error(f);
