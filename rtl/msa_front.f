@@ -42,7 +42,11 @@ rtl/msa_tnr_ref_dec.sv
 rtl/msa_tnr.sv
 rtl/msa_refdma_track.sv
 rtl/msa_refdma_walk.sv
+rtl/msa_refdma_dec.sv
+rtl/msa_refdma_rd_rows.sv
+rtl/msa_refdma_rd_codes.sv
 rtl/msa_refdma_rd.sv
+rtl/msa_refdma_enc.sv
 rtl/msa_refdma_wr.sv
 rtl/msa_refdma.sv
 rtl/msa_refdma_valid.sv
