@@ -157,7 +157,10 @@ endfunction
 
 // Reads requested after a format error. irq follows REF_FMT, the only enabled event while
 // refcomp_irq_armed is set, so a read whose ARVALID rose in or after the first clock of irq came
-// after the error was found.
+// after the error was found. The frame then writes rows that it no longer reads, which the memory
+// model's order check would flag as it knows of AXI errors only, so that check is relaxed for the
+// frame from the rise of irq.
+msa_ref_frame refcomp_irq_frame;
 bit refcomp_irq_armed;
 bit refcomp_irq_high;
 longint refcomp_irq_rise = -1;
@@ -166,7 +169,10 @@ bit refcomp_ar_waiting;
 int refcomp_late_reads;
 
 always @(posedge aclk) begin
-  if (refcomp_irq_armed && irq === 1'b1 && !refcomp_irq_high && refcomp_irq_rise < 0) refcomp_irq_rise = cycle;
+  if (refcomp_irq_armed && irq === 1'b1 && !refcomp_irq_high && refcomp_irq_rise < 0) begin
+    refcomp_irq_rise = cycle;
+    if (refcomp_irq_frame != null) refcomp_irq_frame.order_relaxed = 1;
+  end
   refcomp_irq_high = (irq === 1'b1);
   if (FRONT) begin
     if (axi_req.ar_valid && !refcomp_ar_waiting) refcomp_ar_since = cycle;
@@ -531,11 +537,13 @@ task automatic test_refcomp_format(string kind);
   clear_counters();
   tb_check(irq === 1'b0, "irq high before the format error");
   faulty = refcomp_new({kind, "_fault"}, cfg, 1, FILTER_UNTIL_BYPASS, 1);
+  refcomp_irq_frame = faulty.ref_frame;
   refcomp_irq_armed = 1;
   refcomp_irq_rise = -1;
   refcomp_late_reads = 0;
   refcomp_run(faulty);
   refcomp_irq_armed = 0;
+  refcomp_irq_frame = null;
   tb_check(faulty.fault == (kind == "width" ? MSA_MODEL_FMT_WIDTH : kind == "long" ? MSA_MODEL_FMT_LONG :
                             MSA_MODEL_FMT_SHORT),
            $sformatf("the decoding of memory found %s, not a %s fault", faulty.fault.name(), kind));
