@@ -472,7 +472,30 @@ Temporal filter and reference DMA
      - ``refdma_out_of_order``, ``refdma_width_*``, ``refdma_stride_*``, ``refdma_slot_reuse``
 
 Reference compression codec
-====================
+===========================
+
+The unit testbench ``tb_refcodec`` drives the reference encoder with rows of codes and feeds the
+beats and table entries that it writes to the reference decoder. The expected beats, entries and
+held counts come from the row format functions of the model. The testbench also holds an encoder
+and a decoder of its own, written from the specification apart from the model, and every row and
+every hand-made faulty row is checked against both.
+
+Every beat of the encoder is compared in all 128 bits, padding included, together with its
+``beat_row_end`` and every table entry. The give-backs of a row must add up to B - L. They are
+counted in row order, and a row may not have given back more than (k + 1) - H(k) after block k has
+been input, which also limits it to one per block. The beats packed for a row must never exceed the
+beats that it holds (its charge less its give-backs), every give-back of a row must come before the
+entry of the next row, and ``busy`` must be high while a row taken in is not finished.
+
+Every code of the decoder is compared with the encoder's input. A frame with a format error must
+pulse ``fmt_error`` for exactly one clock, and a clean frame never. No code at or after the first
+pixel that cannot be rebuilt (see "Format errors" in the interface) may be taken before the clock
+after the pulse, and every beat offered after the error must be taken. After ``stop``, no code is
+offered until the next ``start``, and the entries and beats that the decoder still takes are
+dropped, so the next frame decodes exactly. A code offered while
+``code_ready`` is low must be held until it is taken. A cycle watchdog ends a hung run with an
+error.
+
 .. list-table::
    :header-rows: 1
 
@@ -507,29 +530,6 @@ Reference compression codec
    * - reset from a random state
      - ``refcodec_random_init_*``
 
-
-The unit testbench ``tb_refcodec`` drives the reference encoder with rows of codes and feeds the
-beats and table entries that it writes to the reference decoder. The expected beats, entries and
-held counts come from the row format functions of the model. The testbench also holds an encoder
-and a decoder of its own, written from the specification apart from the model, and every row and
-every hand-made faulty row is checked against both.
-
-Every beat of the encoder is compared in all 128 bits, padding included, together with its
-``beat_row_end`` and every table entry. The give-backs of a row must add up to B - L. They are
-counted in row order, and a row may not have given back more than (k + 1) - H(k) after block k has
-been input, which also limits it to one per block. The beats packed for a row must never exceed the
-beats that it holds (its charge less its give-backs), every give-back of a row must come before the
-entry of the next row, and ``busy`` must be high while a row taken in is not finished.
-
-Every code of the decoder is compared with the encoder's input. A frame with a format error must
-pulse ``fmt_error`` for exactly one clock, and a clean frame never. No code at or after the first
-pixel that cannot be rebuilt (see "Format errors" in the interface) may be taken before the clock
-after the pulse, and every beat offered after the error must be taken. After ``stop``, no code is
-offered until the next ``start``, and the entries and beats that the decoder still takes are
-dropped, so the next frame decodes exactly. A code offered while
-``code_ready`` is low must be held until it is taken. A cycle watchdog ends a hung run with an
-error.
-=======
 Reference compression
 =====================
 
