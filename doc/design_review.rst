@@ -328,3 +328,65 @@ the first output row and both merge stages with w1 = c and w2 = c2 were recomput
      - The plan states three to four line times, as for staggered frames.
      - ``top_*_split_drain`` (a quiescence request right after the last line, with the drain
        time printed).
+
+Lossless reference compression
+==============================
+
+One reviewer who had no part in the plan read the requirements and the plan with its section on
+lossless reference compression. The read-before-write order of the length table across frames, the
+4 KB rule for short last bursts and the validity rules were recomputed without fault. Two further
+findings fell away with the fix of row 32: the worst-case row length for widths that are not a
+multiple of 8 (the commit clears the low three bits of ``WIDTH``) and four read-buffer places
+beyond two rows in uncompressed frames (the buffer keeps its 60 places).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 32
+     - A 3840-wide frame of random reference codes at a constant 1,000-clock latency with
+       ``REF_COMP`` set. Coded blocks of 133 bits made each row 32 read and 32 write bursts against
+       30 uncompressed, about 4,360 clocks a row on 15 entries against a 4,259-clock line time, so
+       the stagger buffer overflowed and every second frame was lost.
+     - serious
+     - A block is coded only while the row stays within its uncompressed length, and the rest of
+       the row is stored as plain codes from a raw start kept in the length table, so no row
+       exceeds W/8 beats (interface "Row format").
+     - ``top_front_comp_raw_rows`` (uniform latency) and ``top_front_comp_raw_rows_1000``
+       (constant latency, a known failure by 0.4% of head rate, see the README), the codec tests
+       ``refcodec_raw_start`` and ``refcodec_fit``.
+   * - 33
+     - The head reserved write-buffer room for the longest encoding, and room came back only as
+       beats left on W. On a flat frame 488 pixels pack into under three beats, no burst is ever
+       complete, and the head waits for room forever in the first row. With random codes at
+       W = 3688 the row's padding beat was never reserved, so the room count ran ahead of the
+       buffer and the encoder overwrote unsent beats.
+     - serious
+     - Room is counted in beats. The head charges one beat per 8 pixels, the encoder gives back
+       what the row cannot need any more (the rule H(k) of interface "Flow control", which keeps
+       a reserve for the 5 bits by which a coded block can exceed its beat), and each beat sent on
+       W gives back its place. Giving back everything not yet used, as the plan first said, could
+       leave a later incompressible stretch of the row without room, so the reserve was added.
+     - ``top_front_comp_write_stall``, with the assertion in ``msa_refdma_wr`` that packed beats
+       never exceed the room, and the give-back checks of ``refcodec_*``.
+   * - 34
+     - A core reset in mid-row leaves that row's first bursts new, its tail old and its table
+       entry old. If the next frame filtered, it would decode the torn row into wrong codes rather
+       than stale ones.
+     - minor
+     - A core reset invalidates the reference (interface "Validity, resets and power").
+     - ``top_front_comp_reset``, ``top_front_refcomp_reset_core``.
+   * - 35
+     - The plan said the demand read is always a burst of the row that the output is in or waits
+       to start. When every burst of that row is already requested, the oldest unrequested read
+       lies in the next row.
+     - minor
+     - The demand read is the oldest read not yet requested while the output waits for reference
+       data, and it can then be a look-ahead burst (interface "Flow control").
+     - The compressed tasks of the reference DMA proof in ``make formal`` and their assertions in
+       simulation.
