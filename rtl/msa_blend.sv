@@ -132,7 +132,7 @@ module msa_blend
   logic detector_used;
   logic flicker;
 
-  assign split_frame = cfg_pipe.split & ~cfg_pipe.linear_force;
+  assign split_frame = msa_split_frame(cfg_pipe);
 
   always_comb begin
     detector_used = cfg_pipe.motion_en & ~sat.meta.linear & ~split_frame;

@@ -137,7 +137,7 @@ module msa_blend2
   logic        lean_up;
   msa_weight_t lean_operand;
 
-  assign split_frame = cfg_pipe.split & ~cfg_pipe.linear_force;
+  assign split_frame = msa_split_frame(cfg_pipe);
 
   always_comb begin
     confidence = split_frame ? '0 : motion.confidence;

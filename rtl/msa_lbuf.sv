@@ -241,7 +241,7 @@ module msa_lbuf
   logic [3:0][MSA_LIN_W-1:0]             black_vshort_q;
   logic [PLANES-1:0][3:0][MSA_LIN_W-1:0] plane_black;
 
-  assign split_frame = cfg_pipe.split & ~cfg_pipe.linear_force;
+  assign split_frame = msa_split_frame(cfg_pipe);
 
   always_ff @(posedge clk) begin
     if (issue_active[SHORT] && issue.frame_start) begin

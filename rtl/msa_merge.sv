@@ -84,7 +84,7 @@ module msa_merge
   // clock gates
   // Split frames stop both detectors whole. The blend stages then take zeros in their place from
   // the pipeline set, in the clock in which the detector result would arrive.
-  assign split_frame = cfg_pipe.split & ~cfg_pipe.linear_force;
+  assign split_frame = msa_split_frame(cfg_pipe);
   assign stage2_in = win_valid & win.meta.triple;
   assign sat2_in = sat_delay_valid[SAT_DELAY-1] & sat_delay[SAT_DELAY-1].meta.triple;
   assign blend2_in = blend_valid & blend_out.meta.triple;

@@ -215,7 +215,7 @@ module msa_rx
       frame_enable     <= cfg_frame.enable;
       frame_linear     <= cfg_frame.linear_force;
       frame_triple     <= cfg_frame.triple & ~cfg_frame.linear_force;
-      frame_split      <= cfg_frame.split & ~cfg_frame.linear_force;
+      frame_split      <= msa_split_frame(cfg_frame);
       frame_width      <= cfg_frame.width;
       frame_height     <= cfg_frame.height;
       frame_stagger    <= cfg_frame.stagger;

@@ -187,7 +187,7 @@ module msa_sat
 
   // A split frame takes c2 from its own thresholds. The choice is made here, on the way into the
   // copies, so that the compares of stage 3 start at a flop.
-  assign split_frame = cfg_pipe.split & ~cfg_pipe.linear_force;
+  assign split_frame = msa_split_frame(cfg_pipe);
 
   always_ff @(posedge clk) begin
     if (in_valid) begin

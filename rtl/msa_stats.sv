@@ -270,7 +270,7 @@ module msa_stats
   // stage a
   assign counted = in_valid & cfg_pipe.stats_en & ~sat.meta.fill;
   // the low-gain capture of a split frame clips at its own threshold
-  assign split_frame = cfg_pipe.split & ~cfg_pipe.linear_force;
+  assign split_frame = msa_split_frame(cfg_pipe);
   assign short_limit = split_frame ? cfg_pipe.clip2_hi : cfg_pipe.clip_hi;
 
   always_ff @(posedge clk or negedge rst_n) begin
