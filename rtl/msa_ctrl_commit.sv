@@ -121,7 +121,7 @@ module msa_ctrl_commit
     // split frames
     // A split frame has no stagger, so STAGGER and STAGGER_VS pass through unclamped and the
     // triple order limit does not apply.
-    split_commit  = pending.split & ~pending.linear_force;
+    split_commit  = msa_split_frame(pending);
     clamped.split = split_commit;
     if (split_commit) begin
       clamped.stagger    = pending.stagger;
@@ -252,7 +252,7 @@ module msa_ctrl_commit
   // aresetn is synchronized to the ungated clk, so no reset slips between two edges
   a_split_stagger_unclamped :
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
-      core_rst_n && frame_load && pending.split && !pending.linear_force
+      core_rst_n && frame_load && msa_split_frame(pending)
       |=> frame_q.split && frame_q.stagger == $past(pending.stagger)
           && frame_q.stagger_vs == $past(pending.stagger_vs)
           && frame_q.triple == $past(pending.triple));
