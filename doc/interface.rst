@@ -140,7 +140,7 @@ A frame runs in one of five modes, set by its committed ``CTRL`` bits.
      - committed with
      - exposures kept
    * - linear
-     - ``LINEAR`` 1 (whatever ``TRIPLE`` says)
+     - ``LINEAR`` 1 (whatever ``TRIPLE`` and ``SPLIT`` say)
      - long
    * - dual
      - ``LINEAR`` 0, ``TRIPLE`` 0

@@ -185,7 +185,7 @@ module msa_stagger
           ic_bad_q          <= bad_new;
           linear_q[new_tag] <= frame_linear;
           triple_q[new_tag] <= frame_triple & ~frame_linear;
-          split_q[new_tag]  <= frame_split & ~frame_linear;
+          split_q[new_tag]  <= frame_split;
         end
       end
     end
@@ -478,6 +478,10 @@ module msa_stagger
   a_split_follows_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       ic_valid && !frame_start |-> split_q[ic_tag_q] == ic_split);
+
+  // the intake clears the split bit under LINEAR_FORCE, so it is stored unmasked
+  a_split_stored_not_forced :
+  assert property (@(posedge clk) disable iff (!rst_n) new_frame |-> !(frame_split && frame_linear));
 
   a_split_status_mode :
   assert property (@(posedge clk) disable iff (!rst_n)

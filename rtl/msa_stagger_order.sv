@@ -59,7 +59,6 @@ module msa_stagger_order
   logic                dual_ok_q;
 
   logic                frame_linear_now;
-  logic                frame_is_split;
   logic          [5:0] frame_stagger_used;
   logic          [3:0] frame_stagger_vs_used;
   logic                is_long;
@@ -81,9 +80,8 @@ module msa_stagger_order
   // A split frame takes no stagger from the frame set, whose values can be anything there. It
   // runs with both delays at 1, which puts each short line right after its long line and keeps
   // the linear fallback at long row 1.
-  assign frame_is_split = frame_split & ~frame_linear;
-  assign frame_stagger_used = frame_is_split ? 6'd1 : frame_stagger;
-  assign frame_stagger_vs_used = frame_is_split ? 4'd1 : frame_stagger_vs;
+  assign frame_stagger_used = frame_split ? 6'd1 : frame_stagger;
+  assign frame_stagger_vs_used = frame_split ? 4'd1 : frame_stagger_vs;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -97,7 +95,7 @@ module msa_stagger_order
     end else if (frame_start) begin
       linear_force_q <= frame_linear;
       triple_force_q <= frame_triple & ~frame_linear;
-      split_q        <= frame_is_split;
+      split_q        <= frame_split;
       height_q       <= frame_height;
       stagger_q      <= frame_stagger_used;
       stagger_vs_q   <= frame_stagger_vs_used;
@@ -160,7 +158,7 @@ module msa_stagger_order
   assign height_next = frame_start ? frame_height : height_q;
   assign stagger_next = frame_start ? frame_stagger_used : stagger_q;
   assign stagger_vs_next = frame_start ? frame_stagger_vs_used : stagger_vs_q;
-  assign split_next = frame_start ? frame_is_split : split_q;
+  assign split_next = frame_start ? frame_split : split_q;
   assign linear_next = frame_start ? frame_linear : linear_force_q | auto_linear_q | linear_enter;
   assign triple_next = frame_start ? frame_triple & ~frame_linear :
       triple_q & ~linear_enter & ~dual_enter;
@@ -319,6 +317,11 @@ module msa_stagger_order
   assert property (@(posedge clk) disable iff (!rst_n)
       active_q && split_q |-> stagger_q == 6'd1 && stagger_vs_q == 4'd1);
 
+  // The split bit is taken unmasked, because the intake already clears it under LINEAR_FORCE.
+  a_split_input_not_forced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_start |-> !(frame_split && frame_linear));
+
   a_split_not_forced :
   assert property (@(posedge clk) disable iff (!rst_n) split_q |-> !linear_force_q);
 
@@ -443,7 +446,7 @@ module msa_stagger_order
       seq_bad_q  <= 1'b0;
     end else if (frame_start) begin
       seq_time_q <= 0;
-      seq_slot_q <= seq_slot_of(MSA_EXP_LONG, frame_is_split);
+      seq_slot_q <= seq_slot_of(MSA_EXP_LONG, frame_split);
       seq_auto_q <= 1'b0;
       seq_dual_q <= 1'b0;
       seq_bad_q  <= 1'b0;

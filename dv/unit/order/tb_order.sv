@@ -368,8 +368,9 @@ module tb_order;
     frame_enable     = config_set.enable;
     frame_linear     = config_set.mode == MODE_LINEAR;
     frame_triple     = config_set.mode == MODE_TRIPLE || config_set.mode == MODE_SPLIT_TRIPLE;
-    frame_split      = config_set.split_set || config_set.mode == MODE_SPLIT_DUAL ||
-        config_set.mode == MODE_SPLIT_TRIPLE;
+    // as the intake sends it, which clears SPLIT under LINEAR_FORCE
+    frame_split      = config_set.mode != MODE_LINEAR && (config_set.split_set ||
+        config_set.mode == MODE_SPLIT_DUAL || config_set.mode == MODE_SPLIT_TRIPLE);
     frame_height     = msa_row_idx_t'(config_set.height);
     frame_stagger    = 6'(config_set.stagger);
     frame_stagger_vs = 4'(config_set.stagger_vs);
