@@ -286,6 +286,8 @@ module msa_blend2
     valid_q[4] |-> ((MSA_OUT_W + 1)'(s5_high_sum) + (MSA_OUT_W + 1)'(s5_low_sum >> HALF_W)) >> TOP_W == '0)
   else $error("msa_blend2: merged value overflows 24 bits");
 
+  // busy comes from the valid and prime pipes, which the reset clears, so $stable never reaches
+  // back across a reset
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> $stable(
       {cfg_pipe.clip_hi, cfg_pipe.ratio, cfg_pipe.lean_level2, split_frame}))
   else $error("msa_blend2: pipeline set changed with pixels in flight");

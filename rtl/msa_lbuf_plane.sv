@@ -146,6 +146,8 @@ module msa_lbuf_plane
   );
 
 `ifndef SYNTHESIS
+  // The reset clears the access stage, and the issue that starts a write also runs this clock,
+  // so $past reads the clock just before, never one from before a reset.
   a_write_on_last_column :
   assert property (@(posedge clk) disable iff (!rst_n) write |-> $past(
       issue_load

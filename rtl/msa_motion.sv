@@ -357,7 +357,8 @@ module msa_motion
     in_valid |-> (cfg_pipe.ratio >= RATIO_MIN) && (cfg_pipe.ratio <= RATIO_MAX))
   else $error("msa_motion: ratio outside 0x0080 to 0x8000");
 
-  // every stage reads the pipeline set live, so it may change only while the unit is empty
+  // Every stage reads the pipeline set live, so it may change only while the unit is empty. busy
+  // comes from the valid pipe, which the reset clears, so $stable never reaches back across a reset.
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> $stable(
       {cfg_pipe.motion_en, cfg_pipe.ratio, cfg_pipe.mot_a, cfg_pipe.mot_b, cfg_pipe.mot_gain,
        cfg_pipe.lfm, cfg_pipe.lfm_min}

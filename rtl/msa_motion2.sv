@@ -365,6 +365,8 @@ module msa_motion2
         (cfg_pipe.ratio_vs <= RATIO_MAX))
   else $error("msa_motion2: ratios outside RATIO_MIN <= RATIO <= RATIO_VS <= 0x8000");
 
+  // busy comes from the valid pipe, which the reset clears, so $stable never reaches back across a
+  // reset
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> $stable(
       {cfg_pipe.motion_en, cfg_pipe.ratio, cfg_pipe.ratio_vs, cfg_pipe.mot2_a, cfg_pipe.mot2_b,
        cfg_pipe.mot_gain, cfg_pipe.lfm, cfg_pipe.lfm_min}

@@ -526,6 +526,8 @@ module msa_tnr
   assert property (@(posedge clk) disable iff (!rst_n) in_history_q[TNR_LATENCY-1] |-> out_valid)
   else $error("msa_tnr: no output %0d clocks after an input pixel", TNR_LATENCY);
 
+  // The backward checks need no such history. out_valid comes from the valid pipe, which the reset
+  // clears, so every input that $past reads for an output pixel came after the last reset.
   a_latency_back :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, TNR_LATENCY))
   else $error("msa_tnr: output without an input pixel %0d clocks before", TNR_LATENCY);
@@ -599,7 +601,9 @@ module msa_tnr
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_row_end == out.meta.eol)
   else $error("msa_tnr: row end of the reference write differs from the pixel");
 
-  // every stage reads the pipeline set or a copy of it, so it may change only while the unit is empty
+  // Every stage reads the pipeline set or a copy of it, so it may change only while the unit is
+  // empty. busy comes from the valid pipe, which the reset clears, so $stable never reaches back
+  // across a reset.
   a_cfg_stable :
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> $stable(
       {
