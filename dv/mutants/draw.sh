@@ -28,13 +28,14 @@ random_source() {
   echo "$file"
 }
 
-# the intake is tested inside the stagger buffer testbench, and the stage-2 units inside the merge
-# unit's testbench
-declare -A test_prefixes=([msa_rx]=stagger [msa_motion2]=merge [msa_blend2]=merge)
+# the intake is tested inside the stagger buffer testbench, the stage-2 units inside the merge
+# unit's testbench, and the reference DMA also by the testbench of its encoder and decoder
+declare -A test_prefixes=([msa_rx]=stagger [msa_motion2]=merge [msa_blend2]=merge
+  [msa_refdma]="refdma|refcodec")
 
 unit_tests() {
   local short=${test_prefixes[$1]:-${1#msa_}}
-  python3 tools/run_tests.py --list | grep -E "^${short}(_|$)" || true
+  python3 tools/run_tests.py --list | grep -E "^(${short})(_|$)" || true
 }
 
 rows_of() {
