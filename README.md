@@ -64,10 +64,17 @@ back in place.
   and a reference DMA with a 16-entry tracker, look-ahead reads two rows ahead, per-register caps
   on look-ahead reads and writes, and one entry kept for the read the pipeline needs now. An AXI
   error bypasses the filter for the rest of the frame.
+- Lossless reference compression in the front variant (`CTRL.REF_COMP`): each reference row is
+  coded alone in blocks of 8 with a 5-bit width and prediction from two columns left, never takes
+  more than its uncompressed length thanks to a raw start kept with its length in an on-chip table
+  of 4,094 rows, and is decoded back at one code per clock, so the output is the same as with the
+  uncompressed reference. A corrupt row raises a reference format error and stops filtering for
+  the rest of the frame.
 - AMBA Q-channel for quiescence between frames.
 - A clock gate per unit, and enables on every pipeline register. The very-short plane, stage 2
-  and the very-short histogram's update path stop outside triple and split triple frames, and both
-  motion detectors stop in split frames.
+  and the very-short histogram's update path stop outside triple and split triple frames, both
+  motion detectors stop in split frames, and the reference encoder, decoder and length table stop
+  in frames without `REF_COMP` (the decoder also in frames that do not filter).
 
 The specification of the ports, registers and arithmetic is [doc/interface.rst](doc/interface.rst),
 and the review of the architecture with the test of each finding is
@@ -75,16 +82,13 @@ and the review of the architecture with the test of each finding is
 
 ## Release
 
-This is release 1.2, release 1.1 with split-pixel dual-gain input. It has every feature above, and
-no known data corruption or hang. Dual, triple and linear frames give the output of release 1.1 bit
-for bit, and every test of release 1.1 passes unchanged. It passed `make ci` (lint, simulation
-tests, elaboration, coverage, planted faults and proofs), `make synth` (three runs), `make pnr` for
-both tops, `make lec` on the synthesized and routed netlists of both tops with RTL x values held
-free, `make gates` on those four netlists, and `make fullframe` with dual, triple and split triple
-frames. The sign-off runs (`make synth`, `make pnr`, `make lec`, `make gates` and `make fullframe`)
-used the RTL of commit e469e3e, which differs from the released RTL only in the comments of
-`rtl/msa_arith_pkg.sv`. No gate-level simulation with timing was run, and only the basic, triple
-LFM and split basic tests of each variant run on the netlists.
+This tree is release 1.2 with lossless reference compression added in the front variant, ahead of
+the sign-off of release 1.3. Frames with `REF_COMP` clear give the output, DRAM contents and
+traffic of release 1.2, and every test of release 1.2 passes unchanged. It passes `make ci` (lint,
+simulation tests, elaboration, coverage, planted faults and proofs), and `make synth` was run once
+on it. The layout, equivalence, gate-level and full-frame runs of release 1.2 (`make pnr`,
+`make lec`, `make gates`, `make fullframe`) were not repeated on this RTL, so their figures below
+are those of the release 1.2 RTL (commit e469e3e) and do not cover reference compression.
 
 ## Repository
 
@@ -124,7 +128,9 @@ Python 3 with NumPy generates the scenes. The tools used are listed in tools/REA
 
 ## Measured results
 
-Every figure below was measured on release 1.2 unless the row says otherwise.
+The rows of `make test`, `make coverage`, `make mutants`, `make formal` and `make synth` were
+measured on this tree. The rows of `make pnr`, `make lec`, `make gates` and `make fullframe` were
+measured on the release 1.2 RTL (commit e469e3e) and were not repeated.
 
 | figure | target | result | measured by |
 | --- | --- | --- | --- |
@@ -144,6 +150,13 @@ Every figure below was measured on release 1.2 unless the row says otherwise.
 | frame drain after the last input line of a split triple frame, sink ready 95% | within blanking (about four line times) | last output beat 2.93 line times (front) and 2.98 (companion) after the last input beat, quiescence accepted after 2.95 and 2.98 | `make test TESTS='top_*_split_drain'` |
 | head rate at a constant 1,000-clock latency on both channels, 3840 wide | measured and stated (the architecture estimates about 0.94) | 0.9887 pixel per clock with the sink always ready, 0.9493 with the sink ready 95% (the sink's own limit), 0 beats lost | `make test TESTS='top_front_tnr_rate_1000*'` |
 | denoising, static noisy scene, k = 1/4 (K_MIN = K_MAX = 64), 16 frames, 3840 x 40 | residual within 10% of sqrt(k / (2 - k)) = 0.378 of the input noise | 0.381 (ratio 1.008) | `make test TESTS=top_front_tnr_denoise` |
+| compressed reference, throughput, 3840 wide, STAGGER 32, rows cut to 40, read latency uniform in 50 to 1,000 clocks, sink ready 95%, noisy scene | one pixel per clock on every active line, no input loss | 1.0000 pixel per ready clock, no bubble in 120 rows, 0 beats lost | `make test TESTS=top_front_comp_throughput` |
+| compressed reference, random reference codes, as above | as above, and every row stored at W/8 beats | no bubble inside a row, 0 beats lost, every row 480 beats | `make test TESTS=top_front_comp_raw_rows` |
+| compressed reference, random codes at a constant 1,000-clock latency on both channels, sink and memory always ready | the head rate of uncompressed frames (design review row 32) | 0.9864 pixel per clock against 0.9904 uncompressed on the same frames: missed, a known failure | `make test TESTS=top_front_comp_raw_rows_1000` |
+| compressed reference, denoising, static noisy scene, k = 1/4, 16 frames, 3840 x 40 | residual within 10% of 0.378 of the input noise | 0.381 (ratio 1.008), as uncompressed | `make test TESTS=top_front_comp_denoise` |
+| compressed reference traffic, bytes per pixel read and written in a filtering frame (reported, no target) | at most 2 each, the uncompressed figure | flat 0.079 and 0.079, ramp 0.685 and 0.685, noisy static scene after 16 frames 0.609 and 0.609, natural moving scene 1.608 and 1.608, random codes 2.000 and 2.000 | `make test TESTS='top_front_comp_traffic_flat top_front_comp_traffic_ramp top_front_comp_denoise top_front_comp_throughput top_front_comp_traffic_random'` |
+| compressed reference, DRAM contents and traffic | every stored row bit for bit equal to the model's encoding, padding included; 16 x sum of row lengths read and written | equal in every compressed frame of every test, checked by the memory model | `make test TESTS='top_front_comp_* top_front_refcomp_*'` |
+| output with REF_COMP set and clear | the same output stream | identical over eight frames at widths 384, 8 and 1,000 | `make test TESTS='top_front_comp_equal*'` |
 | power, stopped units in linear, dual and split frames, and the filter and DMA in frames without TNR_EN and in the companion | zero enables and SRAM accesses | zero, including the very-short plane, stage 2 and the very-short histogram in dual, split dual and linear frames fed three exposures, and both motion detectors in split frames | `make test TESTS='top_*_power top_*_tnr_power top_*_triple_scene_power top_*_triple_vs_in_dual top_*_split_power top_*_split_targets'` |
 | planted faults | every fault killed or proved equivalent, at most two waived | 46 rows (38 of release 1.1 and eight over the lines of split-pixel frames): 41 killed, 3 proved equivalent, 2 waived; the eight new rows all killed | `make mutants` |
 | RTL line and branch coverage in Verilator, both variants, 76 top-level tests | 90% each | line 97.1% (696 of 717 points), branch 96.8% (1,271 of 1,313), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
@@ -166,13 +179,14 @@ Every figure below was measured on release 1.2 unless the row says otherwise.
   holds only two bursts, so look-ahead stops and the writes take fifteen entries, and
   `top_front_tnr_limits_demand_narrow` reaches the state (16 outstanding, 3 demand reads in the
   last entry per frame) and passes.
-- `make synth` is sensitive to changes of the RTL that change no logic. Sharing the confidence
-  stages of the two motion detectors moved the front from +361.0 ps to -218.9 ps, on the write
-  enable of the stagger RAM, whose fan-out to 33 macros the synthesizer had left unbuffered on the
-  enable path. The RAM wrapper now builds the macro enables without the write enable, but why the
-  synthesizer buffers such a net in one build and not in another was not found. In release 1.2 the
-  front's worst path is again that write enable, driven into all 33 macros by one inverter
-  (+350.0 ps), so the margin rests on the same unbuffered net.
+- `make synth` was sensitive to changes of the RTL that change no logic, because synthesis left the
+  buffer trees of wide nets to layout and timed some of them unbuffered. After the split-frame
+  predicate moved into the package, the front missed by 14.0 ps on an address register of the
+  stagger buffer that drove its 33 macros through one inverter (also before compression). The
+  synthesis script now builds the buffer trees of signals that reach 16 or more data pins
+  (tools/README.rst), and the front passes with +157.5 ps, its worst path now from
+  `s_axis_tvalid` into the commit of the frame set. This moved the figure that `make synth` reports,
+  so it does not compare with the figures of earlier releases.
 - The hold-buffer counts of release 1.0 (34,981 and 34,659) were read from that release's layout
   as timing-repair buffers, and the later counts are the instances named `hold*` in the routed
   netlist, so the comparison is not strictly like for like.
@@ -204,9 +218,12 @@ Every figure below was measured on release 1.2 unless the row says otherwise.
   `msa_tnr` (`|-> ##24`), now starts from registered antecedents that the reset clears. Those of
   the control unit and of `msa_refdma_valid`, which run on the ungated clock, keep their form with a
   comment. The coverage build passed all 23 tests that reset a domain in mid-traffic, and
-  `top_front_stress_tnr_s3` once the filter's check was rewritten. Assertions with `$past` or
-  `$stable` on gated clocks (`msa_lbuf_plane`, `msa_tnr`, `msa_blend2`, `msa_motion*`) were not
-  examined for the same hazard.
+  `top_front_stress_tnr_s3` once the filter's check was rewritten. The assertions with `$past` or
+  `$stable` on gated clocks (`msa_lbuf_plane`, `msa_tnr`, `msa_blend2`, `msa_motion`, `msa_motion2`)
+  were examined too: each samples a history that begins after a valid or busy flag that the reset
+  clears, so none can reach back across a reset, and each keeps its form with a comment. The 31
+  tests that reset a domain in mid-traffic passed in the simulator and in the coverage build with
+  assertions on.
 - Lines carry no row number, so a lost long line in forced linear mode, a lost short line in the
   short-only tail of a dual frame and a lost very-short line in the very-short-only tail of a
   triple frame are found only at the next start of frame or by the line-gap watchdog. Rows built
@@ -240,12 +257,12 @@ Every figure below was measured on release 1.2 unless the row says otherwise.
   the first three clocks after power-up. The testbenches switch assertions on only after that.
 - The filter's latency (`TNR_LATENCY`, 24 clocks) is stated both in `msa_tnr` and in the front top,
   which sizes the output FIFO from it. The filter refuses to elaborate when the two differ.
-- `top_front_triple_basic` and `top_comp_triple_basic` fail in the Verilator build on their own
-  stimulus check ("LFM changes no pixel"), as they did in release 1.1, and pass in the simulator of
-  record. They are not in the coverage set. `top_front_triple_tnr_throughput` depends on the random
-  stream of the whole testbench: in one build of the testbench between two changes of this release
-  its second frame came out with no pixel that the model's filter changes, and its own check failed
-  the run. It passes in the released testbench, but its stimulus is not pinned.
+- Stimulus drawn from the testbench's shared random stream depends on the order in which the
+  simulator starts processes: one placed ahead of the main `initial` block changes the stream of
+  every test. `top_*_triple_basic` and `top_front_triple_tnr_throughput` now draw their scenes
+  from a generator of their own and build the same scenes in both simulators. Other tests whose
+  stimulus checks rest on the shared stream (for example `top_*_triple_random` and the split
+  scenes) were not audited.
 - In a split triple frame the stage-2 clip floor and F2 still use `CLIP_HI`, not `CLIP2_HI`. This
   has no effect because f2 is 0 in split frames, as the specification states.
 - After a fallback from triple to dual, or from split triple to split dual, the run enables of the
@@ -257,11 +274,11 @@ Every figure below was measured on release 1.2 unless the row says otherwise.
 - The split-pixel statistics are checked at top level in split triple and split dual frames of one
   size, and the full-frame split runs cover split triple frames only (split dual at full size was
   not run).
-- The tests place the LINEAR and DUAL events of a fallback only within a window of 8 clocks. The
-  interrupt rises five clocks after the first beat of the line that caused the fallback, which puts
-  the event three clocks after that beat, where the specification says the clock after the line
-  starts (it counts the line's start inside the block). Release 1.1 behaves the same. The exact
-  clock is not checked.
-- Once, on the RTL before the split changes, a presetn pulse at long line 8 of a dual frame at
-  STAGGER 1 left the frames-done counter at 0 in a test under development. A rerun of the same
-  case passed, and the case was not reproduced.
+- The specification now gives a line's start as two clocks after its first beat at the input
+  port, where the intake presents it to the order check, which is where the design had always
+  counted it. `top_*_fallback_clock` and `top_*_split_fallback_clock` check the LINEAR and DUAL
+  events, the interrupt and the STATUS mode bits in exactly those clocks.
+- A presetn pulse at long line 8 of a dual frame at STAGGER 1 was once seen to leave the
+  frames-done counter at 0. `top_*_reset_apb_frame_end` pulses presetn at 16 points around a frame
+  end, with a counter read in the first clock after the release, and passes in both variants and
+  both simulators. The earlier reading was not reproduced.
