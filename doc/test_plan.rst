@@ -530,6 +530,140 @@ error.
    * - reset from a random state
      - ``refcodec_random_init_*``
 
+Reference compression
+=====================
+
+These tests run frames with ``CTRL.REF_COMP`` set on the front variant. The model encodes the
+reference codes that it expects a frame to write into rows of the format of interface "Reference
+compression (front)", and decodes them again with the checks of its "Format errors". After each
+compressed frame the AXI memory model compares every stored row bit for bit with that encoding,
+padding included, and counts 16 x sum of L(r) bytes written and, in a frame that filters, 16 x sum
+of L(r) of the stored frame read. It reads every row of a compressed frame as one run of bursts of
+16 beats and a shorter last one, and it decodes the codes that a filtering frame reads from the
+rows that it finds in memory with the lengths and raw starts of the stored frame. The test
+configuration sets K_MAX to 160, so that every filtered pixel keeps part of its reference and a
+wrongly decoded code shows in the output. The random-code tests fix k at 0 instead, which keeps
+the stored codes random and makes the output the decoded reference itself. The order and write
+stall tests fix k at 256, so that the stored rows follow the scene and change length from frame to
+frame.
+
+The memory model's order flag, set by default, marks a write request of a row whose reads have
+not all returned while the frame filters, a write of a row with a read of it outstanding, and a
+read of a row after a write to it in the same frame. A write request must be raised in a clock
+after the handshake of the row's last read beat.
+
+In a frame whose rows all take W/8 beats the encoder gives back no charge, so output pixel i may
+lead the W beats accepted by then by at most 64 blocks, ``ceil((i + 1) / 8) - W <= 64``. The
+random-code tests check this bound on every output pixel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - tests
+   * - row format, L and R, hand-packed rows of W = 8, 16 and 32 (flat, ramp, plain from block 0
+       and from block 1), full-width rows, each format error with its first pixel, 400 random rows
+       decoded back, the write charge H(k) of interface "Flow control"
+     - ``model_comp``
+   * - the memory model's own checks against a scripted AXI master: a clean write-only and a clean
+       filtering frame, a write before the row's reads, a write during one, a flipped data bit,
+       write bursts out of order and a row one beat too long, each raising exactly its errors
+     - ``axi_mem_comp``
+   * - eight frames (TNR_EN cleared in one, flat, ramp, noisy and random content) give the same
+       output with REF_COMP clear and set, 384, 8 and 1000 pixels wide, and the first compressed
+       frame after uncompressed ones does not filter
+     - ``top_front_comp_equal``, ``top_front_comp_equal_w8``, ``top_front_comp_equal_w1000``
+   * - random codes store every row at W/8 beats; one pixel per ready clock at latency 50 to
+       1,000, and at a constant 1,000 clocks a head rate not below that of uncompressed frames on
+       the same frames (memory handshakes and sink always ready)
+     - ``top_front_comp_raw_rows``, ``top_front_comp_raw_rows_1000``
+   * - WIDTH 3688, flat and random frames in turn, AWREADY and WREADY held low for 3,000 clocks in
+       every 4,000: no hang, no input loss, stored rows equal to the model
+     - ``top_front_comp_write_stall``
+   * - a core reset in the middle of a row while a write burst is on W; the next frame does not
+       filter and the one after it filters and matches the model
+     - ``top_front_comp_reset``
+   * - in-place update at LA_MAX 1 and 1,000 clocks, frames of flat, random and ramp rows in turn,
+       so that rows shrink from eight bursts to one and grow back
+     - ``top_front_comp_order``
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - test
+   * - 3840 wide, STAGGER 32, read latency 50 to 1,000, sink ready 95%: no ready clock without a
+       pixel inside a row and no input beat lost, on the noisy scene and on random codes
+     - ``top_front_comp_throughput``, ``top_front_comp_raw_rows``
+   * - denoising at k = 1/4 over 16 frames within the bound of uncompressed frames
+     - ``top_front_comp_denoise``
+   * - bytes per pixel read and written by a filtering frame, printed for the flat, ramp and random
+       scenes at 3840 x 16 (third frame) and for the denoising scene at 3840 x 40 (frame 16)
+     - ``top_front_comp_traffic_flat``, ``top_front_comp_traffic_ramp``,
+       ``top_front_comp_traffic_random``, ``top_front_comp_denoise``
+
+Reference compression: errors, modes, resets and power
+======================================================
+
+These tests run compressed frames as above, with the same checks of the memory model, and add
+AXI and format errors, changes of ``REF_COMP``, a bad frame, resets, the Q-channel, the DMA limits
+and power. A format error is made by writing the memory model's contents between two frames, at the
+bit position of a field that the testbench's own encoder of the row format gives. The codes that the
+next frame reads are then decoded from memory both by the model and by the testbench's own decoder,
+which must agree on the error and on its first pixel, and the first BYPASS pixel must lie between
+the first pixel two rows before the faulty row (reads run at most two rows ahead) and the pixel that
+interface "Format errors" names. Events, counters and ``STATUS.REF_VALID`` are checked after the
+frames, and the counter of reference format errors at the end of every test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - tests
+   * - an AXI read error on the first burst of a row and on the last, short burst of a row of
+       more than 16 beats, and a write error: ``AXI_ERR``, its counter and the interrupt, no read
+       requested after the response, the first BYPASS pixel at or before the first pixel of the
+       failed row, the reference valid after a read error and invalid after a write error, and no
+       format error
+     - ``top_front_refcomp_read_error_first``, ``top_front_refcomp_read_error_last``,
+       ``top_front_refcomp_write_error``
+   * - a format error made in memory between frames: a width field above 16 (and a second one two
+       rows later, which is not counted again), a row that needs more beats than its length, and a
+       row that leaves its last beat unused. ``REF_FMT``, counter 15 at 1 and the interrupt, no
+       ``AXI_ERR``, no read requested after the interrupt, the first BYPASS pixel from the first
+       pixel two rows before the faulty row to the bound of the specification, the padding bits
+       of an earlier row set without effect, and the next frame filtering against a valid reference
+     - ``top_front_refcomp_format_width``, ``top_front_refcomp_format_long``,
+       ``top_front_refcomp_format_short``
+   * - ``REF_COMP`` changed between frames in both directions, one frame without filtering after
+       each change, with the byte counts of each format
+     - ``top_front_refcomp_mode_change``
+   * - the first frame after reset and the first after a frame with ``ENABLE`` 0 read nothing and
+       write the reference, and the next frame filters
+     - ``top_front_refcomp_first_frame``
+   * - a filtering frame made bad in mid-row by a dropped line while the output is held: fill from
+       a pixel inside the row, the fill codes stored, no frame filtering against it, the one after
+       filtering
+     - ``top_front_refcomp_bad_mid_row``
+   * - a core reset with read or write bursts in progress, a STATUS read and the start of frame of
+       the next frame in the first clock after the release, no event for the cut frame, the next
+       frame not filtering and the one after it filtering
+     - ``top_front_refcomp_reset_core``
+   * - an APB reset while a compressed frame filters: the frame stays compressed, CTRL reads 0 in
+       the first clock after the release, and a frame configured without writing the byte of CTRL
+       that holds ``REF_COMP`` runs uncompressed
+     - ``top_front_refcomp_reset_apb``
+   * - Q-channel requests between compressed frames accepted, no SRAM access and no AXI request
+       while stopped, and the next frame filtering
+     - ``top_front_refcomp_q``
+   * - ``LA_MAX`` and ``WR_MAX`` at 1 and at 15 in compressed frames
+     - ``top_front_refcomp_limits_1``, ``top_front_refcomp_limits_15``
+   * - no enable of the encoder and decoder clock gates and no access of the length table in
+       frames without ``REF_COMP`` or without ``TNR_EN``, no decoder enable in compressed frames
+       that do not filter (after a format change and after a frame without ``TNR_EN``), activity of
+       each in the frames that use it, and no SRAM access or enable in blanking
+     - ``top_front_refcomp_power``
+
 Cover points
 ============
 

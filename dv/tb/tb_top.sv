@@ -323,7 +323,7 @@ module tb;
   endtask
 
   task automatic clear_events();
-    u_apb.write(MSA_REG_EVENT, 32'hFFFF);
+    u_apb.write(MSA_REG_EVENT, 32'h1_FFFF);
   endtask
 
   task automatic expect_counter(msa_counter_e counter, int unsigned low, int unsigned high = 32'hFFFF);
@@ -552,6 +552,7 @@ module tb;
   `include "tb_top_split2.svh"
   `include "tb_top_split_err.svh"
   `include "tb_top_comp.svh"
+  `include "tb_top_comp_err.svh"
 
   initial begin
     string name;
@@ -584,6 +585,7 @@ module tb;
     else if (is_split_err_test(name)) run_split_err_test(name);
     else if (is_comp_test(name)) run_comp_test(name);
     else if (is_timing_test(name)) run_timing_test(name);
+    else if (is_refcomp_err_test(name)) run_refcomp_err_test(name);
     else run_test(name);
     test_done = 1;
     finish_test();
