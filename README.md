@@ -282,3 +282,33 @@ measured on the release 1.2 RTL (commit e469e3e) and were not repeated.
   frames-done counter at 0. `top_*_reset_apb_frame_end` pulses presetn at 16 points around a frame
   end, with a counter read in the first clock after the release, and passes in both variants and
   both simulators. The earlier reading was not reproduced.
+- `top_front_comp_raw_rows_1000` fails and is listed in `dv/known_failures.txt`: on random
+  reference codes at a constant 1,000-clock latency on both channels, with the sink and memory
+  always ready, the head keeps 0.9864 pixel per clock with `REF_COMP` set against 0.9904 on the same
+  frames uncompressed, where design review row 32 asks for the rate of uncompressed frames. The
+  compressed frames fill all 64 beats of write room where uncompressed ones peak at 60, which
+  points at the encoder's latency before room comes back. The rate is above the sensor's line
+  rate, and no input is lost. At the specified uniform latency no row has a bubble.
+- Reference format errors from a table entry (length 0 or above W/8, raw start above W/8) cannot
+  be made from DRAM contents, because the table is written only by the encoder. They are checked
+  in the codec testbench (`refcodec_err_*`), the read-side unit tests and the proof of the
+  reference DMA, not at top level.
+- A frame that stops filtering for another reason in the clock of a format error raises no
+  `REF_FMT`, as the specification states. At most one format error is counted per frame.
+- The decoder's clock keeps running while it waits for a beat from memory inside a compressed
+  frame that filters. The power tests count its enables only in frames where it must stop.
+- The proofs of compressed frames are bounded: the demand read and the row-start wait to 26 clocks
+  on filtering frames of rows of 8 and 16 pixels, and the write after the row's first pixel to 36
+  clocks on frames that do not filter, so no proof reaches a write of a filtering compressed frame
+  (dv/formal/README.rst). The in-place order of rows of several bursts is checked in simulation by
+  the memory model.
+- The split-frame predicate now comes from one package function, and the stagger buffer and the
+  order checker take the intake's split bit without masking it again. An equivalence run of the
+  whole tops against the netlists of the RTL before the change gave no answer (exit 2, budget
+  spent), and a proof per module passed for `msa_sat`, `msa_blend`, `msa_blend2`, `msa_rx`,
+  `msa_stats`, `msa_lbuf` and `msa_merge` but ran out of time on `msa_ctrl`; the order checker was
+  proved equal under the intake's contract that split and linear are never set together. The unit
+  and top tests and the planted faults pass. The triple bit is still masked twice in the same way.
+- Release 1.3 is not signed off: `make pnr`, `make lec`, `make gates` and `make fullframe` were
+  not run on this RTL, and the netlist test list has no compressed test yet. The length table
+  adds two `fakeram7_2048x39` macros to the front (77 in all).
