@@ -161,7 +161,7 @@ measured on the release 1.2 RTL (commit e469e3e) and were not repeated.
 | planted faults | every fault killed or proved equivalent, at most two waived | 46 rows (38 of release 1.1 and eight over the lines of split-pixel frames): 41 killed, 3 proved equivalent, 2 waived; the eight new rows all killed | `make mutants` |
 | RTL line and branch coverage in Verilator, both variants, 76 top-level tests | 90% each | line 97.1% (696 of 717 points), branch 96.8% (1,271 of 1,313), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
 | cover points of the test plan | every point hit | 142 of 142 hit | `make coverage` |
-| synthesis at 575 MHz, ASAP7 slow corner, ideal clock, with buffer trees of signals that reach 16 or more data pins, this tree (commit 0b00e35 RTL), one run | no negative slack | front +332.8 ps (194,716 cells, 77 SRAM macros), worst path from the AXI write response into the write-data skid buffer; companion +397.1 ps (148,468 cells, 69 macros), worst path from the stagger RAM's row select into its ECC decoder | `make synth` |
+| synthesis at 575 MHz, ASAP7 slow corner, ideal clock, with buffer trees of signals that reach 16 or more data pins, this tree (commit 0b00e35 RTL), one run | no negative slack | front +332.8 ps (194,716 cells, 77 SRAM macros), worst path from the AXI write response into the write-data skid buffer; companion +361.5 ps (148,286 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit | `make synth` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, release 1.2 RTL, three runs | no negative slack | front +350.0 ps in each run (174,444 cells, 75 SRAM macros), worst path the stagger RAM's write enable; companion +305.8 ps in each run (145,853 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit | `make synth` |
 | synthesis after the shared arithmetic package, release 1.1 RTL with only that change, three runs | slack unchanged by a change that changes no logic | front +313.9 ps and companion +155.1 ps in each run, netlists identical to those before the change | `make synth` |
 | layout at 575 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | front: 194,950 cells without macros (2,363 hold buffers) and 75 macros, 183,735 um² in a 328,632 um² core, setup +250.6 ps WC and +506.8 ps BC, hold +40.2 ps WC and +7.3 ps BC, 0 DRC, 0 of 203,377 nets unrouted. Companion: 160,450 cells (1,839 hold buffers) and 69 macros, 172,637 um² in a 310,080 um² core, setup +230.7 ps and +496.3 ps, hold +38.2 ps and +12.5 ps, 0 DRC, 0 of 167,189 nets unrouted | `make pnr` |
