@@ -185,9 +185,11 @@ measured on the release 1.2 RTL (commit e469e3e) and were not repeated.
   predicate moved into the package, the front missed by 14.0 ps on an address register of the
   stagger buffer that drove its 33 macros through one inverter (also before compression). The
   synthesis script now builds the buffer trees of signals that reach 16 or more data pins
-  (tools/README.rst), and the front passes with +157.5 ps, its worst path now from
-  `s_axis_tvalid` into the commit of the frame set. This moved the figure that `make synth` reports,
-  so it does not compare with the figures of earlier releases.
+  (tools/README.rst). With it the front passed with +157.5 ps on the compression RTL before the
+  predicate change (worst path from `s_axis_tvalid` into the commit of the frame set) and with
+  +332.8 ps on this tree (worst path from the AXI write response into the write-data skid
+  buffer), so the figure still moves by some 175 ps between builds of RTL that differ little. It
+  does not compare with the figures of earlier releases.
 - The hold-buffer counts of release 1.0 (34,981 and 34,659) were read from that release's layout
   as timing-repair buffers, and the later counts are the instances named `hold*` in the routed
   netlist, so the comparison is not strictly like for like.
