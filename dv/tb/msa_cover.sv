@@ -15,6 +15,7 @@
 `define MSA_DEC tb.u_dut.u_core.u_lbuf.g_plane[0].u_plane.u_window.g_row[1].u_dec
 `define MSA_TRACK tb.u_dut.u_refdma.u_track
 `define MSA_RD tb.u_dut.u_refdma.u_rd
+`define MSA_DMA tb.u_dut.u_refdma
 
 module msa_cover;
   import msa_pkg::*;
@@ -239,6 +240,123 @@ module msa_cover;
 
   // frame end
   `MSA_COVER(frame_end_writes_outstanding, tb.u_dut.u_refdma.frame_end && |`MSA_TRACK.write_busy)
+
+  // Reference compression. The DMA, the decoder and the encoder run on gated clocks, so each point
+  // is taken only in a clock that reaches its unit, or a held state would count again.
+  logic dma_tick;
+  logic dec_tick;
+  logic enc_tick;
+  logic dec_coded_start;
+  logic enc_coded_done;
+
+  assign dma_tick = tb.u_dut.refdma_en;
+  assign dec_tick = dma_tick && `MSA_RD.dec_live;
+  assign enc_tick = dma_tick && `MSA_DMA.u_wr.enc_en;
+  assign dec_coded_start = dec_tick && `MSA_RD.u_dec.block_start && `MSA_RD.u_dec.desc_coded_q;
+  assign enc_coded_done = enc_tick && `MSA_DMA.u_wr.u_enc.block_done && `MSA_DMA.u_wr.u_enc.block_coded;
+  `MSA_COVER(ref_dec_width_0, dec_coded_start && `MSA_RD.u_dec.block_width == 5'd0)
+  `MSA_COVER(ref_dec_width_1, dec_coded_start && `MSA_RD.u_dec.block_width == 5'd1)
+  `MSA_COVER(ref_dec_width_2, dec_coded_start && `MSA_RD.u_dec.block_width == 5'd2)
+  `MSA_COVER(ref_dec_width_3, dec_coded_start && `MSA_RD.u_dec.block_width == 5'd3)
+  `MSA_COVER(ref_dec_width_4, dec_coded_start && `MSA_RD.u_dec.block_width == 5'd4)
+  `MSA_COVER(ref_dec_width_5, dec_coded_start && `MSA_RD.u_dec.block_width == 5'd5)
+  `MSA_COVER(ref_dec_width_6, dec_coded_start && `MSA_RD.u_dec.block_width == 5'd6)
+  `MSA_COVER(ref_dec_width_7, dec_coded_start && `MSA_RD.u_dec.block_width == 5'd7)
+  `MSA_COVER(ref_dec_width_8, dec_coded_start && `MSA_RD.u_dec.block_width == 5'd8)
+  `MSA_COVER(ref_dec_width_9, dec_coded_start && `MSA_RD.u_dec.block_width == 5'd9)
+  `MSA_COVER(ref_dec_width_10, dec_coded_start && `MSA_RD.u_dec.block_width == 5'd10)
+  `MSA_COVER(ref_dec_width_11, dec_coded_start && `MSA_RD.u_dec.block_width == 5'd11)
+  `MSA_COVER(ref_dec_width_12, dec_coded_start && `MSA_RD.u_dec.block_width == 5'd12)
+  `MSA_COVER(ref_dec_width_13, dec_coded_start && `MSA_RD.u_dec.block_width == 5'd13)
+  `MSA_COVER(ref_dec_width_14, dec_coded_start && `MSA_RD.u_dec.block_width == 5'd14)
+  `MSA_COVER(ref_dec_width_15, dec_coded_start && `MSA_RD.u_dec.block_width == 5'd15)
+  `MSA_COVER(ref_dec_width_16, dec_coded_start && `MSA_RD.u_dec.block_width == 5'd16)
+
+  `MSA_COVER(ref_enc_width_0, enc_coded_done && `MSA_DMA.u_wr.u_enc.block_width == 5'd0)
+  `MSA_COVER(ref_enc_width_1, enc_coded_done && `MSA_DMA.u_wr.u_enc.block_width == 5'd1)
+  `MSA_COVER(ref_enc_width_2, enc_coded_done && `MSA_DMA.u_wr.u_enc.block_width == 5'd2)
+  `MSA_COVER(ref_enc_width_3, enc_coded_done && `MSA_DMA.u_wr.u_enc.block_width == 5'd3)
+  `MSA_COVER(ref_enc_width_4, enc_coded_done && `MSA_DMA.u_wr.u_enc.block_width == 5'd4)
+  `MSA_COVER(ref_enc_width_5, enc_coded_done && `MSA_DMA.u_wr.u_enc.block_width == 5'd5)
+  `MSA_COVER(ref_enc_width_6, enc_coded_done && `MSA_DMA.u_wr.u_enc.block_width == 5'd6)
+  `MSA_COVER(ref_enc_width_7, enc_coded_done && `MSA_DMA.u_wr.u_enc.block_width == 5'd7)
+  `MSA_COVER(ref_enc_width_8, enc_coded_done && `MSA_DMA.u_wr.u_enc.block_width == 5'd8)
+  `MSA_COVER(ref_enc_width_9, enc_coded_done && `MSA_DMA.u_wr.u_enc.block_width == 5'd9)
+  `MSA_COVER(ref_enc_width_10, enc_coded_done && `MSA_DMA.u_wr.u_enc.block_width == 5'd10)
+  `MSA_COVER(ref_enc_width_11, enc_coded_done && `MSA_DMA.u_wr.u_enc.block_width == 5'd11)
+  `MSA_COVER(ref_enc_width_12, enc_coded_done && `MSA_DMA.u_wr.u_enc.block_width == 5'd12)
+  `MSA_COVER(ref_enc_width_13, enc_coded_done && `MSA_DMA.u_wr.u_enc.block_width == 5'd13)
+  `MSA_COVER(ref_enc_width_14, enc_coded_done && `MSA_DMA.u_wr.u_enc.block_width == 5'd14)
+  `MSA_COVER(ref_enc_width_15, enc_coded_done && `MSA_DMA.u_wr.u_enc.block_width == 5'd15)
+  `MSA_COVER(ref_enc_width_16, enc_coded_done && `MSA_DMA.u_wr.u_enc.block_width == 5'd16)
+
+  // length table entries, as written and as looked up
+  logic entry_written;
+  logic entry_looked_up;
+  logic [MSA_REF_BEATS_W-1:0] blocks;
+  msa_ref_len_t written;
+  msa_ref_len_t looked_up;
+
+  assign entry_written = dma_tick && `MSA_DMA.u_wr.len_wr;
+  assign entry_looked_up = dec_tick && `MSA_RD.u_dec.row_start;
+  assign blocks = `MSA_DMA.blocks_q;
+  assign written = `MSA_DMA.u_wr.len_wr_entry;
+  assign looked_up = `MSA_RD.u_dec.entry;
+
+  `MSA_COVER(ref_raw_start_0_written, entry_written && written.raw_start == '0)
+  `MSA_COVER(ref_raw_start_mid_written, entry_written && written.raw_start != '0 && written.raw_start < blocks)
+  `MSA_COVER(ref_raw_start_none_written, entry_written && written.raw_start == blocks)
+  `MSA_COVER(ref_raw_start_0_read, entry_looked_up && looked_up.raw_start == '0)
+  `MSA_COVER(ref_raw_start_mid_read, entry_looked_up && looked_up.raw_start != '0 && looked_up.raw_start < blocks)
+  `MSA_COVER(ref_raw_start_none_read, entry_looked_up && looked_up.raw_start == blocks)
+
+  // Both lengths are taken on rows of more than one block, where they differ.
+  `MSA_COVER(ref_row_beats_1_written, entry_written && blocks > 1 && written.beats == 1)
+  `MSA_COVER(ref_row_beats_full_written, entry_written && blocks > 1 && written.beats == blocks)
+  `MSA_COVER(ref_row_beats_1_read, entry_looked_up && blocks > 1 && looked_up.beats == 1)
+  `MSA_COVER(ref_row_beats_full_read, entry_looked_up && blocks > 1 && looked_up.beats == blocks)
+
+  // The address of a burst is kept from its grant to its handshake at the port. A burst that does
+  // not start its row follows a full one, so a short one there ends a row of more than 16 beats.
+  logic read_in_row_q;
+  logic write_in_row_q;
+
+  always_ff @(posedge clk) begin
+    if (dma_tick && `MSA_RD.rd_grant) read_in_row_q <= `MSA_RD.rd_addr_q != `MSA_RD.rd_base_q;
+    if (dma_tick && `MSA_DMA.u_wr.burst_grant) write_in_row_q <= `MSA_DMA.u_wr.wa_addr_q != `MSA_DMA.u_wr.wa_base_q;
+  end
+
+  `MSA_COVER(ref_comp_read_short_last, ar_take && `MSA_DMA.comp_q && tb.axi_req.ar.len != BURST_LEN_FULL && read_in_row_q)
+  `MSA_COVER(ref_comp_write_short_last, aw_take && `MSA_DMA.comp_q && tb.axi_req.aw.len != BURST_LEN_FULL && write_in_row_q)
+
+  // head held by the row start condition while it has a pixel to issue
+  logic head_held;
+
+  assign head_held = `MSA_CORE.u_stagger.u_head.running && `MSA_CORE.u_stagger.u_head.out_pixel &&
+      !`MSA_CORE.u_stagger.u_head.ref_ok &&
+      (!`MSA_CORE.u_stagger.u_head.need_data || `MSA_CORE.u_stagger.u_head.have_data);
+
+  `MSA_COVER(ref_row_wait, dma_tick && `MSA_RD.row_wait && head_held)
+  `MSA_COVER(ref_comp_demand_reserved, dma_tick && `MSA_DMA.comp_q && `MSA_TRACK.rd_grant && `MSA_TRACK.rd_demand && `MSA_TRACK.free_q == 1)
+
+  // format errors, with the parser check that found them
+  logic format_check;
+
+  assign format_check = dec_tick && `MSA_RD.u_dec.error_now;
+
+  `MSA_COVER(ref_format_error, `MSA_CORE.back_events.ref_fmt_err)
+  `MSA_COVER(ref_format_width, format_check && `MSA_RD.u_dec.parse_q == `MSA_RD.u_dec.PARSE_SIZE)
+  `MSA_COVER(ref_format_long, format_check && (`MSA_RD.u_dec.parse_q == `MSA_RD.u_dec.PARSE_HEAD || `MSA_RD.u_dec.end_over))
+  `MSA_COVER(ref_format_short, format_check && `MSA_RD.u_dec.end_short)
+
+  // REF_COMP changed against the frame that left a valid reference
+  logic comp_entering;
+
+  assign comp_entering = tb.u_dut.u_refdma_valid.frame_start && tb.u_dut.u_refdma_valid.frame_tnr &&
+      tb.u_dut.u_refdma_valid.valid_next;
+
+  `MSA_COVER(ref_comp_set, comp_entering && !`MSA_DMA.comp_q && tb.u_dut.cfg_pipe.ref_comp)
+  `MSA_COVER(ref_comp_cleared, comp_entering && `MSA_DMA.comp_q && !tb.u_dut.cfg_pipe.ref_comp)
 `endif
 
 endmodule
@@ -457,5 +575,6 @@ endmodule
 `undef MSA_DEC
 `undef MSA_TRACK
 `undef MSA_RD
+`undef MSA_DMA
 `undef MSA_COVER
 `undef MSA_COVER_RESET
