@@ -826,6 +826,49 @@ the output encoder only in the companion build. Every point must be hit by the c
    * - ``frame_end_writes_outstanding``
      - the last output beat of a frame taken while write bursts are outstanding
      - ``top_front_tnr_multi_natural``
+   * - ``ref_dec_width_0`` to ``ref_dec_width_16``
+     - a coded block of width 0 to 16 starting in the field extractor of the reference decoder
+     - ``top_front_comp_order`` (0 and 6 to 16), ``top_front_comp_reset`` (11 to 14); 1 to 5
+       unhit
+   * - ``ref_enc_width_0`` to ``ref_enc_width_16``
+     - a coded block of width 0 to 16 packed by the reference encoder
+     - ``top_front_comp_order``, ``top_front_comp_equal`` (0 and 6 to 16); 1 to 5 unhit
+   * - ``ref_raw_start_0_written``, ``ref_raw_start_mid_written``, ``ref_raw_start_none_written``
+     - a length table entry written with a raw start of 0, between 0 and B, and of B
+     - ``top_front_comp_equal``, ``top_front_comp_order``
+   * - ``ref_raw_start_0_read``, ``ref_raw_start_mid_read``, ``ref_raw_start_none_read``
+     - the same raw starts in an entry that the decoder takes at a row start
+     - ``top_front_comp_order`` (all three), the compressed tests of the set (B)
+   * - ``ref_row_beats_1_written``, ``ref_row_beats_full_written``, ``ref_row_beats_1_read``,
+       ``ref_row_beats_full_read``
+     - an entry written or taken by the decoder with a length of 1 beat and of B beats, in a frame
+       of more than one block per row
+     - ``top_front_comp_order`` (B beats, both), ``top_front_comp_equal`` (B beats, written);
+       1 beat unhit
+   * - ``ref_comp_read_short_last``, ``ref_comp_write_short_last``
+     - a read or write burst of fewer than 16 beats in a compressed frame that does not start its
+       row, so the last of a row of more than 16 beats whose length is not a multiple of 16
+     - ``top_front_comp_equal``, ``top_front_comp_order``, ``top_front_refcomp_read_error_last``
+       and the other compressed tests of the set
+   * - ``ref_row_wait``
+     - the head held by ``row_wait`` at the first pixel of a row while it has a pixel to issue
+     - ``top_front_comp_equal``, ``top_front_comp_order``, ``top_front_comp_reset``
+   * - ``ref_comp_demand_reserved``
+     - a demand read of a compressed frame granted the last free tracker entry
+     - unhit
+   * - ``ref_format_error``
+     - the REF_FMT event
+     - ``top_front_refcomp_format_width``, ``top_front_refcomp_format_long``,
+       ``top_front_refcomp_format_short``
+   * - ``ref_format_width``, ``ref_format_long``, ``ref_format_short``
+     - the decoder check that found a format error: a width field above 16, a row that needs more
+       beats than its length, and a row that leaves a whole beat unused
+     - ``top_front_refcomp_format_width``, ``top_front_refcomp_format_long``,
+       ``top_front_refcomp_format_short``
+   * - ``ref_comp_set``, ``ref_comp_cleared``
+     - a frame with TNR_EN entering the pipeline with REF_COMP set after a frame that left a valid
+       uncompressed reference, and with REF_COMP clear after a compressed one
+     - ``top_front_refcomp_mode_change`` (both), ``top_front_comp_equal`` (set)
    * - ``split_dual_run``, ``split_triple_run``
      - a merging pixel of a frame whose pipeline set has SPLIT, running as split dual and as split
        triple (at the ports of ``msa_sat``)
@@ -856,7 +899,9 @@ by injection. The line buffers write the long and the short word of a column in 
 armed double error always goes to the long word. The very-short words of the stagger buffer have no
 point of their own, because no port of the contract tells which exposure a corrected stagger word
 belongs to. ``top_*_triple_ecc_stagger`` checks those errors through the counters and the ERROR
-flags of the output instead. The design has no reset of the statistics of
+flags of the output instead. The points left unhit by the coverage set are listed in
+``dv/coverage/known_failures.txt`` with their reasons. A table entry whose length or raw start is
+out of range has no point, because only the design writes the table. The design has no reset of the statistics of
 their own, so the statistics reset is covered as a core reset while a window read waits. Note that
 a short weight of 256 comes only from a clipped pixel, because the lean adds
 ``((256 - c) x m) >> 6`` with m at most 63.
