@@ -504,11 +504,25 @@ module msa_refdma_dec
       desc_valid_q |-> 32'(desc_width_q) <= MSA_REF_MAX_WIDTH)
   else $error("%m: descriptor width %0d above the limit", desc_width_q);
 
+  // The hold check starts from a registered antecedent, which the reset clears, because the gated
+  // clock can stop across a reset, and a simulator that samples disable iff only at the clock
+  // would keep an attempt from before the reset.
+  logic                      code_held_q;
+  logic [MSA_REF_CODE_W-1:0] code_held_value_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_held_q       <= 1'b0;
+      code_held_value_q <= '0;
+    end else begin
+      code_held_q       <= code_valid && !code_ready && !start && !drop_now;
+      code_held_value_q <= code;
+    end
+  end
+
   a_code_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      code_valid && !code_ready && !start && !drop_now |=> code_valid && $stable(
-      code
-  ))
+      code_held_q |-> code_valid && code == code_held_value_q)
   else $error("%m: code changed before it was taken");
 
   a_quiet_when_dropping :
