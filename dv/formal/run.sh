@@ -43,14 +43,22 @@ proofs=(
 )
 
 # proofs run side by side, JOBS at a time, and report in list order
+# The front end once died with a segmentation fault while it read the sources of a task that
+# passes when run alone, so a task whose model build crashed is run once more and says so. A
+# second crash, and every other failure, fails the task.
 run_one() {
-  local name=$1 task=$2 work start elapsed
+  local name=$1 task=$2 work start elapsed note=""
   work=$build/${name}_$task
   start=$(date +%s)
   sby -f -d "$work" "$name.sby" "$task" > "$build/${name}_$task.log" 2>&1
+  if [ ! -f "$work/PASS" ] && grep -q 'base: finished (returncode=-11)' "$build/${name}_$task.log"; then
+    mv "$build/${name}_$task.log" "$build/${name}_$task.crash.log"
+    sby -f -d "$work" "$name.sby" "$task" > "$build/${name}_$task.log" 2>&1
+    note=", run again after a crash of the front end, see build/formal/${name}_$task.crash.log"
+  fi
   elapsed=$(($(date +%s) - start))
   if [ -f "$work/PASS" ]; then
-    echo "PASS formal-${name}-$task (${elapsed} s)" > "$build/${name}_$task.result"
+    echo "PASS formal-${name}-$task (${elapsed} s$note)" > "$build/${name}_$task.result"
   else
     echo "FAIL formal-${name}-$task (${elapsed} s, see build/formal/${name}_$task.log)" \
       > "$build/${name}_$task.result"

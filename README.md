@@ -107,9 +107,10 @@ The test command is `make ci`, which runs `make lint`, `make test`, `make elab`,
 `make formal` and `make coverage` and ends with a line `N passed, N failed`. Known failures are
 listed in `dv/known_failures.txt` (simulation) and `dv/coverage/known_failures.txt` (coverage runs)
 with their reasons. They run, are named on the line before the totals, and do not fail the run.
-`.ci/run` installs what is missing and calls `make ci`. On an otherwise idle 8-core machine
-`.ci/run` took 23 minutes 51 seconds in a clean clone with an empty HOME (642 checks, 125 CPU-minutes,
-so about an hour on two cores).
+`.ci/run` installs what is missing and calls `make ci`. On an 8-core machine with little else
+running, `.ci/run` took 31 minutes in a clean clone with an empty HOME (792 checks). The simulation
+and coverage runs alone add up to 122 CPU-minutes, with about 20 more for the proofs and the
+planted faults, so two cores need over an hour.
 
 | target | what it does |
 | --- | --- |
@@ -158,9 +159,9 @@ measured on the release 1.2 RTL (commit e469e3e) and were not repeated.
 | compressed reference, DRAM contents and traffic | every stored row bit for bit equal to the model's encoding, padding included; 16 x sum of row lengths read and written | equal in every compressed frame of every test, checked by the memory model | `make test TESTS='top_front_comp_* top_front_refcomp_*'` |
 | output with REF_COMP set and clear | the same output stream | identical over eight frames at widths 384, 8 and 1,000 | `make test TESTS='top_front_comp_equal*'` |
 | power, stopped units in linear, dual and split frames, and the filter and DMA in frames without TNR_EN and in the companion | zero enables and SRAM accesses | zero, including the very-short plane, stage 2 and the very-short histogram in dual, split dual and linear frames fed three exposures, and both motion detectors in split frames | `make test TESTS='top_*_power top_*_tnr_power top_*_triple_scene_power top_*_triple_vs_in_dual top_*_split_power top_*_split_targets'` |
-| planted faults | every fault killed or proved equivalent, at most two waived | 46 rows (38 of release 1.1 and eight over the lines of split-pixel frames): 41 killed, 3 proved equivalent, 2 waived; the eight new rows all killed | `make mutants` |
-| RTL line and branch coverage in Verilator, both variants, 76 top-level tests | 90% each | line 97.1% (696 of 717 points), branch 96.8% (1,271 of 1,313), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
-| cover points of the test plan | every point hit | 142 of 142 hit | `make coverage` |
+| planted faults | every fault killed or proved equivalent, at most two waived | 53 rows (45 of release 1.2, less M34 whose line is gone, and eight over the lines of reference compression): 48 killed, 3 proved equivalent, 2 waived; the eight new rows all killed | `make mutants` |
+| RTL line and branch coverage in Verilator, both variants, 82 top-level tests | 90% each | line 97.4% (900 of 924 points), branch 97.1% (1,678 of 1,728), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
+| cover points of the test plan | every point hit | 183 of 196 hit; the 13 misses are points of reference compression (block widths 1 to 5 at the decoder and the encoder, rows of one beat written and read, a compressed demand read in the reserved entry), known failures | `make coverage` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, with buffer trees of signals that reach 16 or more data pins, this tree (commit 0b00e35 RTL), one run | no negative slack | front +332.8 ps (194,716 cells, 77 SRAM macros), worst path from the AXI write response into the write-data skid buffer; companion +361.5 ps (148,286 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit | `make synth` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, release 1.2 RTL, three runs | no negative slack | front +350.0 ps in each run (174,444 cells, 75 SRAM macros), worst path the stagger RAM's write enable; companion +305.8 ps in each run (145,853 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit | `make synth` |
 | synthesis after the shared arithmetic package, release 1.1 RTL with only that change, three runs | slack unchanged by a change that changes no logic | front +313.9 ps and companion +155.1 ps in each run, netlists identical to those before the change | `make synth` |
@@ -315,3 +316,13 @@ measured on the release 1.2 RTL (commit e469e3e) and were not repeated.
 - Release 1.3 is not signed off: `make pnr`, `make lec`, `make gates` and `make fullframe` were
   not run on this RTL, and the netlist test list has no compressed test yet. The length table
   adds two `fakeram7_2048x39` macros to the front (77 in all).
+- Thirteen cover points of reference compression are not hit by the coverage set and are listed
+  in `dv/coverage/known_failures.txt`: coded blocks of width 1 to 5 at the decoder and the encoder
+  (the flat scene gives width 0, and the ramp and natural scenes of the compressed tests gave no
+  block narrower than 6), rows of one beat written and read (they need a flat row of at most 152
+  pixels in a filtering sequence), and a compressed demand read granted in the reserved entry (no
+  compressed test holds 15 tracker entries then). The codec testbench reaches every width and the
+  tracker proofs the reserved entry, but these points count the top-level runs only.
+- Once in a run of `make ci` the prover's front end died with a segmentation fault while it read
+  the sources of one proof that passes when run alone. `make formal` now runs a proof whose model
+  build crashed once more and says so on its line (dv/formal/README.rst).
