@@ -124,9 +124,11 @@ coverage:
 	@echo "== coverage"
 	@OUT=$(or $(OUT),$(BUILD)/coverage) JOBS=$(JOBS) bash dv/coverage/run.sh $(TESTS) $(if $(KEEP_GOING),|| true)
 
-# outside CI: the throughput, traffic and power targets on whole 3840 x 2160 frames; TESTS= chooses
-# lines of dv/top/full_frame.list, which holds cut heights as well
-FULL_TESTS := full_front full_comp full_front_triple full_comp_triple full_front_split full_comp_split
+# outside CI: the throughput, traffic and power targets on whole 3840 x 2160 frames, and the stored
+# rows and traffic of compressed reference frames; TESTS= chooses lines of dv/top/full_frame.list,
+# which holds cut heights as well
+FULL_TESTS := full_front full_comp full_front_triple full_comp_triple full_front_split full_comp_split \
+  full_front_comp full_front_comp_random
 
 fullframe:
 	@mkdir -p $(BUILD)/fullframe

@@ -45,6 +45,17 @@ class msa_full_frame;
   longint unsigned motion_if_running;
   longint unsigned flicker_if_running;
 
+  // compressed reference: every code of the frame, the model's length and raw start of each row, and
+  // the stored bytes compared
+  bit comp;
+  bit random;
+  logic [15:0] ref_codes[];
+  int lengths[];
+  int raw_starts[];
+  longint unsigned dram_checked;
+  longint unsigned dram_mismatches;
+  longint unsigned row_traffic_errors;
+
   function new(string name, int index, msa_cfg_t pending);
     bit err;
     this.name = name;
@@ -96,6 +107,17 @@ function automatic bit full_in_disc(int row, int col, int x, int y, int radius);
   return dx * dx + dy * dy <= radius * radius;
 endfunction
 
+// random codes as fill_random draws them, one long code in ten near the top of the range
+function automatic msa_full_row full_random_row(msa_full_frame f, int exposure);
+  msa_full_row line = new;
+  line.code = new[f.width];
+  foreach (line.code[col]) begin
+    if (exposure == 0 && $urandom_range(0, 999) < 100) line.code[col] = msa_code_t'($urandom_range(3900, 4095));
+    else line.code[col] = msa_code_t'($urandom_range(0, 4095));
+  end
+  return line;
+endfunction
+
 // gradient, texture, a saturated disc and a bar that moves between the exposures, with fresh
 // noise in every frame; the noise is uniform with the variance of the sensor model
 function automatic msa_full_row full_scene_row(msa_scene scene, msa_full_frame f, int exposure, int row);
@@ -104,6 +126,7 @@ function automatic msa_full_row full_scene_row(msa_scene scene, msa_full_frame f
   real ratio_vs = ratio_vs_real(f.cfg);
   int bar = 700 + 37 * f.index;
   int shift = 5 * exposure;
+  if (f.random) return full_random_row(f, exposure);
   line.code = new[f.width];
   for (int col = 0; col < f.width; col++) begin
     int ch = int'(msa_model_channel(f.cfg, row, col));
@@ -309,7 +332,10 @@ function automatic void full_expect(msa_full_frame f, int row);
       msa_model_tnr_t result;
       logic [7:0] side = pixel.side;
       logic [15:0] prev = 16'h0000;
-      if (f.filter && f.ref_frame != null && f.ref_frame.started) prev = f.ref_frame.prev_ref[row*f.width+col];
+      // a compressed frame filters against the model's codes of the frame before it, never against
+      // what the design wrote, so a stored row that decodes wrongly shows in the output too
+      if (f.filter && f.comp) prev = full_frames[f.index-1].ref_codes[row*f.width+col];
+      else if (f.filter && f.ref_frame != null && f.ref_frame.started) prev = f.ref_frame.prev_ref[row*f.width+col];
       result = msa_model_tnr_pixel(f.cfg, pixel.value, prev, f.filter);
       side[MSA_SIDE_BYPASS] = result.bypass;
       f.expected[col] = {side, result.value};
@@ -317,7 +343,8 @@ function automatic void full_expect(msa_full_frame f, int row);
       f.filter_changed += (result.value != pixel.value);
     end
   end
-  if (f.tnr) f.ref_rows[row] = codes;
+  if (f.tnr && f.comp) foreach (codes[col]) f.ref_codes[row*f.width+col] = codes[col];
+  else if (f.tnr) f.ref_rows[row] = codes;
   f.expect_row = row;
 endfunction
 
@@ -345,6 +372,122 @@ function automatic void full_check_ref_row(msa_full_frame f, int row);
     end
   end
   f.ref_rows.delete(row);
+endfunction
+
+// The stored rows of a compressed frame against the model's encoding of the codes it wrote: every
+// byte of each row's L beats at the row's own address, padding included, and the codes that those
+// beats decode to. Then the beats and bursts of every row written, and read from the frame before.
+function automatic void full_check_comp_frame(msa_full_frame f);
+  msa_ref_frame r = f.ref_frame;
+  msa_full_frame stored = null;
+  int blocks = f.width / MSA_MODEL_BLOCK;
+  longint written_expected = 0;
+  longint read_expected = 0;
+  int raw_rows = 0;
+  int raw_from_start = 0;
+  int coded_rows = 0;
+  logic [15:0] row_codes[];
+  logic [15:0] decoded[];
+  logic [127:0] beats[];
+  logic [127:0] found[];
+  if (r == null || !r.started || !r.comp || !r.image_taken) begin
+    tb_error($sformatf("%s: no stored compressed rows to check", f.name));
+    return;
+  end
+  if (f.filter) begin
+    stored = full_frames[f.index-1];
+    if (stored.lengths.size() != f.height) begin
+      tb_error($sformatf("%s: the rows of %s that it reads are not known to the model", f.name, stored.name));
+      return;
+    end
+  end
+  f.lengths = new[f.height];
+  f.raw_starts = new[f.height];
+  row_codes = new[f.width];
+  for (int row = 0; row < f.height; row++) begin
+    msa_model_fmt_t result;
+    int length;
+    for (int col = 0; col < f.width; col++) row_codes[col] = f.ref_codes[row*f.width+col];
+    msa_model_ref_encode_row(row_codes, beats, f.lengths[row], f.raw_starts[row]);
+    length = f.lengths[row];
+    written_expected += 16 * length;
+    raw_rows += (length == blocks);
+    raw_from_start += (f.raw_starts[row] == 0);
+    coded_rows += (f.raw_starts[row] == blocks);
+
+    // stored bytes
+    found = new[length];
+    for (int j = 0; j < length; j++) begin
+      found[j] = r.image[row*blocks+j];
+      for (int b = 0; b < 16; b++) begin
+        f.dram_checked++;
+        checks++;
+        if (found[j][8*b+:8] !== beats[j][8*b+:8]) begin
+          f.dram_mismatches++;
+          if (f.dram_mismatches <= 8)
+            tb_error($sformatf("%s: row %0d beat %0d of %0d byte %0d stored %02h, expected %02h", f.name, row, j,
+                               length, b, found[j][8*b+:8], beats[j][8*b+:8]));
+        end
+      end
+    end
+
+    // decoded codes
+    result = msa_model_ref_decode_row(found, f.width, length, f.raw_starts[row], decoded);
+    for (int col = 0; col < f.width; col++) begin
+      bit bad = (result.kind != MSA_MODEL_FMT_NONE && col >= result.pixel) || decoded[col] !== row_codes[col];
+      f.ref_checked++;
+      checks++;
+      if (bad) begin
+        f.ref_mismatches++;
+        if (f.ref_mismatches <= 8)
+          tb_error($sformatf("%s: reference pixel (%0d, %0d) decodes from the stored row to %04h, expected %04h",
+                             f.name, row, col, decoded[col], row_codes[col]));
+      end
+    end
+
+    // beats and bursts of the row
+    if (r.row_write_beats[row] != length || r.row_writes[row] != msa_model_ref_bursts(length)) begin
+      f.row_traffic_errors++;
+      if (f.row_traffic_errors <= 8)
+        tb_error($sformatf("%s: row %0d written in %0d bursts of %0d beats in all, expected %0d beats", f.name, row,
+                           r.row_writes[row], r.row_write_beats[row], length));
+    end
+    if (stored != null) begin
+      int old_length = stored.lengths[row];
+      read_expected += 16 * old_length;
+      if (r.row_read_beats[row] != old_length || r.row_reads[row] != msa_model_ref_bursts(old_length) ||
+          r.row_returned_at_write[row] != msa_model_ref_bursts(old_length)) begin
+        f.row_traffic_errors++;
+        if (f.row_traffic_errors <= 8)
+          tb_error($sformatf("%s: row %0d read in %0d bursts of %0d beats, %0d back before its write, stored in %0d",
+                             f.name, row, r.row_reads[row], r.row_read_beats[row], r.row_returned_at_write[row],
+                             old_length));
+      end
+    end else if (r.row_reads[row] != 0) begin
+      f.row_traffic_errors++;
+      if (f.row_traffic_errors <= 8)
+        tb_error($sformatf("%s: row %0d read by a frame that does not filter", f.name, row));
+    end
+  end
+
+  $display("%s: %0d stored bytes checked, %0d differ, %0d rows written or read with the wrong beats", f.name,
+           f.dram_checked, f.dram_mismatches, f.row_traffic_errors);
+  $display("%s: %0d of %0d rows stored at W/8 beats, %0d with raw start 0, %0d coded to the end", f.name, raw_rows,
+           f.height, raw_from_start, coded_rows);
+  $display("FIGURE full_%s_stored_bytes_per_pixel %0.4f", f.name,
+           real'(written_expected) / (real'(f.width) * real'(f.height)));
+  tb_check(f.dram_mismatches == 0, $sformatf("%s: %0d stored bytes differ from the model", f.name,
+                                             f.dram_mismatches));
+  tb_check(f.row_traffic_errors == 0, $sformatf("%s: %0d rows moved with the wrong beats", f.name,
+                                                f.row_traffic_errors));
+  tb_check(r.write_bytes == written_expected, $sformatf("%s: %0d bytes written, 16 x sum of L is %0d", f.name,
+                                                        r.write_bytes, written_expected));
+  tb_check(r.read_bytes == read_expected, $sformatf("%s: %0d bytes read, 16 x sum of L of the stored rows is %0d",
+                                                    f.name, r.read_bytes, read_expected));
+  // every random row must be stored at W/8 beats, or the run does not load the memory at its worst
+  if (f.random)
+    tb_check(raw_rows == f.height, $sformatf("%s: %0d of the random rows are shorter than W/8 beats", f.name,
+                                             f.height - raw_rows));
 endfunction
 
 // free the rows that no later output row of the frame reads
@@ -537,7 +680,12 @@ endfunction
 // Front: two frames with TNR_EN, the second filtering against the reference the first wrote.
 // Companion: one frame. Read and write latency 50 to 1,000 clocks, sink ready 95%. Triple frames
 // run at STAGGER 24 and STAGGER_VS 8, the largest delay, and split frames are split triple.
-task automatic test_full(bit triple, bit split);
+// Compressed frames take the registers of comp_cfg. With random codes k is held at 0, so the
+// second frame keeps the first one's rows, and the reference curve is one linear segment with
+// SHIFT 8 (code = value / 16), which spreads random 20-bit values over every code. Under the
+// default curve their codes mostly differ by less than 2^14, so blocks code at 15 bits, and at
+// 3840 x 40 one row in forty stayed coded to its end, a beat short of W/8.
+task automatic test_full(bit triple, bit split, bit ref_comp = 0, bit random = 0);
   int height;
   int frames = FRONT ? 2 : 1;
   int stagger = triple ? FULL_STAGGER_TRIPLE : FULL_STAGGER;
@@ -546,6 +694,17 @@ task automatic test_full(bit triple, bit split);
   longint unsigned start_cycle;
   if (!$value$plusargs("height=%d", height)) height = 2160;
   cfg = FRONT ? tnr_cfg(FULL_WIDTH, height, stagger) : base_cfg(FULL_WIDTH, height, stagger);
+  if (ref_comp) begin
+    tb_check(FRONT, "reference compression is a test of the front variant");
+    cfg = comp_cfg(FULL_WIDTH, height, stagger);
+    if (random) begin
+      comp_fixed_k(cfg, 0);
+      cfg.ref_nseg = 5'd1;
+      cfg.refc[0].start_code = 16'd0;
+      cfg.refc[0].start_value = 28'd0;
+      cfg.refc[0].shift = 5'd8;
+    end
+  end
   cfg.stats_en = 1;
   if (split) begin
     cfg = full_split_cfg(full_triple_cfg(cfg));
@@ -562,6 +721,9 @@ task automatic test_full(bit triple, bit split);
   end else
     $display("full frames: %0dx%0d, STAGGER %0d, %0d frame(s), read and write latency 50 to 1,000, sink ready 95%%",
              FULL_WIDTH, height, FULL_STAGGER, frames);
+  if (ref_comp)
+    $display("REF_COMP set, %s, K_MIN %0d, K_MAX %0d", random ? "random codes" : "scene of full_frames", cfg.k_min,
+             cfg.k_max);
   tnr_begin(950);
   axi_traffic_expected = FRONT;
   u_mem.set_latency(50, 1000, 50, 1000);
@@ -570,6 +732,9 @@ task automatic test_full(bit triple, bit split);
   for (int n = 0; n < frames; n++) begin
     msa_full_frame f = new($sformatf("full%0d", n), n, cfg);
     f.tnr = FRONT && f.cfg.enable && f.cfg.tnr_en;
+    f.comp = f.tnr && f.cfg.ref_comp;
+    f.random = random;
+    if (f.comp) f.ref_codes = new[f.width * f.height];
     if (f.tnr) begin
       f.filter = msa_model_ref_start(tnr_state, f.cfg, 1'b0);
       msa_model_ref_event(tnr_state, 1'b0, 1'b0, 1'b0);
@@ -614,6 +779,11 @@ task automatic test_full(bit triple, bit split);
   full_wait_output(total);
   throughput_enable = 0;
   if (FRONT) tnr_settle();
+  // the last frame's rows, once its last write has landed
+  if (full_frames[$].comp && full_frames[$].ref_frame.started && !full_frames[$].ref_frame.image_taken) begin
+    tb_check(axi_outstanding == 0, $sformatf("%0d bursts outstanding after the last frame", axi_outstanding));
+    u_mem.comp_take_image(full_frames[$].ref_frame);
+  end
   power_in_window = 0;
   full_checking = 0;
   $display("output checked at cycle %0d, %0d clocks after the first register write", cycle, cycle - start_cycle);
@@ -624,6 +794,7 @@ task automatic test_full(bit triple, bit split);
     int rows[$];
     foreach (f.ref_rows[row]) rows.push_back(row);
     foreach (rows[i]) full_check_ref_row(f, rows[i]);
+    if (f.comp) full_check_comp_frame(f);
     full_release(f, f.height);
     tb_check(f.beats == longint'(f.width) * f.height, $sformatf("%s: %0d of %0dx%0d beats", f.name, f.beats, f.width,
                                                                f.height));
@@ -679,12 +850,15 @@ task automatic test_full(bit triple, bit split);
              f.ref_frame.read_bytes, f.ref_frame.write_bytes, pixels);
     $display("%s: at most %0d reads, %0d writes and %0d bursts outstanding", f.name,
              f.ref_frame.max_reads_outstanding, f.ref_frame.max_writes_outstanding, f.ref_frame.max_outstanding);
+    // compressed frames were held to 16 x sum of L with the rows above
+    if (f.comp) continue;
     tb_check(f.ref_frame.write_bytes == 2 * pixels,
              $sformatf("%s: %0d bytes written", f.name, f.ref_frame.write_bytes));
     tb_check(f.ref_frame.read_bytes == (f.filter ? 2 * pixels : 0), $sformatf("%s: %0d bytes read", f.name,
                                                                              f.ref_frame.read_bytes));
   end
   if (FRONT) $display("AXI port violations %0d", u_mem.violations);
+  if (ref_comp) tb_check(u_mem.violations == 0, $sformatf("%0d AXI violations", u_mem.violations));
 
   // blanking
   power_report("full frames");
@@ -694,8 +868,14 @@ task automatic test_full(bit triple, bit split);
   expect_counter(MSA_CNT_FRAME, frames, frames);
   expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
   expect_counter(MSA_CNT_OVERFLOW, 0, 0);
+  if (ref_comp) begin
+    expect_counter(MSA_CNT_REF_FMT, 0, 0);
+    expect_counter(MSA_CNT_AXI_RD, 0, 0);
+    expect_counter(MSA_CNT_AXI_WR, 0, 0);
+  end
   expect_events(event_bit(MSA_EV_FRAME_DONE),
-                ERROR_EVENTS | (triple ? event_bit(MSA_EV_DUAL) | event_bit(MSA_EV_LINEAR) : 32'h0));
+                ERROR_EVENTS | (triple ? event_bit(MSA_EV_DUAL) | event_bit(MSA_EV_LINEAR) : 32'h0) |
+                (ref_comp ? event_bit(MSA_EV_REF_FMT) : 32'h0));
   if (FRONT) tb_check(axi_frames.size() == 0, $sformatf("%0d frames never accessed the reference", axi_frames.size()));
 endtask
 
@@ -704,6 +884,8 @@ task automatic run_full_test(string name);
     "full_frames": fork test_full(1'b0, 1'b0); join
     "full_triple": fork test_full(1'b1, 1'b0); join
     "full_split": fork test_full(1'b1, 1'b1); join
+    "full_ref_comp": fork test_full(1'b0, 1'b0, 1'b1); join
+    "full_ref_comp_random": fork test_full(1'b0, 1'b0, 1'b1, 1'b1); join
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
