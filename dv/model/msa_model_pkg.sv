@@ -1327,45 +1327,76 @@ package msa_model_pkg;
     return 16'(word) & 16'((32'd1 << bits) - 1);
   endfunction
 
-  // One row of W codes into its beats, padding included, with its length L in beats and raw start R
-  function automatic void msa_model_ref_encode_row(input logic [15:0] codes[], output logic [127:0] beats[],
-                                                   output int length, output int raw_start);
-    int          blocks;
-    int          position;
-    int          bits;
-    int          size;
-    int          first;
-    logic [15:0] folded[MSA_MODEL_BLOCK];
+  // bits of block k coded at width n
+  function automatic int msa_model_ref_coded_bits(input int block, input int bits);
+    return (block == 0) ? 5 + 32 + 6 * bits : 5 + 8 * bits;
+  endfunction
+
+  // Width of every block of a row and the row's bits P after it, as the encoder codes the row.
+  // Returns the raw start R.
+  function automatic int msa_model_ref_layout(input logic [15:0] codes[], output int widths[], output int ends[]);
+    int blocks;
+    int position;
+    int raw_start;
+    int needed;
 
     blocks = codes.size() / MSA_MODEL_BLOCK;
-    beats = new[blocks];
-    foreach (beats[i]) beats[i] = '0;
+    widths = new[blocks];
+    ends = new[blocks];
     position = 0;
     raw_start = blocks;
     for (int k = 0; k < blocks; k++) begin
       // width of the predicted pixels
-      first = (k == 0) ? 2 : 0;
-      bits = 0;
-      for (int j = first; j < MSA_MODEL_BLOCK; j++) begin
-        folded[j] = msa_model_ref_fold(codes[8*k+j], codes[8*k+j-2]);
-        if (msa_model_bitlen(folded[j]) > bits) bits = msa_model_bitlen(folded[j]);
+      widths[k] = 0;
+      for (int j = (k == 0) ? 2 : 0; j < MSA_MODEL_BLOCK; j++) begin
+        needed = msa_model_bitlen(msa_model_ref_fold(codes[8*k+j], codes[8*k+j-2]));
+        if (needed > widths[k]) widths[k] = needed;
       end
-      size = (k == 0) ? 5 + 32 + 6 * bits : 5 + 8 * bits;
-      if (raw_start == blocks && position + size > MSA_MODEL_BEAT_BITS * (k + 1)) raw_start = k;
+      if (raw_start == blocks && position + msa_model_ref_coded_bits(k, widths[k]) > MSA_MODEL_BEAT_BITS * (k + 1))
+        raw_start = k;
+      position += (k < raw_start) ? msa_model_ref_coded_bits(k, widths[k]) : 16 * MSA_MODEL_BLOCK;
+      ends[k] = position;
+    end
+    return raw_start;
+  endfunction
 
+  // Packs the blocks below raw_start coded at the given widths and the rest plain, with the length in
+  // beats. Any raw start gives a legal row if it ends within W/8 beats, but only the layout's is
+  // what the encoder writes.
+  function automatic void msa_model_ref_pack_row(input logic [15:0] codes[], input int raw_start,
+                                                 input int widths[], output logic [127:0] beats[],
+                                                 output int length);
+    int blocks;
+    int position;
+
+    blocks = codes.size() / MSA_MODEL_BLOCK;
+    beats = new[2 * blocks + 2];
+    foreach (beats[i]) beats[i] = '0;
+    position = 0;
+    for (int k = 0; k < blocks; k++) begin
       if (k >= raw_start) begin
         for (int j = 0; j < MSA_MODEL_BLOCK; j++) msa_model_ref_put(beats, position, 16, codes[8*k+j]);
-      end else begin
-        msa_model_ref_put(beats, position, 5, 16'(bits));
-        if (k == 0) begin
-          msa_model_ref_put(beats, position, 16, codes[0]);
-          msa_model_ref_put(beats, position, 16, codes[1]);
-        end
-        for (int j = first; j < MSA_MODEL_BLOCK; j++) msa_model_ref_put(beats, position, bits, folded[j]);
+        continue;
       end
+      msa_model_ref_put(beats, position, 5, 16'(widths[k]));
+      if (k == 0) begin
+        msa_model_ref_put(beats, position, 16, codes[0]);
+        msa_model_ref_put(beats, position, 16, codes[1]);
+      end
+      for (int j = (k == 0) ? 2 : 0; j < MSA_MODEL_BLOCK; j++)
+        msa_model_ref_put(beats, position, widths[k], msa_model_ref_fold(codes[8*k+j], codes[8*k+j-2]));
     end
     length = (position + MSA_MODEL_BEAT_BITS - 1) / MSA_MODEL_BEAT_BITS;
     beats = new[length] (beats);
+  endfunction
+
+  // One row of W codes into its beats, padding included, with its length L in beats and raw start R
+  function automatic void msa_model_ref_encode_row(input logic [15:0] codes[], output logic [127:0] beats[],
+                                                   output int length, output int raw_start);
+    int widths[];
+    int ends[];
+    raw_start = msa_model_ref_layout(codes, widths, ends);
+    msa_model_ref_pack_row(codes, raw_start, widths, beats, length);
   endfunction
 
   // Rebuilds a row from its first L beats and raw start R, checking its framing. Codes from the
