@@ -1,4 +1,3 @@
-// row format model, written from the specification's row format and flow control
 typedef struct {
   int unsigned width;
   bit          coded;
@@ -34,110 +33,56 @@ int unsigned beats_expected = 0;
 int unsigned gives_expected = 0;
 int unsigned widths_seen[17];
 
-function automatic int unsigned bit_length(int unsigned value);
-  int unsigned length = 0;
-  for (int b = 0; b < 32; b++) if (value[b]) length = b + 1;
-  return length;
-endfunction
-
-function automatic int unsigned mapped(int unsigned code, int unsigned left);
-  int signed error;
-  error = int'((code - left) & 16'hFFFF);
-  if (error >= 32768) error -= 65536;
-  return error >= 0 ? 2 * error : -2 * error - 1;
-endfunction
-
-function automatic int unsigned ceil_beats(int unsigned bits);
-  return (bits + BEAT_BITS - 1) / BEAT_BITS;
-endfunction
-
+// expected blocks, beats and table entry of one row, from the bit-exact model's encoder
 function automatic void model_row(int unsigned row, ref int unsigned codes[$]);
-  bit stream[$];
-  int unsigned count;
-  int unsigned row_blocks;
-  int unsigned length;
-  int unsigned raw_start;
-  int unsigned held;
-  bit plain;
-  beat_m beat;
-  row_m summary;
+  logic        [         15:0] row_codes  [];
+  logic        [BEAT_BITS-1:0] beats      [];
+  int                          widths     [];
+  int                          ends       [];
+  int                          length;
+  int                          raw_start;
+  int unsigned                 row_blocks;
+  int unsigned                 held;
+  beat_m                       beat;
+  row_m                        summary;
 
-  count = codes.size();
-  row_blocks = count / MSA_REF_BLOCK;
-  length = 0;
-  plain = 1'b0;
-  raw_start = row_blocks;
+  row_codes = new[codes.size()];
+  foreach (codes[i]) row_codes[i] = 16'(codes[i]);
+  msa_model_pkg::msa_model_ref_encode_row(row_codes, beats, length, raw_start);
+  void'(msa_model_pkg::msa_model_ref_layout(row_codes, widths, ends));
+  row_blocks = codes.size() / MSA_REF_BLOCK;
   held = 0;
   for (int unsigned k = 0; k < row_blocks; k++) begin
-    int unsigned width;
-    int unsigned size;
     int unsigned keep;
-    int unsigned first;
     block_m block;
-    width = 0;
-    first = k == 0 ? 2 : 0;
-    for (int unsigned j = first; j < MSA_REF_BLOCK; j++) begin
-      int unsigned i;
-      i = MSA_REF_BLOCK * k + j;
-      if (bit_length(mapped(codes[i], codes[i-2])) > width)
-        width = bit_length(mapped(codes[i], codes[i-2]));
-    end
-    size = k == 0 ? 5 + 32 + 6 * width : 5 + 8 * width;
-    block.width = width;
-    if (!plain && length + size <= BEAT_BITS * (k + 1)) begin
-      block.coded = 1'b1;
-      for (int b = 0; b < 5; b++) stream.push_back(width[b]);
-      for (int unsigned j = 0; j < MSA_REF_BLOCK; j++) begin
-        int unsigned i;
-        i = MSA_REF_BLOCK * k + j;
-        if (j < first) begin
-          for (int b = 0; b < 16; b++) stream.push_back(codes[i][b]);
-        end else begin
-          int unsigned value;
-          value = mapped(codes[i], codes[i-2]);
-          for (int b = 0; b < int'(width); b++) stream.push_back(value[b]);
-        end
-      end
-      length += size;
-    end else begin
-      block.coded = 1'b0;
-      if (!plain) raw_start = k;
-      plain = 1'b1;
-      for (int unsigned j = 0; j < MSA_REF_BLOCK; j++)
-      for (int b = 0; b < 16; b++) stream.push_back(codes[MSA_REF_BLOCK*k+j][b]);
-      length += BEAT_BITS;
-    end
-    if (stream.size() != length)
-      fail($sformatf("model: stream %0d bits, length %0d", stream.size(), length));
-    // H(k) = min(k + 1, ceil((P + 5 (B - 1 - k)) / 128)); the row held H(k - 1) + 1 before it
-    keep = ceil_beats(length + 5 * (row_blocks - 1 - k));
-    if (keep > k + 1) keep = k + 1;
-    if (keep + 1 < held + 1 || keep > held + 1)
+    block.width = widths[k];
+    block.coded = k < raw_start;
+    // the row held H(k - 1) + 1 beats before block k, and H never falls
+    keep = msa_model_pkg::msa_model_ref_hold(row_blocks, k, ends[k]);
+    if (keep < held || keep > held + 1)
       fail($sformatf("model: hold %0d after %0d at block %0d", keep, held, k));
     block.give = held + 1 - keep;
     gives_expected += block.give;
     held = keep;
-    widths_seen[width]++;
+    widths_seen[widths[k]]++;
     block.last = k + 1 == row_blocks;
     block.row  = row;
     block_queue.push_back(block);
   end
   // B - L beats go back over the row
   for (int unsigned k = 0; k < row_blocks; k++)
-  block_queue[block_queue.size()-1-k].row_gives = row_blocks - ceil_beats(length);
+  block_queue[block_queue.size()-1-k].row_gives = row_blocks - length;
 
-  if (held != ceil_beats(length))
-    fail($sformatf("model: final hold %0d, length %0d", held, length));
-  while (stream.size() % BEAT_BITS != 0) stream.push_back(1'b0);
-  for (int unsigned n = 0; n < stream.size() / BEAT_BITS; n++) begin
-    for (int b = 0; b < BEAT_BITS; b++) beat.data[b] = stream[n*BEAT_BITS+b];
-    beat.row_end = n + 1 == stream.size() / BEAT_BITS;
+  if (held != length) fail($sformatf("model: final hold %0d, length %0d", held, length));
+  foreach (beats[n]) begin
+    beat.data = beats[n];
+    beat.row_end = n + 1 == length;
     beat.row = row;
     beat_queue.push_back(beat);
     beats_expected++;
   end
   summary.raw_start = raw_start;
-  summary.beats = ceil_beats(length);
+  summary.beats = length;
   summary.blocks = row_blocks;
   summary.row = row;
   row_queue.push_back(summary);
@@ -170,8 +115,7 @@ function automatic int unsigned step_of_length(int unsigned bits);
   int unsigned value;
   if (bits == 0) return 0;
   value = (1 << (bits - 1)) | ($urandom & ((1 << (bits - 1)) - 1));
-  // u even is a rise of u / 2, u odd a fall of (u + 1) / 2
-  return value[0] ? (65536 - (value + 1) / 2) : value / 2;
+  return msa_model_pkg::msa_model_ref_unfold(16'(value), 16'd0);
 endfunction
 
 function automatic void make_row(row_kind_e kind, int unsigned width, ref int unsigned codes[$]);

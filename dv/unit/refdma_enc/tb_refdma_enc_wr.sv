@@ -434,10 +434,10 @@ module tb_refdma_enc_wr;
           mem_expect[row_addr+16*beat] = data;
         end
       end
-      for (int unsigned j = 0; 16 * j < beats; j++) begin
+      for (int j = 0; j < msa_model_pkg::msa_model_ref_bursts(beats); j++) begin
         burst_m burst;
         burst.addr = row_addr + 256 * j;
-        burst.len  = (beats - 16 * j >= 16 ? 16 : beats - 16 * j) - 1;
+        burst.len  = msa_model_pkg::msa_model_ref_burst_beats(beats, j) - 1;
         burst_expect.push_back(burst);
       end
     end
