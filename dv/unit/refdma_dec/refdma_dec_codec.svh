@@ -11,99 +11,43 @@ typedef enum int {
   ROW_KINDS
 } row_kind_e;
 
-// row format, written from the specification
-function automatic int bitlen(input logic [15:0] value);
-  for (int bit_index = 15; bit_index >= 0; bit_index--) begin
-    if (value[bit_index]) return bit_index + 1;
+// one row: its codes, its stored beats and the place of each block
+logic [15:0] row_codes[];
+logic [BEAT_BITS-1:0] row_data[];
+int block_begin[];
+int block_finish[];
+bit block_coded[];
+int block_width[];
+int row_raw_start;
+int row_bits;
+int row_beats;
+
+// the row as the bit-exact model's encoder stores it
+task automatic encode_row();
+  msa_model_pkg::msa_model_ref_encode_row(row_codes, row_data, row_beats, row_raw_start);
+  void'(msa_model_pkg::msa_model_ref_layout(row_codes, block_width, block_finish));
+  block_begin = new[block_finish.size()];
+  block_coded = new[block_finish.size()];
+  foreach (block_finish[block]) begin
+    block_begin[block] = (block == 0) ? 0 : block_finish[block-1];
+    block_coded[block] = block < row_raw_start;
   end
-  return 0;
-endfunction
-
-function automatic logic [15:0] map_residual(input logic [15:0] current,
-                                             input logic [15:0] left2);
-  logic signed [15:0] difference;
-  difference = current - left2;
-  if (difference >= 0) return 16'(2 * int'(difference));
-  return 16'(-2 * int'(difference) - 1);
-endfunction
-
-function automatic logic [15:0] unmap_residual(input logic [15:0] mapped);
-  int difference;
-  difference = mapped[0] ? -((int'(mapped) + 1) / 2) : int'(mapped) / 2;
-  return 16'(difference);
-endfunction
-
-// one row: its codes, its stored bits and the place of each block
-logic [15:0] row_codes     [];
-bit          row_stream    [$ ];
-int          block_begin   [];
-int          block_finish  [];
-bit          block_coded   [];
-int          block_width   [];
-int          row_raw_start;
-int          row_bits;
-int          row_beats;
-
-task automatic put_field(input logic [15:0] value, input int size);
-  for (int bit_index = 0; bit_index < size; bit_index++) row_stream.push_back(value[bit_index]);
+  row_bits = block_finish[block_finish.size()-1];
 endtask
 
-task automatic encode_row(input int width);
-  int count;
-  int used;
-  count = width / 8;
-  row_stream.delete();
-  block_begin   = new[count];
-  block_finish  = new[count];
-  block_coded   = new[count];
-  block_width   = new[count];
-  row_raw_start = count;
-  used          = 0;
-  for (int block = 0; block < count; block++) begin
-    int first;
-    int widest;
-    int size;
-    first  = (block == 0) ? 2 : 8 * block;
-    widest = 0;
-    for (int column = first; column < 8 * block + 8; column++) begin
-      int length;
-      length = bitlen(map_residual(row_codes[column], row_codes[column-2]));
-      if (length > widest) widest = length;
-    end
-    size = (block == 0) ? 5 + 32 + 6 * widest : 5 + 8 * widest;
-    if (row_raw_start == count && used + size > 128 * (block + 1)) row_raw_start = block;
-    block_begin[block] = used;
-    block_coded[block] = row_raw_start == count;
-    block_width[block] = widest;
-    if (block_coded[block]) begin
-      put_field(16'(widest), 5);
-      if (block == 0) begin
-        put_field(row_codes[0], 16);
-        put_field(row_codes[1], 16);
-      end
-      for (int column = first; column < 8 * block + 8; column++) begin
-        put_field(map_residual(row_codes[column], row_codes[column-2]), widest);
-      end
-    end else begin
-      for (int column = 8 * block; column < 8 * block + 8; column++) begin
-        put_field(row_codes[column], 16);
-      end
-    end
-    used = row_stream.size();
-    block_finish[block] = used;
+// faults of a stored row: a field overwritten, and a beat of random bits after the row
+task automatic overwrite_field(input int position, input int size, input logic [15:0] value);
+  for (int bit_index = 0; bit_index < size; bit_index++) begin
+    row_data[(position+bit_index)/BEAT_BITS][(position+bit_index)%BEAT_BITS] = value[bit_index];
   end
-  row_bits  = used;
-  row_beats = (used + 127) / 128;
-  while (row_stream.size() < 128 * row_beats) row_stream.push_back(1'b0);
 endtask
 
-function automatic logic [BEAT_BITS-1:0] stream_beat(input int index);
-  logic [BEAT_BITS-1:0] data;
+task automatic add_random_beat();
+  row_data = new[row_data.size() + 1] (row_data);
   for (int bit_index = 0; bit_index < BEAT_BITS; bit_index++) begin
-    data[bit_index] = row_stream[BEAT_BITS*index+bit_index];
+    row_data[row_data.size()-1][bit_index] = 1'($urandom);
   end
-  return data;
-endfunction
+endtask
 
 // residual of a chosen bit length
 function automatic logic [15:0] residual_of_length(input int length);
@@ -141,7 +85,7 @@ task automatic make_row(input int width, input int row_index, input row_kind_e k
       end else begin
         if (column == forced) mapped = residual_of_length(target);
         else mapped = residual_of_length($urandom_range(0, target));
-        row_codes[column] = row_codes[column-2] + unmap_residual(mapped);
+        row_codes[column] = msa_model_pkg::msa_model_ref_unfold(mapped, row_codes[column-2]);
       end
     end
   end

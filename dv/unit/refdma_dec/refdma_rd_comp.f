@@ -1,5 +1,6 @@
 +incdir+dv/unit/refdma_dec
 rtl/msa_pkg.sv
+dv/model/msa_model_pkg.sv
 rtl/msa_ram_pkg.sv
 -f dv/macros/macros.f
 rtl/msa_ram_sp.sv

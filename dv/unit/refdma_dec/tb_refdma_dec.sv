@@ -153,7 +153,7 @@ module tb_refdma_dec;
       // some faults need a fitting row, which a few tries usually give
       for (int attempt = 0; attempt < 4000; attempt++) begin
         make_row(frame_width, rows_total + row, kind);
-        encode_row(frame_width);
+        encode_row();
         // a last block without bits that ends right at a beat end
         if (kind == ROW_EXACT) begin
           if (row_raw_start == frame_width / 8 && row_bits % BEAT_BITS == 0) begin
@@ -206,9 +206,7 @@ module tb_refdma_dec;
             logic [4:0] bad_width;
             block = $urandom_range(0, row_raw_start - 1);
             bad_width = 5'($urandom_range(MSA_REF_MAX_WIDTH + 1, 31));
-            for (int bit_index = 0; bit_index < 5; bit_index++) begin
-              row_stream[block_begin[block]+bit_index] = bad_width[bit_index];
-            end
+            overwrite_field(block_begin[block], 5, 16'(bad_width));
             first_bad   = row_first + 8 * block;
             early_bound = first_bad;
           end
@@ -228,7 +226,7 @@ module tb_refdma_dec;
           if (row_beats + 1 <= frame_width / 8) begin
             stored.beats = MSA_REF_BEATS_W'(row_beats + 1);
             sent         = row_beats + 1;
-            repeat (128) row_stream.push_back(1'($urandom));
+            add_random_beat();
             first_bad   = row_first + frame_width - 1;
             early_bound = row_first + frame_width - 8;
           end
@@ -236,7 +234,7 @@ module tb_refdma_dec;
         default: ;
       endcase
       entry_list.push_back(stored);
-      for (int beat = 0; beat < sent; beat++) beat_list.push_back(stream_beat(beat));
+      for (int beat = 0; beat < sent; beat++) beat_list.push_back(row_data[beat]);
     end
     if (first_bad < 0) frame_error = ERR_NONE;
     rows_total += frame_rows;

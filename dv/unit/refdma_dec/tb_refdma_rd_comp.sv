@@ -272,7 +272,7 @@ module tb_refdma_rd_comp;
       row_error = (row == bad_row && frame_error != ERR_READ) ? frame_error : ERR_NONE;
       for (int attempt = 0; attempt < 50; attempt++) begin
         make_row(width, row, kind);
-        encode_row(width);
+        encode_row();
         if (row_error == ERR_WIDTH && row_raw_start == 0) kind = ROW_LOW;
         else if (row_error == ERR_SHORT && row_beats < 2) kind = ROW_NOISE;
         else if (row_error == ERR_UNUSED && row_beats + 1 > width / 8) kind = ROW_FLAT;
@@ -302,9 +302,7 @@ module tb_refdma_rd_comp;
             logic [4:0] bad_width;
             block = $urandom_range(0, row_raw_start - 1);
             bad_width = 5'($urandom_range(MSA_REF_MAX_WIDTH + 1, 31));
-            for (int bit_index = 0; bit_index < 5; bit_index++) begin
-              row_stream[block_begin[block]+bit_index] = bad_width[bit_index];
-            end
+            overwrite_field(block_begin[block], 5, 16'(bad_width));
             row_first_bad[row] = 8 * block;
           end
         end
@@ -322,7 +320,7 @@ module tb_refdma_rd_comp;
           if (row_beats + 1 <= width / 8) begin
             table_entry[row].beats = MSA_REF_BEATS_W'(row_beats + 1);
             beats = row_beats + 1;
-            repeat (128) row_stream.push_back(1'($urandom));
+            add_random_beat();
             row_first_bad[row] = width - 1;
           end
         end
@@ -330,9 +328,9 @@ module tb_refdma_rd_comp;
       endcase
       if (row_first_bad[row] >= 0 && first_bad < 0) first_bad = row * width + row_first_bad[row];
       for (int beat = 0; beat < beats; beat++) begin
-        stored_beat[row*stride/16+beat] = stream_beat(beat);
+        stored_beat[row*stride/16+beat] = row_data[beat];
       end
-      row_bursts[row]   = (int'(table_entry[row].beats) + 15) / 16;
+      row_bursts[row]   = msa_model_pkg::msa_model_ref_bursts(int'(table_entry[row].beats));
       row_returned[row] = 0;
     end
     if (frame_error == ERR_READ) begin
@@ -359,9 +357,7 @@ module tb_refdma_rd_comp;
   pop_t        pops        [$];
 
   function automatic int expected_beats(input int row, input int burst);
-    int beats;
-    beats = int'(table_entry[row].beats) - 16 * burst;
-    return (beats > 16) ? 16 : beats;
+    return msa_model_pkg::msa_model_ref_burst_beats(int'(table_entry[row].beats), burst);
   endfunction
 
   // address requests: raster order, exact lengths, at most two rows ahead of the head
