@@ -173,7 +173,8 @@ module tb_refcodec;
     return a < b ? a : b;
   endfunction
 
-  // row format
+  // The testbench keeps a row coder of its own, written apart from the model, because every row
+  // and faulty row is checked against both, and it builds the rows of other raw starts.
   function automatic code_t residual(code_t value, code_t left);
     code_t error;
     error = value - left;
