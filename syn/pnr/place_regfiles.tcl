@@ -111,14 +111,18 @@ foreach inst [lsort -command {apply {{a b} {string compare [$a getName] [$b getN
   puts [format "register file %s at (%.3f, %.3f), M5 track %d dbu outside its pins" [$inst getName]\
     [expr {double($placed_x) / $dbu}] [expr {double($placed_y) / $dbu}] $clearance]
 
-  # no M5 behind the pins
+  # no M5 at the pins
   # The router reached many pins of fakeregfile_128x64 through vias from the M5 tracks over the
   # macro, just behind the pins, and the M4 patches of those vias ran into the macro's supply rails,
   # which start 24 nm behind its pins. M5 is therefore blocked for signal nets over a strip two M5
   # tracks wide behind the pins, so that the pins are reached on M4 from the core side.
-  set strip_x [expr {$placed_x + $pin_inner}]
+  # The strip also takes in the M5 track just outside the pins. With that track open the router put
+  # the vias of neighbouring pins on it, 0.144 um apart, and two tie nets into wdata_in[45] and [46]
+  # of one front register file left an end-of-line keep-out violation between their M5 stubs.
+  set strip_x [expr {$placed_x - $clearance - [$m5 getWidth] / 2}]
+  set strip_end [expr {$placed_x + $pin_inner + 2 * $m5_pitch}]
   set obstruction [odb::dbObstruction_create $block $m5 $strip_x $placed_y \
-    [expr {$strip_x + 2 * $m5_pitch}] [expr {$placed_y + [$master getHeight]}]]
+    $strip_end [expr {$placed_y + [$master getHeight]}]]
   $obstruction setEffectiveWidth [$m5 getWidth]
   $obstruction setExceptPGNetsObstruction
 
