@@ -510,6 +510,191 @@ task automatic test_comp_traffic();
   comp_end();
 endtask
 
+// Long codes decode to 4096 + code, and the reference table codes 4096 to 8191 at one code per
+// LSB, so with the merge returning the long value (no clip weight, xL below LEAN_LEVEL) a reference
+// residual is the step of the long code between pixels two columns apart.
+function automatic msa_cfg_t comp_step_cfg(int width, int height, int stagger);
+  msa_cfg_t cfg = comp_cfg(width, height, stagger);
+  cfg.dec_nseg = 5'd1;
+  cfg.dec[0].start_code = 12'd0;
+  cfg.dec[0].start_value = 16'd4096;
+  cfg.dec[0].shift = 4'd0;
+  return cfg;
+endfunction
+
+// Block k of row r aims at width (k + r) mod (widest + 1): one predicted pixel takes a folded
+// residual of exactly that bit length and the others no longer ones. The low bit of a folded
+// residual is its sign, so it is flipped, where that keeps the length, to hold the codes near 2048.
+function automatic void comp_step_fill(msa_frame f, msa_draw draw, int widest);
+  for (int row = 0; row < f.height; row++) begin
+    int marker = 0;
+    for (int col = 0; col < f.width; col++) begin
+      int i = row * f.width + col;
+      int block = col / 8;
+      int target = (block + row) % (widest + 1);
+      int code;
+      if (col % 8 == 0) marker = 8 * block + draw.range(block == 0 ? 2 : 0, 7);
+      if (col < 2) begin
+        code = 2048 + draw.range(-256, 256);
+      end else begin
+        int left = int'(f.long_px[i-2]);
+        int low = (col == marker && target != 0) ? 1 << (target - 1) : 0;
+        int folded = draw.range(low, (1 << target) - 1);
+        int flipped = folded ^ 1;
+        int step = folded[0] ? -(folded + 1) / 2 : folded / 2;
+        if (((left + step > 3000 && step > 0) || (left + step < 1000 && step < 0)) &&
+            msa_model_bitlen(16'(flipped)) <= target && flipped >= low)
+          step = flipped[0] ? -(flipped + 1) / 2 : flipped / 2;
+        code = left + step;
+      end
+      f.long_px[i] = msa_code_t'(code);
+      f.short_px[i] = msa_code_t'(code / 16);
+    end
+  end
+endfunction
+
+function automatic void comp_flat_fill(msa_frame f, int level);
+  foreach (f.long_px[i]) begin
+    f.long_px[i] = msa_code_t'(level);
+    f.short_px[i] = msa_code_t'(level / 16);
+  end
+endfunction
+
+// coded blocks of each width in the rows that the model's encoder makes of the codes
+function automatic void comp_block_widths(int width, logic [15:0] codes[], output int blocks_of[17]);
+  int height = codes.size() / width;
+  logic [15:0] row_codes[] = new[width];
+  foreach (blocks_of[n]) blocks_of[n] = 0;
+  for (int row = 0; row < height; row++) begin
+    logic [127:0] beats[];
+    int length;
+    int raw_start;
+    for (int col = 0; col < width; col++) row_codes[col] = codes[row*width+col];
+    msa_model_ref_encode_row(row_codes, beats, length, raw_start);
+    for (int k = 0; k < raw_start; k++) begin
+      int n = 0;
+      for (int j = (k == 0) ? 2 : 0; j < 8; j++) begin
+        int size = msa_model_bitlen(msa_model_ref_fold(row_codes[8*k+j], row_codes[8*k+j-2]));
+        if (size > n) n = size;
+      end
+      blocks_of[n]++;
+    end
+  end
+endfunction
+
+function automatic string comp_width_list(int blocks_of[17]);
+  string text = "";
+  foreach (blocks_of[n]) if (blocks_of[n] != 0) text = {text, $sformatf(" %0d:%0d", n, blocks_of[n])};
+  return text;
+endfunction
+
+// coded blocks of width 1 to 5 written by the first frame and read back by the second
+task automatic test_comp_widths();
+  int width = 256;
+  msa_cfg_t cfg = comp_step_cfg(width, 12, 3);
+  msa_tnr_frame frames[$];
+  tnr_begin();
+  u_mem.set_latency(50, 1000, 50, 1000);
+  $display("block widths: %0dx12, STAGGER 3, residuals of 0 to 15 codes, three frames of fresh scenes", width);
+  for (int i = 0; i < 3; i++) begin
+    msa_draw draw = new(32'h0005_1000 + i);
+    msa_tnr_frame f = new($sformatf("widths%0d", i), cfg);
+    comp_step_fill(f, draw, 5);
+    build_lines(f, tnr_slot(width), 4, 0);
+    f.vblank = tnr_slot(width);
+    f.filter = (i == 0) ? FILTER_NONE : FILTER_ALL;
+    f.ref_valid_after = 1;
+    tnr_run(f);
+    frames.push_back(f);
+  end
+  comp_check_row_starts(frames);
+  foreach (frames[i]) begin
+    int blocks_of[17];
+    comp_block_widths(width, frames[i].ref_expected, blocks_of);
+    $display("%s: coded blocks by width%s", frames[i].name, comp_width_list(blocks_of));
+    if (i == 0)
+      for (int n = 1; n <= 5; n++)
+        tb_check(blocks_of[n] != 0, $sformatf("%s stores no coded block of width %0d", frames[i].name, n));
+  end
+  comp_end();
+endtask
+
+// Flat rows of 152 pixels take 37 + 18 x 5 = 127 bits, one beat. The level changes from frame to
+// frame, so the filter changes every pixel and the rows stay flat.
+task automatic test_comp_one_beat();
+  int width = 152;
+  int levels[3] = '{1000, 1400, 700};
+  msa_cfg_t cfg = comp_step_cfg(width, 10, 3);
+  msa_tnr_frame frames[$];
+  tnr_begin();
+  u_mem.set_latency(50, 1000, 50, 1000);
+  $display("one-beat rows: %0dx10, STAGGER 3, flat frames at long codes 1000, 1400 and 700", width);
+  foreach (levels[i]) begin
+    msa_tnr_frame f = new($sformatf("flat%0d", i), cfg);
+    comp_flat_fill(f, levels[i]);
+    build_lines(f, tnr_slot(width), 4, 0);
+    f.vblank = tnr_slot(width);
+    f.filter = (i == 0) ? FILTER_NONE : FILTER_ALL;
+    f.ref_valid_after = 1;
+    tnr_run(f);
+    frames.push_back(f);
+  end
+  comp_check_row_starts(frames);
+  foreach (frames[i]) begin
+    msa_ref_frame r = frames[i].ref_frame;
+    int one_beat = 0;
+    foreach (r.lengths[row]) one_beat += (r.lengths[row] == 1);
+    $display("%s: %0d of %0d rows stored in one beat, %0d bytes read, %0d written", frames[i].name, one_beat,
+             r.lengths.size(), r.read_bytes, r.write_bytes);
+    tb_check(one_beat == frames[i].height, $sformatf("%s: %0d of %0d rows in one beat", frames[i].name, one_beat,
+                                                     frames[i].height));
+    if (i != 0)
+      tb_check(r.read_bytes == 16 * frames[i].height, $sformatf("%s: %0d bytes read for %0d one-beat rows",
+                                                               frames[i].name, r.read_bytes, frames[i].height));
+  end
+  comp_end();
+endtask
+
+// Rows of one burst at LA_MAX 1 and WR_MAX 15, with write responses after 60,000 clocks: the
+// writes hold fifteen entries, look-ahead stops, and the head has to ask for its row with the last
+// free entry. The head then runs far below the line rate, and the sensor slows down to match.
+task automatic test_comp_demand_reserved();
+  int width = 128;
+  msa_cfg_t cfg = comp_step_cfg(width, 24, 3);
+  msa_tnr_frame frames[$];
+  cfg.la_max = 4'd1;
+  cfg.wr_max = 4'd15;
+  tnr_begin();
+  u_mem.set_latency(1000, 1000, 60000, 60000);
+  $display("demand read in the reserved entry: %0dx24, STAGGER 3, LA_MAX 1, WR_MAX 15, reads after 1,000 clocks, write responses after 60,000",
+           width);
+  for (int i = 0; i < 2; i++) begin
+    msa_draw draw = new(32'h0005_2000 + i);
+    msa_tnr_frame f = new($sformatf("reserved%0d", i), cfg);
+    comp_step_fill(f, draw, 3);
+    build_lines(f, 2000, 4, 0);
+    f.vblank = 2000;
+    f.filter = (i == 0) ? FILTER_NONE : FILTER_ALL;
+    f.ref_valid_after = 1;
+    tnr_run(f);
+    frames.push_back(f);
+  end
+  comp_check_row_starts(frames);
+  foreach (frames[i]) begin
+    msa_ref_frame r = frames[i].ref_frame;
+    int longest = 0;
+    foreach (r.lengths[row]) if (r.lengths[row] > longest) longest = r.lengths[row];
+    $display("%s: rows of at most %0d beats, at most %0d reads, %0d writes and %0d bursts outstanding, %0d reads took the last entry",
+             frames[i].name, longest, r.max_reads_outstanding, r.max_writes_outstanding, r.max_outstanding,
+             r.full_tracker_reads);
+    tb_check(longest <= 16, $sformatf("%s: a row of %0d beats needs more than one burst", frames[i].name, longest));
+    if (i != 0)
+      tb_check(r.max_outstanding == 16 && r.full_tracker_reads != 0,
+               $sformatf("%s: no read took the last tracker entry, so the case was not exercised", frames[i].name));
+  end
+  comp_end();
+endtask
+
 task automatic run_comp_test(string name);
   case (name)
     "comp_equal": fork test_comp_equal(); join
@@ -519,6 +704,9 @@ task automatic run_comp_test(string name);
     "comp_reset": fork test_comp_reset(); join
     "comp_order": fork test_comp_order(); join
     "comp_traffic": fork test_comp_traffic(); join
+    "comp_widths": fork test_comp_widths(); join
+    "comp_one_beat": fork test_comp_one_beat(); join
+    "comp_demand_reserved": fork test_comp_demand_reserved(); join
     "comp_denoise": fork test_tnr_denoise(1); join
     default: tb_error($sformatf("no test named %s", name));
   endcase
