@@ -828,11 +828,12 @@ the output encoder only in the companion build. Every point must be hit by the c
      - ``top_front_tnr_multi_natural``
    * - ``ref_dec_width_0`` to ``ref_dec_width_16``
      - a coded block of width 0 to 16 starting in the field extractor of the reference decoder
-     - ``top_front_comp_order`` (0 and 6 to 16), ``top_front_comp_reset`` (11 to 14); 1 to 5
-       unhit
+     - ``top_front_comp_order`` (0 and 6 to 16), ``top_front_comp_reset`` (11 to 14),
+       ``top_front_comp_widths`` (0 to 5)
    * - ``ref_enc_width_0`` to ``ref_enc_width_16``
      - a coded block of width 0 to 16 packed by the reference encoder
-     - ``top_front_comp_order``, ``top_front_comp_equal`` (0 and 6 to 16); 1 to 5 unhit
+     - ``top_front_comp_order``, ``top_front_comp_equal`` (0 and 6 to 16), ``top_front_comp_widths``
+       (0 to 5)
    * - ``ref_raw_start_0_written``, ``ref_raw_start_mid_written``, ``ref_raw_start_none_written``
      - a length table entry written with a raw start of 0, between 0 and B, and of B
      - ``top_front_comp_equal``, ``top_front_comp_order``
@@ -843,8 +844,8 @@ the output encoder only in the companion build. Every point must be hit by the c
        ``ref_row_beats_full_read``
      - an entry written or taken by the decoder with a length of 1 beat and of B beats, in a frame
        of more than one block per row
-     - ``top_front_comp_order`` (B beats, both), ``top_front_comp_equal`` (B beats, written);
-       1 beat unhit
+     - ``top_front_comp_order`` (B beats, both), ``top_front_comp_equal`` (B beats, written),
+       ``top_front_comp_one_beat`` (1 beat, both)
    * - ``ref_comp_read_short_last``, ``ref_comp_write_short_last``
      - a read or write burst of fewer than 16 beats in a compressed frame that does not start its
        row, so the last of a row of more than 16 beats whose length is not a multiple of 16
@@ -855,7 +856,7 @@ the output encoder only in the companion build. Every point must be hit by the c
      - ``top_front_comp_equal``, ``top_front_comp_order``, ``top_front_comp_reset``
    * - ``ref_comp_demand_reserved``
      - a demand read of a compressed frame granted the last free tracker entry
-     - unhit
+     - ``top_front_comp_demand_reserved``
    * - ``ref_format_error``
      - the REF_FMT event
      - ``top_front_refcomp_format_width``, ``top_front_refcomp_format_long``,
