@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Pass or fail one layout from the reports of the flow: every net routed, no DRC violation left by
-the router, and no negative setup or hold slack at either corner."""
+the router, no negative setup or hold slack at either corner, and a minimum and a maximum delay on
+every port but the clock in the final constraints."""
 
 import argparse
 import re
@@ -28,6 +29,9 @@ DRC_LINES = [
 
 ROUTE_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
 DESIGN_AREA = re.compile(r"^Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization\.$")
+PORT_DECLARATION = re.compile(r"\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?([A-Za-z_][A-Za-z0-9_$]*)\s*;")
+PORT_DELAY = re.compile(r"set_(input|output)_delay\s+(-?[0-9.]+)\s+(.*)\[get_ports \{([^}]+)\}\]\s*$")
+CLOCK_PORT = re.compile(r"create_clock\s.*\[get_ports \{([^}]+)\}\]")
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec")
 
 
@@ -88,6 +92,69 @@ def last_match(path, pattern):
     return found
 
 
+def read_ports(path, top):
+    ports = {}
+    inside = False
+    for line in read_lines(path):
+        if re.match(rf"\s*module\s+{re.escape(top)}\b", line):
+            inside = True
+            continue
+        if not inside:
+            continue
+        if re.match(r"\s*endmodule\b", line):
+            break
+        match = PORT_DECLARATION.match(line)
+        if match:
+            direction, high, low, name = match.groups()
+            if high is None:
+                ports[name] = direction
+            else:
+                step = 1 if int(high) >= int(low) else -1
+                for bit in range(int(low), int(high) + step, step):
+                    ports[f"{name}[{bit}]"] = direction
+    if not ports:
+        raise CheckError(f"{path}: no ports of module {top}")
+    return ports
+
+
+def read_port_delays(path):
+    """Return the clock ports and, per port, the set of (direction, min or max) delays given."""
+    text = "\n".join(read_lines(path)).replace("\\\n", " ")
+    clocks = set()
+    delays = {}
+    for number, line in enumerate(text.splitlines(), 1):
+        clock = CLOCK_PORT.search(line)
+        if clock:
+            clocks.update(clock[1].split())
+        if not re.match(r"\s*set_(input|output)_delay\b", line):
+            continue
+        match = PORT_DELAY.match(line.strip())
+        if not match:
+            raise CheckError(f"{path}: cannot parse port delay '{line.strip()}'")
+        direction, _, options, names = match.groups()
+        flags = options.split()
+        kinds = [kind for kind in ("min", "max") if f"-{kind}" in flags] or ["min", "max"]
+        for name in names.split():
+            for kind in kinds:
+                delays.setdefault(name, set()).add((direction, kind))
+    if not clocks:
+        raise CheckError(f"{path}: no clock on a port")
+    return clocks, delays
+
+
+def missing_port_delays(ports, clocks, delays):
+    missing = []
+    for name, direction in sorted(ports.items()):
+        if name in clocks:
+            continue
+        wanted = "output" if direction == "output" else "input"
+        given = delays.get(name, set())
+        for kind in ("min", "max"):
+            if (wanted, kind) not in given:
+                missing.append(f"{name} ({wanted} {kind})")
+    return missing
+
+
 def flow_seconds(log_dir):
     total = 0.0
     logs = sorted(log_dir.glob("[1-6]_*.log"))
@@ -112,6 +179,7 @@ def main():
 
     reports = args.work / "reports" / args.platform / args.top / args.variant
     logs = args.work / "logs" / args.platform / args.top / args.variant
+    results = args.work / "results" / args.platform / args.top / args.variant
     failures = []
     try:
         signoff = read_signoff(reports / "6_signoff.rpt")
@@ -119,6 +187,8 @@ def main():
         route_log = int(last_match(logs / "5_2_route.log", ROUTE_VIOLATIONS)[1])
         area = last_match(logs / "6_report.log", DESIGN_AREA)
         seconds = flow_seconds(logs)
+        ports = read_ports(results / "6_final.v", args.top)
+        clocks, delays = read_port_delays(results / "6_final.sdc")
     except CheckError as error:
         print(f"pnr {args.top}: {error}")
         return 1
@@ -142,6 +212,12 @@ def main():
         failures.append("router DRC violations")
     if signoff["unrouted_nets"]:
         failures.append("unrouted nets")
+
+    missing = missing_port_delays(ports, clocks, delays)
+    print(f"pnr {args.top}: {len(ports) - len(clocks & set(ports))} port bits besides the clock, "
+          f"{len(missing)} minimum or maximum delays missing in the final constraints")
+    if missing:
+        failures.append("ports without delays: " + ", ".join(missing[:8]) + (" ..." if len(missing) > 8 else ""))
 
     for failure in failures:
         print(f"pnr {args.top}: FAIL {failure}")
