@@ -586,6 +586,7 @@ module tb;
     else if (is_comp_test(name)) run_comp_test(name);
     else if (is_timing_test(name)) run_timing_test(name);
     else if (is_refcomp_err_test(name)) run_refcomp_err_test(name);
+    else if (is_comp_random_test(name)) run_comp_random_test(name);
     else run_test(name);
     test_done = 1;
     finish_test();
@@ -594,4 +595,5 @@ module tb;
   // Included after the initial block, because a process placed ahead of it changes the random
   // stream of every test in the simulator.
   `include "tb_top_timing.svh"
+  `include "tb_top_comp_random.svh"
 endmodule
