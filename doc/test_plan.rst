@@ -664,6 +664,77 @@ frames, and the counter of reference format errors at the end of every test.
        each in the frames that use it, and no SRAM access or enable in blanking
      - ``top_front_refcomp_power``
 
+Reference compression: random frames
+====================================
+
+These tests draw compressed frames of the front variant from the seed of their test line and run
+them with the checks of the compression tests above. Every output beat is compared with the
+bit-exact model, every stored row with the model's encoding, and the bytes read and written, the
+order of the reads and writes of each row and the start of each row of a filtering frame after its
+last read are checked. The testbench encodes the written codes once more with its own encoder of
+the row format, which must give the lengths and raw starts of the model.
+
+Frames are sent in groups of one to four. The registers of the next frame are written after each
+start of frame, and the blanking after a frame is either 64 to 400 clocks, so that the next start
+of frame commits while the frame still drains, or a whole line slot. Whether a frame filters is
+decided by the test from interface "Filtering and reference validity", whose key includes
+``REF_COMP``, and must agree with the model and with the frame's reads and BYPASS flags. After each
+group ``STATUS.REF_VALID`` and the events are checked: FRAME_START and FRAME_DONE set, and no error
+event, ``REF_FMT``, ``FRAME_BAD``, ``Q_DENY``, LINEAR or DUAL. The interrupt is enabled for these
+events and must stay low throughout. At the end the counters of frames done, clamped values,
+format errors, AXI errors, bad frames and overflows are checked, and no input beat may be lost.
+
+Each row of a frame has one kind of content: flat, a ramp, a slope that falls by one code every 6 to
+40 pixels, grain of up to 48 codes, random codes, or saturated codes. The short and very-short
+codes of the first four kinds are the long radiance over the ratios. The gain of a frame is fixed
+at 256, so that its stored rows follow the scene, fixed at 0, so that its output is the decoded
+reference itself, or drawn with K_MIN from 0 to 64 and K_MAX from 96 to 160. ``LA_MAX`` and
+``WR_MAX`` are drawn from 0 to 15 for every frame. The memory timing of a group is drawn from read
+and write latencies of 1 to 4, 50 to 1,000, 1,000, 1 to 2,000 and 1,500 to 4,000 (reads) or 2,000
+to 5,000 (writes) clocks, AXI ready signals high in 30%, 90% or every clock, read beats offered in
+40%, 95% or every clock, and the sink ready in 70%, 95% or every clock. In a third of the groups
+of all but the Q-channel test, AWREADY and WREADY are held low for 100 to 1,500 clocks in every four
+to eight times as many. The line slot is twice the time that this timing needs for a row with
+LA_MAX + 1 reads and WR_MAX writes (four at most) in flight, and a group whose longest frame would
+take more than 200,000 clocks runs with latencies of 1 to 4 clocks instead. A test fails when its
+stimulus misses what it is there for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - tests
+   * - widths of 8, 16, 24 to 152, 136, 136 to 376, 1,000, 16 to 760, 1920 to 3832 and 3840
+       pixels, the first group at 152 or less and the last at 1920 or more, with 3 or 4 rows above
+       1,024 pixels, 3 to 10 above 256 and 3 to 16 below; one frame in six triple, split dual or
+       split triple, and a quiescence request after one group in six. Each seed must store a row of
+       one beat, a row coded throughout, a row with a raw start and a frame whose rows differ in
+       length
+     - ``top_front_comp_random_rows_s1``, ``top_front_comp_random_rows_s2``
+   * - dual, triple (STAGGER_VS from 1 to 8, RATIO_VS from RATIO to 256), split dual and split
+       triple frames, with LFM on or off, and one frame in ten forced linear, drawn frame by frame
+       while the frames filter, with 10 to 18 rows
+     - ``top_front_comp_random_modes_s1``, ``top_front_comp_random_modes_s2``
+   * - widths and rows as in the first row; ``REF_COMP`` inverted before a third of the frames,
+       ``TNR_EN`` cleared in one frame in ten and a segment of the reference curve changed in one
+       in twenty, with frames sent back to back; CTRL written with ``REF_COMP`` inverted after a
+       third of the starts of frame and written back 1 to 200 clocks later, which must leave the
+       next frame's format as it was. Each seed must change the format twice and filter in the new
+       format in the frame after a change
+     - ``top_front_comp_random_switch_s1``, ``top_front_comp_random_switch_s2``
+   * - a quiescence request after each group with the tracker empty, accepted, with no AXI request
+       and no SRAM access while stopped, and the next frame filtering; in every second group write
+       responses after 1,000 to 2,000 clocks and a request right after the last output beat, which
+       must be denied with ``Q_DENY``
+     - ``top_front_comp_random_q_s1``
+   * - rounds of three frames: one without ``TNR_EN``, one whose CTRL write with ``REF_COMP``
+       inverted is aimed to complete one clock before, in or one clock after the clock of its
+       commit (it must land within three clocks of it), and one written with the inverted format.
+       The second frame takes the write only when it completes in a clock before the commit
+       (interface "Configuration sets"), and the third frame filters only then. Both outcomes must
+       occur
+     - ``top_front_comp_random_commit_s1``
+
 Cover points
 ============
 
