@@ -1,7 +1,8 @@
 // constrained-random frames with compressed reference rows
 
 function automatic bit is_comp_random_test(string name);
-  return name inside {"comprand_rows", "comprand_modes", "comprand_switch", "comprand_q", "comprand_commit"};
+  return name inside {"comprand_rows", "comprand_modes", "comprand_switch", "comprand_q", "comprand_commit",
+                      "comprand_demand"};
 endfunction
 
 // row content
@@ -490,8 +491,8 @@ task automatic test_comprand(string focus);
       comprand_irq_clocks += (irq === 1'b1);
     end
   join_none
-  // the rows test starts narrow, where flat rows take one beat, and ends at the full width
-  cfg = comprand_geometry(comp_cfg(64, 8, 2), wide, focus == "modes", (focus == "rows") ? $urandom_range(0, 3) : -1);
+  // the rows test starts narrow and mostly flat, where rows take one beat, and ends at the full width
+  cfg = comprand_geometry(comp_cfg(64, 8, 2), wide, focus == "modes", (focus == "rows") ? $urandom_range(0, 2) : -1);
 
   for (int g = 0; g < groups; g++) begin
     msa_tnr_frame frames[$];
@@ -527,7 +528,7 @@ task automatic test_comprand(string focus);
       end
       changed = comprand_have_prev && frame_cfg.ref_comp != comprand_prev.ref_comp;
       f = comprand_frame($sformatf("%s%0d", focus, frame_index), frame_cfg,
-                         (focus == "rows") ? 35 : 25, (focus == "rows") ? 20 : 10);
+                         (focus == "rows") ? ((g == 0) ? 70 : 35) : 25, (focus == "rows") ? 20 : 10);
       frame_index++;
       format_changes += changed;
       // the frame after a change filters in the new format
@@ -713,7 +714,60 @@ task automatic test_comprand_commit();
   comp_end();
 endtask
 
+// Rows of one beat and write responses after 15,000 to 25,000 clocks, so that writes hold 15 tracker
+// entries while look-ahead reads may take none of them, and the head asks for the demand read of
+// the next row, which must take the last entry.
+task automatic test_comprand_demand();
+  int frames_count;
+  int width = 8 * $urandom_range(1, 19);
+  int reserved = 0;
+  msa_cfg_t cfg = comp_cfg(width, 40, $urandom_range(1, 8));
+  msa_tnr_frame frames[$];
+  if (!FRONT) begin
+    tb_error("reference compression is in the front variant only");
+    return;
+  end
+  if (!$value$plusargs("frames=%d", frames_count)) frames_count = 3;
+  tnr_begin();
+  tnr_expect_change = 0;
+  comprand_valid = 0;
+  comprand_have_prev = 0;
+  refcomp_stored = null;
+  cfg.la_max = 4'd15;
+  cfg.wr_max = 4'd15;
+  cfg = comprand_gain(cfg, COMPRAND_BLEND);
+  u_mem.set_latency(1, 50, 15000, 25000);
+  sink_ready_permille = 1000;
+  $display("demand reads: %0dx40, STAGGER %0d, flat rows, LA_MAX and WR_MAX 15, writes answered after 15,000 to 25,000 clocks",
+           width, cfg.stagger);
+  for (int i = 0; i < frames_count; i++) begin
+    msa_tnr_frame f = comprand_frame($sformatf("demand%0d", i), cfg, 100, 0);
+    build_lines(f, 600, 4, 0);
+    // the frame ends only with its last write response, so the next one waits in blanking
+    f.vblank = 30000;
+    tnr_run(f);
+    comprand_tally(f);
+    frames.push_back(f);
+  end
+  foreach (frames[i]) begin
+    msa_ref_frame r = frames[i].ref_frame;
+    $display("%s: at most %0d writes and %0d bursts outstanding, %0d reads granted with 15 entries taken",
+             frames[i].name, r.max_writes_outstanding, r.max_outstanding, r.full_tracker_reads);
+    if (frames[i].filter == FILTER_ALL) begin
+      int shown = 0;
+      foreach (frames[i].beats[k]) shown += (frames[i].beats[k] !== frames[i].merged[k]);
+      reserved += r.full_tracker_reads;
+      comprand_reference_shown += (shown != 0);
+    end
+  end
+  tb_check(comprand_reference_shown != 0, "no filtering frame showed its decoded reference in the output");
+  tb_check(comprand_one_beat_rows == comprand_rows_seen, "rows longer than one beat");
+  tb_check(reserved != 0, "no read of a filtering frame took the last tracker entry, so the case was not exercised");
+  comp_end();
+endtask
+
 task automatic run_comp_random_test(string name);
   if (name == "comprand_commit") fork test_comprand_commit(); join
+  else if (name == "comprand_demand") fork test_comprand_demand(); join
   else fork test_comprand(name.substr(9, name.len() - 1)); join
 endtask
