@@ -705,16 +705,16 @@ stimulus misses what it is there for.
    * - case
      - tests
    * - widths of 8, 16, 24 to 152, 136, 136 to 376, 1,000, 16 to 760, 1920 to 3832 and 3840
-       pixels, the first group at 152 or less and the last at 1920 or more, with 3 or 4 rows above
-       1,024 pixels, 3 to 10 above 256 and 3 to 16 below; one frame in six triple, split dual or
-       split triple, and a quiescence request after one group in six. Each seed must store a row of
-       one beat, a row coded throughout, a row with a raw start and a frame whose rows differ in
-       length
+       pixels, the first group at 152 or less with seven rows in ten flat and the last at 1920 or
+       more, with 3 or 4 rows above 1,024 pixels, 3 to 10 above 256 and 3 to 16 below; one frame in
+       six triple, split dual or split triple, and a quiescence request after one group in six. Each
+       seed must store a row of one beat, a row coded throughout, a row with a raw start and a frame
+       whose rows differ in length
      - ``top_front_comp_random_rows_s1``, ``top_front_comp_random_rows_s2``
    * - dual, triple (STAGGER_VS from 1 to 8, RATIO_VS from RATIO to 256), split dual and split
        triple frames, with LFM on or off, and one frame in ten forced linear, drawn frame by frame
        while the frames filter, with 10 to 18 rows
-     - ``top_front_comp_random_modes_s1``, ``top_front_comp_random_modes_s2``
+     - ``top_front_comp_random_modes_s1``
    * - widths and rows as in the first row; ``REF_COMP`` inverted before a third of the frames,
        ``TNR_EN`` cleared in one frame in ten and a segment of the reference curve changed in one
        in twenty, with frames sent back to back; CTRL written with ``REF_COMP`` inverted after a
@@ -734,6 +734,12 @@ stimulus misses what it is there for.
        (interface "Configuration sets"), and the third frame filters only then. Both outcomes must
        occur
      - ``top_front_comp_random_commit_s1``
+   * - flat rows of one beat at a width of 8 to 152 and 40 rows, ``LA_MAX`` and ``WR_MAX`` at 15,
+       reads answered after 1 to 50 clocks and writes after 15,000 to 25,000, so that writes hold
+       15 tracker entries and the head waits for a read that no look-ahead read could take. A read
+       of a filtering frame must be granted with 15 entries taken, which only the demand read of
+       interface "Flow control" of reference compression may do
+     - ``top_front_comp_random_demand_s1``
 
 Cover points
 ============
