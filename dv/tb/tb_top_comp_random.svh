@@ -763,6 +763,8 @@ task automatic test_comprand_demand();
   tb_check(comprand_reference_shown != 0, "no filtering frame showed its decoded reference in the output");
   tb_check(comprand_one_beat_rows == comprand_rows_seen, "rows longer than one beat");
   tb_check(reserved != 0, "no read of a filtering frame took the last tracker entry, so the case was not exercised");
+  expect_counter(MSA_CNT_FRAME, frames_count, frames_count);
+  expect_counter(MSA_CNT_CFG, 0, 0);
   comp_end();
 endtask
 
