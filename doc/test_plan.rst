@@ -683,6 +683,8 @@ group ``STATUS.REF_VALID`` and the events are checked: FRAME_START and FRAME_DON
 event, ``REF_FMT``, ``FRAME_BAD``, ``Q_DENY``, LINEAR or DUAL. The interrupt is enabled for these
 events and must stay low throughout. At the end the counters of frames done, clamped values,
 format errors, AXI errors, bad frames and overflows are checked, and no input beat may be lost.
+The commit and demand tests send one frame at a time instead and read ``STATUS.REF_VALID`` after
+every frame.
 
 Each row of a frame has one kind of content: flat, a ramp, a slope that falls by one code every 6 to
 40 pixels, grain of up to 48 codes, random codes, or saturated codes. The short and very-short
