@@ -82,13 +82,13 @@ and the review of the architecture with the test of each finding is
 
 ## Release
 
-This tree is release 1.2 with lossless reference compression added in the front variant, ahead of
-the sign-off of release 1.3. Frames with `REF_COMP` clear give the output, DRAM contents and
-traffic of release 1.2, and every test of release 1.2 passes unchanged. It passes `make ci` (lint,
-simulation tests, elaboration, coverage, planted faults and proofs), and `make synth` was run once
-on it. The layout, equivalence, gate-level and full-frame runs of release 1.2 (`make pnr`,
-`make lec`, `make gates`, `make fullframe`) were not repeated on this RTL, so their figures below
-are those of the release 1.2 RTL (commit e469e3e) and do not cover reference compression.
+This tree is release 1.3: release 1.2 with lossless compression of the front's reference frame.
+Frames with `REF_COMP` clear give the output, DRAM contents and traffic of release 1.2, and every
+test of release 1.2 passes unchanged. The release was signed off on the RTL of commit `b0526f7`
+(`rtl/` and `syn/msa.sdc` have not changed since) with the layout settings of commit `5940dbb`:
+`make synth` three times, `make pnr`, `make lec` and `make gates` on the synthesized and the routed
+netlists of both tops, and `make fullframe`, each passing, with the figures below. The tree also
+passes `make ci` (lint, simulation tests, elaboration, coverage, planted faults and proofs).
 
 ## Repository
 
@@ -122,16 +122,15 @@ planted faults, so two cores need over an hour.
 | `make formal` | SymbiYosys proofs of the line order, slot ownership, pair release, the reference tracker and the demand read at small sizes ([dv/formal/README.rst](dv/formal/README.rst)), side by side |
 | `make synth` | synthesis of each top at the ASAP7 slow corner against `syn/msa.sdc` (not in CI) |
 | `make pnr` | synthesis, then place and route of each top under OpenROAD-flow-scripts from `syn/pnr/TOP/config.mk`, failing on an unrouted net, a router DRC violation or negative setup or hold slack at the WC or BC corner (not in CI) |
-| `make gate-synth`, `make lec`, `make gates` | synthesis that keeps the stages for the equivalence check, the equivalence of each netlist to its RTL, and each netlist from unknown values through reset and through the basic, triple LFM and split basic tests of its variant; `NETLIST=routed` takes the netlists of `make pnr` (not in CI) |
-| `make fullframe` | the targets on whole 3840 x 2160 frames, dual with 32-line stagger, triple with STAGGER 24 and STAGGER_VS 8, and split triple, from `dv/top/full_frame.list` (not in CI) |
+| `make gate-synth`, `make lec`, `make gates` | synthesis that keeps the stages for the equivalence check, the equivalence of each netlist to its RTL, and each netlist from unknown values through reset and through the basic, triple LFM and split basic tests of its variant and, in the front, the compressed-reference equality test; `NETLIST=routed` takes the netlists of `make pnr` (not in CI) |
+| `make fullframe` | the targets on whole 3840 x 2160 frames, dual with 32-line stagger, triple with STAGGER 24 and STAGGER_VS 8, and split triple, and in the front dual frames with `REF_COMP` set on a scene and on random reference codes, from `dv/top/full_frame.list` (not in CI) |
 
 Python 3 with NumPy generates the scenes. The tools used are listed in tools/README.rst.
 
 ## Measured results
 
-The rows of `make test`, `make coverage`, `make mutants`, `make formal` and `make synth` were
-measured on this tree. The rows of `make pnr`, `make lec`, `make gates` and `make fullframe` were
-measured on the release 1.2 RTL (commit e469e3e) and were not repeated.
+Every row was measured on the RTL of release 1.3 (commit `b0526f7`) unless it names another
+revision. The rows of earlier RTL are kept where a later row refers to them.
 
 | figure | target | result | measured by |
 | --- | --- | --- | --- |
@@ -200,13 +199,17 @@ measured on the release 1.2 RTL (commit e469e3e) and were not repeated.
   Synthesis reads the reference pin as the clock port itself, and a reference that it cannot find
   would only be a warning there (the layout stops on it).
 - The gate-level runs use no timing (no SDF), and only the basic, triple LFM and split basic tests
-  of each variant run on the netlists.
+  of each variant, and the compressed-reference equality test in the front, run on the netlists.
 - The front's layout closes with a signal-net blockage on M5 over a strip behind the pins of every
   register file (tools/README.rst, "Layout"). The position of the column alone, with the nearest M5
   track 21 nm outside the pins, still left 1,071 router DRC violations on the RTL of release 1.1,
   so the 9 to 26 nm rule of the earlier layouts did not explain them. Only the layout with the strip
-  has closed, so whether the strip alone suffices was not tested. The front's BC hold slack is
-  +7.3 ps, below the 15 ps that the hold repair aims for.
+  has closed, so whether the strip alone suffices was not tested. On the RTL of release 1.3 the
+  front's first layout still left 2 violations on the M5 track just outside the pins of one
+  statistics register file, where two tie nets reached neighbouring write-data pins through vias
+  0.144 um apart. The strip now takes in that track, and both tops routed clean with it; other
+  netlists may still find such spots. The BC hold slack is +10.3 ps in the front and +12.9 ps in
+  the companion, below the 15 ps that the hold repair aims for.
 - Planted faults M03 and M22 survive and are waived with reasons (dv/mutants/waived.tsv); no proof
   of their equivalence was run.
 - The tracker's safety and progress are proved unbounded at 8 entries and bounded to depth 10 at
@@ -243,7 +246,8 @@ measured on the release 1.2 RTL (commit e469e3e) and were not repeated.
 - At a constant 1,000-clock latency on both channels the head keeps 0.9887 pixel per clock with an
   always-ready sink. The unit testbench of the DMA, whose head takes pixels with no row gaps,
   measures 0.91 pixel per clock in the same condition. Both are above the sensor's line rate, so no
-  input is lost, but they show that the tracker then runs nearly full.
+  input is lost, but they show that the tracker then runs nearly full. The bubbles are waits for
+  write room, from the grant order given under `top_front_comp_raw_rows_1000` below.
 - The full-frame runs do not compare the histograms and zone counts with the model, and the
   memory model keeps every reference frame, so a run of more than two full frames grows by about
   0.4 GB a frame.
@@ -289,10 +293,17 @@ measured on the release 1.2 RTL (commit e469e3e) and were not repeated.
 - `top_front_comp_raw_rows_1000` fails and is listed in `dv/known_failures.txt`: on random
   reference codes at a constant 1,000-clock latency on both channels, with the sink and memory
   always ready, the head keeps 0.9864 pixel per clock with `REF_COMP` set against 0.9904 on the same
-  frames uncompressed, where design review row 32 asks for the rate of uncompressed frames. The
-  compressed frames fill all 64 beats of write room where uncompressed ones peak at 60, which
-  points at the encoder's latency before room comes back. The rate is above the sensor's line
-  rate, and no input is lost. At the specified uniform latency no row has a bubble.
+  frames uncompressed, where design review row 32 asks for the rate of uncompressed frames. In both
+  runs every bubble is a wait for write room at the start of a burst, one stall in 38 of 40 rows.
+  With the tracker full, an entry that frees while a write waits goes to a look-ahead read (about
+  14 times a row), so the writes fall behind the head. A compressed burst asks for its address
+  72 clocks after its last pixel against 53 uncompressed, because of the encoder, so the write that
+  ends the stall is granted 52 clocks into it against 20, and the room that comes back per beat wins
+  back only 15 of those clocks (55 or 56 bubbles a row against 39). Granting a waiting write ahead of
+  a look-ahead read gave 1.0000 pixel per clock in both runs in a trial of the tracker, which also
+  let `top_front_tnr_limits_demand` reach its state; it changes the order of AXI requests of
+  uncompressed frames and was left out of this release. The rate is above the sensor's line rate,
+  no input is lost, and at the specified uniform latency no row has a bubble.
 - Reference format errors from a table entry (length 0 or above W/8, raw start above W/8) cannot
   be made from DRAM contents, because the table is written only by the encoder. They are checked
   in the codec testbench (`refcodec_err_*`), the read-side unit tests and the proof of the
@@ -313,16 +324,6 @@ measured on the release 1.2 RTL (commit e469e3e) and were not repeated.
   `msa_stats`, `msa_lbuf` and `msa_merge` but ran out of time on `msa_ctrl`; the order checker was
   proved equal under the intake's contract that split and linear are never set together. The unit
   and top tests and the planted faults pass. The triple bit is still masked twice in the same way.
-- Release 1.3 is not signed off: `make pnr`, `make lec`, `make gates` and `make fullframe` were
-  not run on this RTL, and the netlist test list has no compressed test yet. The length table
-  adds two `fakeram7_2048x39` macros to the front (77 in all).
-- Thirteen cover points of reference compression are not hit by the coverage set and are listed
-  in `dv/coverage/known_failures.txt`: coded blocks of width 1 to 5 at the decoder and the encoder
-  (the flat scene gives width 0, and the ramp and natural scenes of the compressed tests gave no
-  block narrower than 6), rows of one beat written and read (they need a flat row of at most 152
-  pixels in a filtering sequence), and a compressed demand read granted in the reserved entry (no
-  compressed test holds 15 tracker entries then). The codec testbench reaches every width and the
-  tracker proofs the reserved entry, but these points count the top-level runs only.
 - Once in a run of `make ci` the prover's front end died with a segmentation fault while it read
   the sources of one proof that passes when run alone. `make formal` now runs a proof whose model
   build crashed once more and says so on its line (dv/formal/README.rst).
