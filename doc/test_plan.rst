@@ -412,8 +412,10 @@ Targets
      - ``full_front`` and ``full_comp`` (dual, STAGGER 32), ``full_front_triple`` and
        ``full_comp_triple`` (triple, STAGGER 24 and STAGGER_VS 8, LFM on), ``full_front_split``
        and ``full_comp_split`` (split triple with MOTION and LFM set, both motion detector clock
-       gates never enabled) of ``dv/top/full_frame.list``, run by ``make fullframe`` outside
-       ``make test``
+       gates never enabled), and ``full_front_comp`` and ``full_front_comp_random`` (dual with
+       REF_COMP set, on the scene and on random codes that store every row at W/8 beats: stored
+       bytes and decoded codes of every row against the model's encoding, traffic against 16 x
+       sum of L) of ``dv/top/full_frame.list``, run by ``make fullframe`` outside ``make test``
    * - throughput in split dual and split triple frames
      - ``top_*_split_targets``, ``top_front_split_tnr_targets`` (filter on)
    * - merge accuracy
@@ -586,6 +588,16 @@ random-code tests check this bound on every output pixel.
    * - in-place update at LA_MAX 1 and 1,000 clocks, frames of flat, random and ramp rows in turn,
        so that rows shrink from eight bursts to one and grow back
      - ``top_front_comp_order``
+   * - blocks of every coded width from 1 to 5, written and then decoded while filtering, from a
+       DEC table that gives one reference code per long code, so that a residual is the step of
+       the long code two columns apart; the stored frame must hold blocks of each width
+     - ``top_front_comp_widths``
+   * - flat rows of 152 pixels (127 bits) at a new level every frame: every row stored in one beat
+       and read as 16 bytes a row while filtering
+     - ``top_front_comp_one_beat``
+   * - rows of one burst, LA_MAX 1, WR_MAX 15, write responses after 60,000 clocks: a read of a
+       filtering frame accepted with 16 bursts outstanding, which only a demand read may take
+     - ``top_front_comp_demand_reserved``
 
 .. list-table::
    :header-rows: 1
