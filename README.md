@@ -137,8 +137,10 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
 | throughput, full 3840 x 2160 dual frames, STAGGER 32 (blanking cut to 8 line times), read latency uniform in 50 to 1,000 clocks, sink ready 95% | one pixel per clock on every active line, no input loss | 1.0000 pixel per ready clock on every one of 4,320 front rows (two frames, the filter on in the second) and 2,160 companion rows, 0 of 8,294,400 and 4,147,200 beats lost | `make fullframe` |
 | throughput, full 3840 x 2160 triple frames, STAGGER 24, STAGGER_VS 8, LFM on, otherwise as above | as above | 1.0000 pixel per ready clock on every row, 0 of 12,441,600 and 6,220,800 beats lost | `make fullframe` |
 | throughput, full 3840 x 2160 split triple frames, CTRL.MOTION and LFM set, split black levels and CLIP2 thresholds set, otherwise as above | as above | 1.0000 pixel per ready clock on every row, 0 of 12,441,600 and 6,220,800 beats lost | `make fullframe` |
-| bit exactness, full frames | every output beat equal to the bit-exact model | dual, triple and split triple: 16,588,800 front beats and 16,588,800 reference codes, 8,294,400 companion beats, 0 differ in each | `make fullframe` |
+| throughput, full 3840 x 2160 dual frames with `REF_COMP` set, on the scene of the dual run and on random reference codes, otherwise as the dual run | as above | 1.0000 pixel per ready clock on every one of 4,320 rows in each run, 0 of 8,294,400 beats lost | `make fullframe` |
+| bit exactness, full frames | every output beat equal to the bit-exact model | dual, triple, split triple and both compressed runs: 16,588,800 front beats and 16,588,800 reference codes, 8,294,400 companion beats, 0 differ in each | `make fullframe` |
 | reference traffic, full frames | 2 bytes read and 2 written per pixel of a filtering frame | 2.0000 read and 2.0000 written (16,588,800 bytes each) in dual, triple and split triple frames; the first frame, which has no valid reference, 0 read and 2.0000 written | `make fullframe` |
+| compressed reference, full frames: DRAM contents and traffic | every stored row equal to the model's encoding, padding included, and its codes decoded back; 16 x sum of row lengths read and written | scene: 13,288,128 and 13,290,496 stored bytes, 0 differ, every row coded to its end; 1.6021 bytes per pixel written in the first frame, 1.6021 read and 1.6023 written in the filtering frame. Random codes: every one of 2,160 rows at W/8 beats (2,104 with raw start 0), 0 of 16,588,800 bytes differ, 2.0000 read and 2.0000 written | `make fullframe` |
 | power, blanking and stopped detectors, full frames | zero enables and SRAM accesses | zero enables, SRAM accesses and SRAM awake clocks in blanking in both variants and every mode, and zero enables of both motion detectors in the split runs | `make fullframe` |
 | throughput, 3840-wide rows cut to 40 | as above | 1.0000 pixel per ready clock, 0 beats lost, both variants; with the filter on, no bubble in 120 rows | `make test TESTS='top_*_throughput'` |
 | throughput, triple frames, 3840-wide rows cut to 40, STAGGER 24, STAGGER_VS 8 | as above | 1.0000 pixel per ready clock, 0 beats lost, both variants; with the filter on, no bubble in 72 rows | `make test TESTS='top_*_triple_throughput top_front_triple_tnr_throughput'` |
@@ -159,17 +161,17 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
 | output with REF_COMP set and clear | the same output stream | identical over eight frames at widths 384, 8 and 1,000 | `make test TESTS='top_front_comp_equal*'` |
 | power, stopped units in linear, dual and split frames, and the filter and DMA in frames without TNR_EN and in the companion | zero enables and SRAM accesses | zero, including the very-short plane, stage 2 and the very-short histogram in dual, split dual and linear frames fed three exposures, and both motion detectors in split frames | `make test TESTS='top_*_power top_*_tnr_power top_*_triple_scene_power top_*_triple_vs_in_dual top_*_split_power top_*_split_targets'` |
 | planted faults | every fault killed or proved equivalent, at most two waived | 53 rows (45 of release 1.2, less M34 whose line is gone, and eight over the lines of reference compression): 48 killed, 3 proved equivalent, 2 waived; the eight new rows all killed | `make mutants` |
-| RTL line and branch coverage in Verilator, both variants, 82 top-level tests | 90% each | line 97.4% (900 of 924 points), branch 97.1% (1,678 of 1,728), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
-| cover points of the test plan | every point hit | 183 of 196 hit; the 13 misses are points of reference compression (block widths 1 to 5 at the decoder and the encoder, rows of one beat written and read, a compressed demand read in the reserved entry), known failures | `make coverage` |
-| synthesis at 575 MHz, ASAP7 slow corner, ideal clock, with buffer trees of signals that reach 16 or more data pins, this tree (commit 0b00e35 RTL), one run | no negative slack | front +332.8 ps (194,716 cells, 77 SRAM macros), worst path from the AXI write response into the write-data skid buffer; companion +361.5 ps (148,286 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit | `make synth` |
+| RTL line and branch coverage in Verilator, both variants, 85 top-level tests | 90% each | line 97.4% (900 of 924 points), branch 97.1% (1,678 of 1,728), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
+| cover points of the test plan | every point hit | 196 of 196 hit | `make coverage` |
+| synthesis at 575 MHz, ASAP7 slow corner, ideal clock, with buffer trees of signals that reach 16 or more data pins, three runs | no negative slack | front +332.8 ps in each run (194,716 cells, 77 SRAM macros), worst path from WREADY (bit 144 of the AXI response port) into the write-data skid buffer; companion +361.5 ps in each run (148,286 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit; the three netlists of each top byte-identical | `make synth` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, release 1.2 RTL, three runs | no negative slack | front +350.0 ps in each run (174,444 cells, 75 SRAM macros), worst path the stagger RAM's write enable; companion +305.8 ps in each run (145,853 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit | `make synth` |
 | synthesis after the shared arithmetic package, release 1.1 RTL with only that change, three runs | slack unchanged by a change that changes no logic | front +313.9 ps and companion +155.1 ps in each run, netlists identical to those before the change | `make synth` |
-| layout at 575 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | front: 194,950 cells without macros (2,363 hold buffers) and 75 macros, 183,735 um² in a 328,632 um² core, setup +250.6 ps WC and +506.8 ps BC, hold +40.2 ps WC and +7.3 ps BC, 0 DRC, 0 of 203,377 nets unrouted. Companion: 160,450 cells (1,839 hold buffers) and 69 macros, 172,637 um² in a 310,080 um² core, setup +230.7 ps and +496.3 ps, hold +38.2 ps and +12.5 ps, 0 DRC, 0 of 167,189 nets unrouted | `make pnr` |
+| layout at 575 MHz, WC and BC corners, layout settings of commit `5940dbb` | every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | front: 214,413 cells without macros (2,985 hold buffers) and 77 macros, 193,383 um² in a 345,910 um² core, setup +312.9 ps WC and +504.8 ps BC, hold +29.5 ps WC and +10.3 ps BC, 0 DRC, 0 of 222,284 nets unrouted, 604 port bits with both delays (second run; the first left 2 DRC violations). Companion: 162,991 cells (2,168 hold buffers) and 69 macros, 172,739 um² in a 310,110 um² core, setup +263.8 ps and +484.1 ps, hold +48.5 ps and +12.9 ps, 0 DRC, 0 of 169,447 nets unrouted, 170 port bits with both delays | `make pnr` |
 | the combinational qactive path after layout, companion, release 1.1 RTL before its last two changes | within the 40% of the period that the port budgets leave | +369.8 ps from `s_axis_tvalid` and +420.5 ps from PSEL at WC setup, +70.6 ps at BC hold | `make pnr` |
 | hold buffers from the port timing model, release 1.0 RTL | ports timed as the flops behind them see the clock | front 34,981 with the ports on the ideal clock, 807 with the ports timed from the block's own tree (146,870 cells); companion 34,659 and 1,454 (113,951 cells) | `make pnr` |
 | equivalence of each netlist to its RTL, whole tops | proved | synthesized and routed netlists of both tops proved equivalent (exit 0), with RTL x values held free and the clock and reset glitch rule off (tools/README.rst) | `make lec`, `make lec NETLIST=routed` |
 | netlists from unknown values through reset | every control output known | pass for the synthesized and routed netlists of both tops | `make gates`, `make gates NETLIST=routed` |
-| basic, triple LFM and split basic tests on the netlists | pass | `top_*_basic`, `top_*_triple_lfm` and `top_*_split_basic` pass on the synthesized and routed netlists of both tops, with the ASAP7 cell models and no timing | `make gates`, `make gates NETLIST=routed` |
+| basic, triple LFM and split basic tests on the netlists, and a compressed filtering test on the front's | pass | `top_*_basic`, `top_*_triple_lfm`, `top_*_split_basic` and `top_front_comp_equal` pass on the synthesized and routed netlists of both tops, with the ASAP7 cell models and no timing | `make gates`, `make gates NETLIST=routed` |
 
 ## Known issues
 
@@ -187,9 +189,9 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
   synthesis script now builds the buffer trees of signals that reach 16 or more data pins
   (tools/README.rst). With it the front passed with +157.5 ps on the compression RTL before the
   predicate change (worst path from `s_axis_tvalid` into the commit of the frame set) and with
-  +332.8 ps on this tree (worst path from the AXI write response into the write-data skid
-  buffer), so the figure still moves by some 175 ps between builds of RTL that differ little. It
-  does not compare with the figures of earlier releases.
+  +332.8 ps in three runs on this tree (worst path from WREADY into the write-data skid buffer), so
+  the figure still moves by some 175 ps between builds of RTL that differ little. It does not
+  compare with the figures of earlier releases.
 - The hold-buffer counts of release 1.0 (34,981 and 34,659) were read from that release's layout
   as timing-repair buffers, and the later counts are the instances named `hold*` in the routed
   netlist, so the comparison is not strictly like for like.
