@@ -87,8 +87,9 @@ Frames with `REF_COMP` clear give the output, DRAM contents and traffic of relea
 test of release 1.2 passes unchanged. The release was signed off on the RTL of commit `b0526f7`
 (`rtl/` and `syn/msa.sdc` have not changed since) with the layout settings of commit `5940dbb`:
 `make synth` three times, `make pnr`, `make lec` and `make gates` on the synthesized and the routed
-netlists of both tops, and `make fullframe`, each passing, with the figures below. The tree also
-passes `make ci` (lint, simulation tests, elaboration, coverage, planted faults and proofs).
+netlists of both tops, and `make fullframe`, each passing, with the figures below. The full-frame
+runs ran on commit `ccea860`, and later commits add top-level tests and documents only. The tree
+also passes `make ci` (lint, simulation tests, elaboration, coverage, planted faults and proofs).
 
 ## Repository
 
