@@ -170,8 +170,12 @@ module tb_refdma_enc;
   int unsigned gap_percent = 20;
   int unsigned row_gap_max = 10;
 
-  task automatic drive_row(ref int unsigned codes[$]);
+  task automatic drive_row(ref int unsigned codes[$], input int cut = -1);
     for (int unsigned i = 0; i < codes.size(); i++) begin
+      if (i == cut) begin
+        core_reset();
+        return;
+      end
       while ($urandom_range(
           99
       ) < gap_percent) begin
@@ -191,6 +195,33 @@ module tb_refdma_enc;
     repeat ($urandom_range(row_gap_max)) @(posedge clk);
   endtask
 
+  // core reset in the middle of a row: everything in flight is lost, and the encoder must be
+  // quiet in reset and come out of it with no trace of the cut row
+  int unsigned resets_done = 0;
+
+  task automatic core_reset();
+    @(posedge clk);
+    in_valid   <= 1'b0;
+    in_row_end <= 1'b0;
+    rst_n      <= 1'b0;
+    @(posedge clk);
+    give_check <= 1'b0;
+    repeat (3) @(posedge clk);
+    check(beat_valid === 1'b0 && give_back === 1'b0 && entry_valid === 1'b0 && busy === 1'b0,
+          "outputs not idle in a core reset");
+    beat_queue.delete();
+    block_queue.delete();
+    row_queue.delete();
+    row_gives       = 0;
+    beats_expected  = beats_seen;
+    gives_expected  = gives_seen;
+    rows_sent       = entries_seen;
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+    check(busy === 1'b0 && beat_valid === 1'b0, "encoder busy after a core reset");
+    resets_done++;
+  endtask
+
   task automatic wait_idle();
     int unsigned guard;
     guard = 0;
@@ -205,6 +236,7 @@ module tb_refdma_enc;
     repeat (3) @(posedge clk);
   endtask
 
+  int unsigned reset_rows = 0;
   int unsigned frames = 3;
   int unsigned rows = 8;
   int unsigned width_option = 0;
@@ -238,6 +270,119 @@ module tb_refdma_enc;
     endcase
   endfunction
 
+  task automatic start_frame(int unsigned width);
+    @(posedge clk);
+    blocks <= MSA_REF_BEATS_W'(width / MSA_REF_BLOCK);
+    start  <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    repeat ($urandom_range(1, 4)) @(posedge clk);
+  endtask
+
+  // directed rows
+  // Their layout, raw start, length and give-backs are worked out by hand from the row format,
+  // and the model's expectations are checked against them before the row is driven.
+  int unsigned directed_rows = 0;
+  int unsigned row_number_directed = 0;
+
+  // a row whose block k has exactly width[k], by one residual of that length per block
+  function automatic void width_row(input int unsigned widths[$], ref int unsigned codes[$]);
+    codes.delete();
+    codes.push_back(16'h3A5C);
+    codes.push_back(16'hC3A5);
+    for (int unsigned i = 2; i < MSA_REF_BLOCK * widths.size(); i++) begin
+      int unsigned n;
+      int unsigned step;
+      n = widths[i/MSA_REF_BLOCK];
+      step = 0;
+      if (i == ((i < MSA_REF_BLOCK) ? 2 : MSA_REF_BLOCK * (i / MSA_REF_BLOCK)) && n != 0)
+        step = (n == 1) ? 16'hFFFF : 1 << (n - 2);
+      codes.push_back((codes[i-2] + step) & 16'hFFFF);
+    end
+  endfunction
+
+  task automatic directed_row(string name, ref int unsigned codes[$], input int unsigned raw_start,
+                              input int unsigned beats, input int unsigned gives[$],
+                              input logic [BEAT_BITS-1:0] first_beat = 'x);
+    int unsigned first_block;
+    int unsigned first_beat_index;
+    first_block = block_queue.size();
+    first_beat_index = beat_queue.size();
+    model_row(row_number_directed, codes);
+    row_number_directed++;
+    check(row_queue[$].raw_start == raw_start && row_queue[$].beats == beats, $sformatf(
+          "%s: model gives raw start %0d and %0d beats, the row format %0d and %0d", name,
+          row_queue[$].raw_start, row_queue[$].beats, raw_start, beats));
+    check(block_queue.size() - first_block == gives.size(), $sformatf(
+          "%s: %0d blocks", name, block_queue.size() - first_block));
+    foreach (gives[k])
+      check(block_queue[first_block+k].give == gives[k], $sformatf(
+            "%s: model gives back %0d beats at block %0d, the row format %0d", name,
+            block_queue[first_block+k].give, k, gives[k]));
+    if (!$isunknown(first_beat))
+      check(beat_queue[first_beat_index].data === first_beat, $sformatf(
+            "%s: model beat 0 is %h, the row format %h", name, beat_queue[first_beat_index].data,
+            first_beat));
+    rows_sent++;
+    directed_rows++;
+    start_frame(codes.size());
+    drive_row(codes);
+    wait_idle();
+  endtask
+
+  task automatic run_directed(inout int unsigned row_number);
+    int unsigned codes[$];
+    int unsigned gives[$];
+
+    // one flat block: width 0, then c(0) and c(1), padded
+    codes = '{8{16'h1234}};
+    gives = '{0};
+    directed_row("flat W=8", codes, 1, 1, gives, 128'h246824680);
+
+    // width 2 from a fold of -1 (u = 1) and of +1 (u = 2), then a block of width 0
+    codes = '{16'h0010, 16'h0020, 16'h000F, 16'h0021, 16'h000F, 16'h0021, 16'h000F, 16'h0021,
+              16'h000F, 16'h0021, 16'h000F, 16'h0021, 16'h000F, 16'h0021, 16'h000F, 16'h0021};
+    gives = '{0, 1};
+    directed_row("signs W=16", codes, 2, 1, gives, 128'h12004000202);
+
+    // block 0 at width 15 takes 127 bits and is coded
+    codes = '{16'h0000, 16'h1111, 16'h2000, 16'h1111, 16'h2000, 16'h1111, 16'h2000, 16'h1111};
+    gives = '{0};
+    directed_row("width 15 W=8", codes, 1, 1, gives, 128'h800022220000f);
+
+    // block 0 at width 16 takes 133 bits, so the row is plain and stored as uncompressed
+    codes = '{16'h0000, 16'h1111, 16'h4000, 16'h1111, 16'h4000, 16'h1111, 16'h4000, 16'h1111};
+    gives = '{0};
+    directed_row("width 16 W=8", codes, 0, 1, gives, 128'h11114000111140001111400011110000);
+
+    // three flat blocks: 37, 42 and 47 bits, one beat kept, a beat back at blocks 1 and 2
+    codes = '{16'hABCD, 16'h5555, 16'hABCD, 16'h5555, 16'hABCD, 16'h5555, 16'hABCD, 16'h5555,
+              16'hABCD, 16'h5555, 16'hABCD, 16'h5555, 16'hABCD, 16'h5555, 16'hABCD, 16'h5555,
+              16'hABCD, 16'h5555, 16'hABCD, 16'h5555, 16'hABCD, 16'h5555, 16'hABCD, 16'h5555};
+    gives = '{0, 1, 1};
+    directed_row("flat W=24", codes, 3, 1, gives, 128'haaab579a0);
+
+    // widths 14, 15, 16, 16: 121, 246, 379 and 512 bits, block 3 ends exactly on its own beat
+    width_row('{14, 15, 16, 16}, codes);
+    gives = '{0, 0, 0, 0};
+    directed_row("exact fit W=32", codes, 4, 4, gives);
+
+    // widths 13, 16, 16, 16: 115, 248, 381, and block 3 would end at 514, so it is plain
+    width_row('{13, 16, 16, 16}, codes);
+    gives = '{0, 0, 0, 0};
+    directed_row("two bits over W=32", codes, 3, 4, gives);
+
+    // flat W=3840: P + 5 (B - 1 - k) is 2,432 = 19 x 128 at every block, so H is k + 1 up
+    // to block 18 and 19 from there on, with a beat back at each of blocks 19 to 479
+    codes.delete();
+    for (int unsigned i = 0; i < 3840; i++) codes.push_back(16'h0800);
+    gives.delete();
+    for (int unsigned k = 0; k < 480; k++) gives.push_back(k >= 19 ? 1 : 0);
+    directed_row("flat W=3840", codes, 480, 19, gives);
+
+    row_number = row_number_directed;
+  endtask
+
   initial begin
     int unsigned codes[$];
     int unsigned width;
@@ -251,6 +396,7 @@ module tb_refdma_enc;
     void'($value$plusargs("row_gap_max=%d", row_gap_max));
     void'($value$plusargs("pattern=%s", pattern));
     void'($value$plusargs("expect_last_raw=%d", expect_last_raw));
+    void'($value$plusargs("reset_rows=%d", reset_rows));
     expect_corners = $test$plusargs("expect_corners");
 
     // a falling edge on the reset, so that the asynchronous reset acts before the first clock
@@ -264,22 +410,23 @@ module tb_refdma_enc;
     repeat (3) @(posedge clk);
 
     row_number = 0;
+    if (pattern == "directed") run_directed(row_number);
     for (int unsigned frame = 0; frame < frames; frame++) begin
       width = pick_width();
-      @(posedge clk);
-      blocks <= MSA_REF_BEATS_W'(width / MSA_REF_BLOCK);
-      start  <= 1'b1;
-      @(posedge clk);
-      start <= 1'b0;
-      repeat ($urandom_range(1, 4)) @(posedge clk);
+      start_frame(width);
       for (int unsigned r = 0; r < rows; r++) begin
         row_kind_e kind;
+        int cut;
         kind = pick_kind();
         make_row(kind, width, codes);
         model_row(row_number, codes);
         rows_sent++;
         row_number++;
-        drive_row(codes);
+        // a cut row ends the frame, and the next one starts as after any core reset
+        cut = -1;
+        if (resets_done < reset_rows && $urandom_range(99) < 40) cut = $urandom_range(width - 1);
+        drive_row(codes, cut);
+        if (cut >= 0) break;
       end
       wait_idle();
       // every block's give-back is out, so the frame's count must match the model's
@@ -315,6 +462,9 @@ module tb_refdma_enc;
     for (int n = 0; n <= 16; n++) $write(" %0d", widths_seen[n]);
     $write("\n");
     if (rows_sent == 0 || beats_seen == 0) fail("nothing was checked");
+    if (pattern == "directed") check(directed_rows == 8, "directed rows not all run");
+    check(resets_done == reset_rows, $sformatf(
+          "%0d core resets in a row, %0d asked for", resets_done, reset_rows));
     check(rows_last_raw >= expect_last_raw, $sformatf(
           "%0d rows with a plain last block, expected %0d or more", rows_last_raw, expect_last_raw
           ));
