@@ -194,10 +194,18 @@ module tb_refdma_enc_wr;
 
   filter_m filter_queue[$];
 
+  int unsigned room_most = 0;
+
   always @(posedge clk) begin
     filter_m entry;
     head_go_q <= $urandom_range(99) >= head_gap_percent;
-    if (head_active && head_go_q && !wr_ready) stall_clocks++;
+    if (rst_n && head_active && head_go_q && !wr_ready) begin
+      stall_clocks++;
+      if (comp)
+        check(head_word_first, $sformatf(
+              "head held by write room at column %0d, which takes no charge", head_col));
+    end
+    if (rst_n && comp && 32'(dut.room_q) > room_most) room_most = 32'(dut.room_q);
     if (take) begin
       take_clocks++;
       entry.due     = cycle + filter_latency;
@@ -322,11 +330,16 @@ module tb_refdma_enc_wr;
   end
 
   // response channel
+  int unsigned w_pause = 0;
+  int unsigned w_pause_until = 0;
+
   always @(posedge clk) begin
     aw_ready <= $urandom_range(99) >= aw_stall_percent;
-    w_ready  <= $urandom_range(99) >= w_stall_percent;
+    w_ready  <= cycle >= w_pause_until && $urandom_range(99) >= w_stall_percent;
     if (b_valid && b_ready) b_valid <= 1'b0;
-    if (!b_valid || b_ready) begin
+    // the slave is reset with the block, so no response of an abandoned burst comes back
+    if (!rst_n) b_valid <= 1'b0;
+    else if (!b_valid || b_ready) begin
       int pick;
       pick = -1;
       foreach (response_queue[index]) begin
@@ -354,6 +367,7 @@ module tb_refdma_enc_wr;
     endcase
   endfunction
 
+  bit expect_full_room = 1'b0;
   int unsigned frames = 6;
   int unsigned width_option = 0;
   int unsigned height_option = 0;
@@ -377,12 +391,40 @@ module tb_refdma_enc_wr;
     endcase
   endfunction
 
+  // Core reset in the middle of a row. The slave is reset with the block, so the bursts in
+  // flight are abandoned, and the master must be quiet in reset and empty after it.
+  int unsigned reset_frames = 0;
+  int unsigned resets_done = 0;
+
+  task automatic core_reset();
+    rst_n <= 1'b0;
+    @(posedge clk);
+    head_active <= 1'b0;
+    repeat (3) @(posedge clk);
+    check(aw_valid === 1'b0 && w_valid === 1'b0 && b_ready === 1'b0 && len_wr === 1'b0 &&
+            wr_ready === 1'b0, "write side not quiet in a core reset");
+    filter_queue.delete();
+    aw_queue.delete();
+    aw_id_queue.delete();
+    w_queue.delete();
+    w_last_queue.delete();
+    response_queue.delete();
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    check(empty === 1'b1 && track_empty === 1'b1 && aw_valid === 1'b0 && w_valid === 1'b0 &&
+            dut.enc_busy === 1'b0, "write side not empty after a core reset");
+    resets_done++;
+  endtask
+
   task automatic run_frame(int unsigned frame);
     bit frame_comp;
     int unsigned row_codes[$];
     longint unsigned base;
     int unsigned stride_bytes;
     int unsigned begin_cycle;
+    int unsigned cut_pixel;
+    bit cut;
 
     width = pick_width(width_option);
     height = height_option != 0 ? height_option : $urandom_range(3, width <= 64 ? 80 : 10);
@@ -460,14 +502,30 @@ module tb_refdma_enc_wr;
     repeat ($urandom_range(1, 3)) @(posedge clk);
     head_active <= 1'b1;
     begin_cycle = cycle;
+    w_pause_until = cycle + w_pause;
+    // the cut falls inside a row, never on its first pixel
+    cut = frame_comp && resets_done < reset_frames && frame % 2 == 0;
+    cut_pixel = width * $urandom_range(height - 1) + $urandom_range(1, width - 1);
     @(posedge clk);
     while (head_active || filter_queue.size() != 0 || !empty || !track_empty || b_valid ||
-           response_queue.size() != 0 || aw_valid || w_valid)
+           response_queue.size() != 0 || aw_valid || w_valid) begin
+      if (cut && head_pixel >= cut_pixel) begin
+        core_reset();
+        break;
+      end
       @(posedge clk);
-    total_takes += frame_pixels;
-    total_clocks += cycle - begin_cycle;
+    end
+    if (!cut) begin
+      total_takes += frame_pixels;
+      total_clocks += cycle - begin_cycle;
+    end
     repeat (2) @(posedge clk);
     frame_on <= 1'b0;
+    if (cut) begin
+      $display("frame %0d: %0d x %0d, compressed, cut by a core reset at pixel %0d", frame, width,
+               height, cut_pixel);
+      return;
+    end
 
     // every expected beat written once, nothing else written
     check(burst_expect.size() == 0, $sformatf(
@@ -506,6 +564,9 @@ module tb_refdma_enc_wr;
     void'($value$plusargs("filter_latency=%d", filter_latency));
     void'($value$plusargs("wr_max=%d", wr_max));
     void'($value$plusargs("expect_last_raw=%d", expect_last_raw));
+    void'($value$plusargs("reset_frames=%d", reset_frames));
+    void'($value$plusargs("w_pause=%d", w_pause));
+    expect_full_room = $test$plusargs("expect_full_room");
 
     // a falling edge on the reset, so that the asynchronous reset acts before the first clock
     rst_n = 1'b1;
@@ -523,6 +584,14 @@ module tb_refdma_enc_wr;
              rows_sent, rows_raw, rows_partly_raw, rows_last_raw);
     $display("takes %0d in %0d clocks, head held by write room in %0d clocks", total_takes,
              total_clocks, stall_clocks);
+    $display("highest beat room %0d, core resets %0d", room_most, resets_done);
+    check(resets_done == reset_frames, $sformatf(
+          "%0d core resets in a frame, %0d asked for", resets_done, reset_frames));
+    // with W held, the head must go on until all 64 beats of room are charged
+    if (expect_full_room)
+      check(room_most == MSA_REF_WR_BEATS && stall_clocks != 0, $sformatf(
+            "beat room reached %0d of %0d, head held in %0d clocks", room_most, MSA_REF_WR_BEATS,
+            stall_clocks));
     check(rows_last_raw >= expect_last_raw, $sformatf(
           "%0d rows with a plain last block, expected %0d or more", rows_last_raw, expect_last_raw
           ));
