@@ -6,6 +6,9 @@ module tb_refdma_rd_comp;
   localparam int unsigned SLOTS = MSA_REF_RD_SLOTS;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned WATCHDOG_IDLE = 20000;
+  // clocks from a table look-up to the format error of a bad entry: the answer, its check and the
+  // registered pulse
+  localparam int unsigned LOOKUP_BOUND = 4;
 
   typedef enum int {
     ERR_NONE,
@@ -199,7 +202,9 @@ module tb_refdma_rd_comp;
   int unsigned error_percent;
   int          la_option;
   int unsigned stop_percent;
+  int unsigned bad_row_min;
   bit          rate_check;
+  bit          lookup_check;
 
   // results
   int unsigned errors;
@@ -241,10 +246,10 @@ module tb_refdma_rd_comp;
   int                           row_returned     [];
   error_e                       frame_error;
   int                           first_bad;
+  int                           bad_row;
   int                           read_error_burst;
 
   task automatic build_frame();
-    int bad_row;
     width = (width_option > 0) ? width_option : 8 * $urandom_range(1, 64);
     if (width_option == 0 && chance(20)) width = 8 * $urandom_range(1, MSA_REF_BLOCKS_PER_ROW);
     height = (height_option > 0) ? height_option : $urandom_range(3, 10);
@@ -254,7 +259,7 @@ module tb_refdma_rd_comp;
     if (frame_error >= ERR_WIDTH && frame_error != ERR_READ && width < 64) width = 64;
     stride = 256 * (((2 * width + 255) / 256) + $urandom_range(0, 3));
     base   = 256 * $urandom_range(0, 1 << 16);
-    bad_row = $urandom_range(0, height - 1);
+    bad_row = $urandom_range((bad_row_min < height) ? bad_row_min : height - 1, height - 1);
     first_bad = -1;
     read_error_burst = -1;
     stored_codes  = new[width * height];
@@ -355,6 +360,9 @@ module tb_refdma_rd_comp;
   int          fmt_pulses;
   int          look_row;
   pop_t        pops        [$];
+  longint      bad_lookup_cycle;
+  longint      fmt_cycle;
+  int          bad_row_reads;
 
   function automatic int expected_beats(input int row, input int burst);
     return msa_model_pkg::msa_model_ref_burst_beats(int'(table_entry[row].beats), burst);
@@ -382,7 +390,6 @@ module tb_refdma_rd_comp;
           "read burst address or kind");
     check(burst.row <= head_row + 2, $sformatf(
           "read of row %0d with the head in row %0d", burst.row, head_row));
-    check(filter_q, "read issued while the frame does not filter");
     if (burst.row < height && burst.burst < row_bursts[burst.row]) begin
       burst.beats = expected_beats(burst.row, burst.burst);
       check(int'(ar.len) + 1 == burst.beats, $sformatf(
@@ -396,6 +403,7 @@ module tb_refdma_rd_comp;
       fail($sformatf("read of row %0d burst %0d beyond the stored frame", burst.row, burst.burst));
       burst.beats = int'(ar.len) + 1;
     end
+    if (burst.row == bad_row) bad_row_reads++;
     if (burst_index == read_error_burst) burst.error_beat = $urandom_range(0, burst.beats - 1);
     burst_index++;
     bursts_total++;
@@ -468,6 +476,9 @@ module tb_refdma_rd_comp;
     takes = 0;
     fmt_pulses = 0;
     look_row = -1;
+    bad_lookup_cycle = -1;
+    fmt_cycle = -1;
+    bad_row_reads = 0;
     stalls = 0;
     idle_cycles = 0;
     counting = 1'b0;
@@ -496,6 +507,7 @@ module tb_refdma_rd_comp;
         stopped_frames++;
       end
       if (fmt_error) begin
+        if (fmt_cycle < 0) fmt_cycle = cycle;
         fmt_pulses++;
         filter_q <= 1'b0;
       end
@@ -543,6 +555,8 @@ module tb_refdma_rd_comp;
       end
 
       // memory side
+      // AR holds a request through its stall, so the request is judged in the clock of its grant
+      if (rd_grant) check(filter_q, "read requested while the frame does not filter");
       if (ar_valid && ar_ready) take_ar();
       if (r_valid && r_ready) begin
         reads[r_current].sent++;
@@ -559,6 +573,7 @@ module tb_refdma_rd_comp;
       if (len_req) begin
         check(int'(len_row) < height, $sformatf("table look-up of row %0d", len_row));
         if (int'(len_row) < height) look_row = int'(len_row);
+        if (int'(len_row) == bad_row && bad_lookup_cycle < 0) bad_lookup_cycle = cycle;
       end
       @(negedge clk);
       cycle++;
@@ -603,6 +618,21 @@ module tb_refdma_rd_comp;
       check(fmt_pulses == 1, $sformatf(
             "frame %0d: %0d format error pulses for fault kind %0d", index, fmt_pulses, frame_error
             ));
+      // a bad table entry is found when it is looked up, and its row is never read
+      if (lookup_check && frame_error <= ERR_ENTRY_RAW) begin
+        check(bad_lookup_cycle >= 0, $sformatf(
+              "frame %0d: row %0d with the bad entry never looked up", index, bad_row));
+        check(fmt_cycle >= 0 && fmt_cycle <= bad_lookup_cycle + LOOKUP_BOUND, $sformatf(
+              "frame %0d: entry of row %0d looked up at cycle %0d, format error at cycle %0d",
+              index,
+              bad_row,
+              bad_lookup_cycle,
+              fmt_cycle
+              ));
+        check(bad_row_reads == 0, $sformatf(
+              "frame %0d: %0d bursts read of row %0d, whose entry is bad", index, bad_row_reads,
+              bad_row));
+      end
     end
     if (rate_check && frame_error == ERR_NONE && stop_at < 0) begin
       check(stalls == 0, $sformatf(
@@ -627,6 +657,7 @@ module tb_refdma_rd_comp;
     error_percent    = 0;
     la_option        = -1;
     stop_percent     = 0;
+    bad_row_min      = 0;
     void'($value$plusargs("frames=%d", frames));
     void'($value$plusargs("width=%d", width_option));
     void'($value$plusargs("height=%d", height_option));
@@ -640,7 +671,9 @@ module tb_refdma_rd_comp;
     void'($value$plusargs("error_percent=%d", error_percent));
     void'($value$plusargs("la_max=%d", la_option));
     void'($value$plusargs("stop_percent=%d", stop_percent));
+    void'($value$plusargs("bad_row_min=%d", bad_row_min));
     rate_check     = $test$plusargs("rate_check");
+    lookup_check   = $test$plusargs("lookup_check");
 
     errors         = 0;
     checks         = 0;
