@@ -73,6 +73,7 @@ module tb_refdma_dec;
   int unsigned error_percent;
   int          error_option;
   int unsigned stop_percent;
+  int unsigned abandon_percent;
   bit          rate_check;
   bit          need_offsets;
   bit          need_widths;
@@ -87,6 +88,7 @@ module tb_refdma_dec;
   int unsigned bubbles_total;
   int unsigned error_frames;
   int unsigned stop_frames;
+  int unsigned abandon_frames;
   bit          offset_seen     [            BEAT_BITS];
   bit          width_seen      [MSA_REF_MAX_WIDTH + 1];
   int unsigned raw_kind_count  [                    3];
@@ -118,6 +120,7 @@ module tb_refdma_dec;
   int                           early_bound;
   error_e                       frame_error;
   int                           stop_at;
+  int                           abandon_at;
 
   task automatic build_frame();
     int bad_row;
@@ -240,6 +243,9 @@ module tb_refdma_dec;
     rows_total += frame_rows;
     stop_at = (frame_error == ERR_NONE && chance(stop_percent)) ?
         $urandom_range(0, expect_codes.size() - 1) : -1;
+    abandon_at = (abandon_percent != 0 && frame_error == ERR_NONE && stop_at < 0 &&
+                  chance(abandon_percent)) ?
+        $urandom_range(0, expect_codes.size() - 1) : -1;
   endtask
 
   // drive and check one frame
@@ -314,6 +320,10 @@ module tb_refdma_dec;
               ));
       end
 
+      // A frame that stops filtering without a read error closes the decoder's clock gate, so the
+      // decoder keeps whatever it holds, mid-row, until the next start clears it.
+      if (abandon_at >= 0 && codes_got >= abandon_at) break;
+
       // end of the frame
       if (frame_error == ERR_NONE && !stopped && codes_got == expect_codes.size() &&
           beat_list.size() == 0 && entry_list.size() == 0)
@@ -344,7 +354,13 @@ module tb_refdma_dec;
     entry_valid = 1'b0;
     beat_valid  = 1'b0;
     stop        = 1'b0;
-    code_ready  = 1'b1;
+    code_ready  = abandon_at < 0;
+    if (abandon_at >= 0) begin
+      abandon_frames++;
+      codes_total += codes_got;
+      repeat (4) @(negedge clk);
+      return;
+    end
 
     // a few clocks for a late error pulse and for the decoder to settle
     repeat (4) begin
@@ -401,6 +417,7 @@ module tb_refdma_dec;
     error_percent = 0;
     error_option  = 0;
     stop_percent  = 0;
+    abandon_percent = 0;
     void'($value$plusargs("frames=%d", frames));
     void'($value$plusargs("rows=%d", rows_option));
     void'($value$plusargs("width=%d", width_option));
@@ -411,6 +428,7 @@ module tb_refdma_dec;
     void'($value$plusargs("error_percent=%d", error_percent));
     void'($value$plusargs("error=%d", error_option));
     void'($value$plusargs("stop_percent=%d", stop_percent));
+    void'($value$plusargs("abandon_percent=%d", abandon_percent));
     rate_check     = $test$plusargs("rate_check");
     need_offsets   = $test$plusargs("need_offsets");
     need_widths    = $test$plusargs("need_widths");
@@ -426,6 +444,7 @@ module tb_refdma_dec;
     bubbles_total  = 0;
     error_frames   = 0;
     stop_frames    = 0;
+    abandon_frames = 0;
     foreach (offset_seen[offset]) offset_seen[offset] = 1'b0;
     foreach (width_seen[width]) width_seen[width] = 1'b0;
     foreach (raw_kind_count[kind]) raw_kind_count[kind] = 0;
@@ -479,6 +498,8 @@ module tb_refdma_dec;
         check(exact_rows != 0, "no row ended at a beat end after a block without bits");
       if (error_option > 0) check(error_frames == frames, "a frame could not take its fault");
       if (stop_percent != 0) check(stop_frames != 0, "no frame was stopped");
+      $display("frames left mid-row without a stop %0d", abandon_frames);
+      if (abandon_percent != 0) check(abandon_frames != 0, "no frame was left mid-row");
     end
     if (codes_total == 0 || checks == 0) fail("nothing was checked");
     $display("checks %0d, errors %0d", checks, errors);
