@@ -755,6 +755,81 @@ stimulus misses what it is there for.
        interface "Flow control" of reference compression may do
      - ``top_front_comp_random_demand_s1``
 
+Reference compression: memory interface
+=======================================
+
+These tests run compressed frames of the front variant one at a time, with the checks of the
+compression tests above, and watch the AXI port of the master with a monitor of their own. Every
+burst address request must be an INCR burst of 16-byte beats, 1 to 16 beats long, 256-byte aligned
+and inside one 4 KB page, and every write burst must carry ``WLAST`` on its last beat and on no
+other. After each frame the monitor compares the bursts, in order, with those that the model's row
+lengths give: row r at ``REF_BASE + r x REF_STRIDE``, burst j 256 j bytes further on, 16 beats
+except the last, which holds ``L(r) - 16 j``. The writes must match the frame's own rows, and the
+reads of a filtering frame the rows of the frame before it, or a prefix of them when the frame stops
+filtering. Bytes read and written are counted from the beats taken on R and W and must equal 16 x
+the sum of L(r) over the rows that interface "Transfers" of reference compression names, as must
+the memory model's counts. Every output beat is compared with the model, every stored row with the
+model's encoding, and the events, counters, interrupt and ``STATUS.REF_VALID`` are read after the
+frames.
+
+The write room is checked on every output pixel that starts a block of 8. When it enters the
+pipeline, the rows before it hold at least their lengths (a row holds H(k) plus one beat for each
+block not yet packed, which is never less than L), its own row holds at least the beat just charged,
+and at most the W beats accepted before the pixel's output handshake have been given back, so::
+
+    sum of L(r) over the rows before it + 1 - W beats accepted <= 64
+
+Rows of random codes fill W/8 beats. The tests that need them fix k at 0, so that the stored rows
+stay at W/8 beats and the output is the decoded reference itself. Flat rows take the even rows and
+random rows the odd ones, because the merge reads only rows two apart, so the flat rows stay flat
+(one beat at 152 pixels, six at 1,000, 19 at 3,840).
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - tests
+   * - ``REF_BASE`` at the top of the 32-bit address space and ``REF_STRIDE`` at its smallest
+       legal value: 1,000 x 10 at ``0xFFFF_B000`` and stride ``0x800`` (rows of 125 beats that end
+       in a burst of 13, rows of 6), 1,024 x 6 at ``0xFFFF_D000`` and stride ``0x800`` (a full last
+       row of 128 beats that ends on byte ``0xFFFF_FFFF``), and 3,840 x 4 at ``0xFFFF_8800`` and
+       stride ``0x1E00`` (rows starting at offsets 0x800, 0x600, 0x400 and 0x200 of their pages,
+       so that bursts end on a page boundary in mid-row), each written and
+       then read while filtering. The last byte of the address space must be read and written
+     - ``top_front_comp_axi_top_address``
+   * - read latencies drawn from 1 to 3,000 clocks a burst, so that any burst can return before
+       every earlier one still outstanding, and read beats offered in 30% of clocks, at
+       ``LA_MAX`` 15 and ``WR_MAX`` 4, on rows of one beat and of 19 beats (152 wide) and of 6 and
+       125 beats (1,000 wide). A burst must be seen to overtake at least two earlier ones at 152
+       pixels and eight at 1,000, with more than 1,000 clocks without a beat inside read bursts
+     - ``top_front_comp_axi_reorder``
+   * - read error responses on the only burst of a one-beat row (``SLVERR``), on the last, 13-beat
+       burst of a 125-beat row (``DECERR``) and on the first read that is granted with 15 bursts
+       outstanding (``LA_MAX`` 1, ``WR_MAX`` 15, write responses after 60,000 clocks), which only
+       the demand read may be. The faulty frame raises ``AXI_ERR``, counts one read error, ends
+       with ``FRAME_DONE``, raises the interrupt, keeps ``REF_VALID`` and raises neither
+       ``REF_FMT`` nor ``FRAME_BAD``, and it requests no read after the response. The memory
+       model's error data in place of the one-beat row would need more than one beat, so a decoder
+       that took it would find a format error. The next frame filters against the faulty frame's
+       complete rows
+     - ``top_front_comp_axi_read_error_one_beat``, ``top_front_comp_axi_read_error_full_last``,
+       ``top_front_comp_axi_read_error_demand``
+   * - a write error response on the 13-beat last burst of a 125-beat row of a filtering frame:
+       ``AXI_ERR``, one write error, ``REF_VALID`` cleared, every row still written; the next
+       frame does not filter and the one after it does
+     - ``top_front_comp_axi_write_error_short_last``
+   * - rows of 11 to 27 beats at 2,048 pixels with ``AWREADY`` and ``WREADY`` held low for 30,000
+       clocks and every AXI ready signal and the sink held low for 2,000 clocks in every 40,000,
+       and the sink otherwise ready in 70% of clocks. No input beat may be lost and the frames must
+       end. The output must go on by more than 1,024 pixels within one hold, where a head that gave
+       no charge back would stop after 64 blocks, and the room bound above must reach 48 beats
+     - ``top_front_comp_axi_hold``
+
+The memory model holds AWREADY and WREADY together and every ready signal together, so neither W
+alone (with AW accepted) nor AR alone is held in these tests. Its error response covers every beat
+of one read burst and one write burst a frame, so an error on a single beat of a burst and errors on
+several bursts of a frame are not tested here.
+
 Cover points
 ============
 
