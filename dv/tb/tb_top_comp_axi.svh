@@ -2,7 +2,8 @@
 
 function automatic bit is_comp_axi_test(string name);
   return name inside {"compaxi_top_address", "compaxi_reorder", "compaxi_read_one_beat", "compaxi_read_full_last",
-                      "compaxi_read_demand", "compaxi_write_short_last", "compaxi_hold"};
+                      "compaxi_read_demand", "compaxi_write_short_last", "compaxi_write_after_output",
+                      "compaxi_hold"};
 endfunction
 
 typedef struct {
@@ -461,9 +462,11 @@ task automatic test_compaxi_reorder();
 endtask
 
 // AXI error responses: a read of a one-beat row, the last burst of a full-length row, a demand read,
-// and the short last write burst of a full-length row
+// the short last write burst of a full-length row, and that of the last row answered after the
+// frame's last output beat
 task automatic test_compaxi_error(string kind);
-  bit write = (kind == "write_short_last");
+  bit after_output = (kind == "write_after_output");
+  bit write = (kind == "write_short_last") || after_output;
   bit demand = (kind == "read_demand");
   string kinds[$];
   msa_cfg_t cfg;
@@ -500,7 +503,9 @@ task automatic test_compaxi_error(string kind);
   compaxi_run(stored);
   stored_bytes = msa_model_ref_bytes(stored.ref_frame.lengths);
 
-  faulty = compaxi_frame({kind, "_error"}, cfg, kinds, 1, slot, FILTER_UNTIL_BYPASS, write ? 0 : 1);
+  // no pixel enters after a response that follows the last output beat, so that frame filters throughout
+  faulty = compaxi_frame({kind, "_error"}, cfg, kinds, 1, slot, after_output ? FILTER_ALL : FILTER_UNTIL_BYPASS,
+                         write ? 0 : 1);
   case (kind)
     "read_one_beat": begin
       error_row = 5;
@@ -519,6 +524,11 @@ task automatic test_compaxi_error(string kind);
       // a random row of the faulty frame codes to W/8 = 125 beats, checked after the frame
       error_row = 5;
       error_burst = 7;
+    end
+    "write_after_output": begin
+      error_row = cfg.height - 1;
+      error_burst = 7;
+      u_mem.set_latency(50, 1000, 3000, 3000);
     end
     default: ;
   endcase
@@ -547,6 +557,14 @@ task automatic test_compaxi_error(string kind);
              "no read took the last tracker entry, so no demand read was answered with an error");
     u_mem.set_latency(50, 1000, 50, 1000);
   end
+  if (after_output) begin
+    longint unsigned last_beat = out_beats[faulty.out_start+faulty.out_count-1].cycle;
+    $display("write error response at cycle %0d, last output beat at cycle %0d", faulty.ref_frame.write_error_cycle,
+             last_beat);
+    tb_check(faulty.ref_frame.write_error_cycle > longint'(last_beat),
+             "the write error response came before the last output beat, so the case was not exercised");
+    u_mem.set_latency(50, 1000, 50, 1000);
+  end
   if (write)
     tb_check(faulty.ref_frame.lengths[error_row] == 125,
              $sformatf("row %0d written in %0d beats, not 125, so its last burst was not the short one", error_row,
@@ -563,7 +581,8 @@ task automatic test_compaxi_error(string kind);
   read_reg(MSA_REG_STATUS, status);
   tb_check(status[4] == !write, $sformatf("STATUS.REF_VALID %0d after a %s error", status[4], write ? "write" : "read"));
   tb_check(faulty.ref_frame.late_reads == 0, "reads requested after the error response");
-  tb_check(faulty.ref_frame.read_bytes < stored_bytes,
+  if (!after_output)
+    tb_check(faulty.ref_frame.read_bytes < stored_bytes,
            $sformatf("%0d bytes read of %0d stored, so reads did not stop at the error", faulty.ref_frame.read_bytes,
                      stored_bytes));
   u_apb.write(MSA_REG_EVENT, REFCOMP_ALL_EVENTS);
