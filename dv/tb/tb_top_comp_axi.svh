@@ -414,8 +414,8 @@ endtask
 // read data out of order between IDs and with gaps inside bursts, rows of one beat and of W/8 beats
 task automatic test_compaxi_reorder();
   string kinds[$] = '{"flat", "random"};
-  msa_cfg_t narrow = compaxi_held_cfg(152, 16, 3);
-  msa_cfg_t wide = compaxi_held_cfg(1000, 8, 3);
+  msa_cfg_t narrow = compaxi_held_cfg(152, 24, 3);
+  msa_cfg_t wide = compaxi_held_cfg(1000, 12, 3);
   refcomp_frame frames[$];
   int narrow_most;
   compaxi_begin();
