@@ -818,6 +818,10 @@ random rows the odd ones, because the merge reads only rows two apart, so the fl
        ``AXI_ERR``, one write error, ``REF_VALID`` cleared, every row still written; the next
        frame does not filter and the one after it does
      - ``top_front_comp_axi_write_error_short_last``
+   * - a write error response on the 13-beat last burst of the last row, answered 3,000 clocks
+       after the request and so after the frame's last output beat: every pixel filtered, ``AXI_ERR``,
+       one write error and ``REF_VALID`` cleared at the frame's end; the next frame does not filter
+     - ``top_front_comp_axi_write_error_after_output``
    * - rows of 11 to 27 beats at 2,048 pixels with ``AWREADY`` and ``WREADY`` held low for 30,000
        clocks and every AXI ready signal and the sink held low for 2,000 clocks in every 40,000,
        and the sink otherwise ready in 70% of clocks. No input beat may be lost and the frames must
