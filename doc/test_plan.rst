@@ -797,6 +797,10 @@ random rows the odd ones, because the merge reads only rows two apart, so the fl
        so that bursts end on a page boundary in mid-row), each written and
        then read while filtering. The last byte of the address space must be read and written
      - ``top_front_comp_axi_top_address``
+   * - 4,094 rows of WIDTH 8 at ``REF_STRIDE`` 256, the smallest stride there is, with the last
+       row at ``0xFFFF_FF00``, written and read back while filtering with latencies of 1 to 20
+       clocks, so that every entry of the length table is written and read
+     - ``top_front_comp_axi_top_rows``
    * - read latencies drawn from 1 to 3,000 clocks a burst, so that any burst can return before
        every earlier one still outstanding, and read beats offered in 30% of clocks, at
        ``LA_MAX`` 15 and ``WR_MAX`` 4, on rows of one beat and of 19 beats (152 wide) and of 6 and

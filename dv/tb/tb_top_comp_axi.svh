@@ -3,7 +3,7 @@
 function automatic bit is_comp_axi_test(string name);
   return name inside {"compaxi_top_address", "compaxi_reorder", "compaxi_read_one_beat", "compaxi_read_full_last",
                       "compaxi_read_demand", "compaxi_write_short_last", "compaxi_write_after_output",
-                      "compaxi_hold"};
+                      "compaxi_hold", "compaxi_top_rows"};
 endfunction
 
 typedef struct {
@@ -254,7 +254,10 @@ endfunction
 
 function automatic string compaxi_lengths_text(int lengths[]);
   string text = "";
-  foreach (lengths[row]) text = {text, $sformatf(" %0d", lengths[row])};
+  foreach (lengths[row]) begin
+    if (row == 32) return {text, " ..."};
+    text = {text, $sformatf(" %0d", lengths[row])};
+  end
   return text;
 endfunction
 
@@ -408,6 +411,32 @@ task automatic test_compaxi_top_address();
   expect_counter(MSA_CNT_AXI_RD, 0, 0);
   expect_counter(MSA_CNT_AXI_WR, 0, 0);
   expect_counter(MSA_CNT_FRAME, 7, 7);
+  compaxi_end();
+endtask
+
+// Every row of the length table, 4,094 rows of WIDTH 8 at the smallest stride there is (256), with
+// the last row in the top page of the address space. Fast memory keeps the run short.
+task automatic test_compaxi_top_rows();
+  string kinds[$] = '{"flat", "random"};
+  msa_cfg_t cfg = compaxi_held_cfg(8, 4094, 3);
+  longint unsigned top = longint'(1) << 32;
+  refcomp_frame frames[$];
+  compaxi_begin();
+  u_mem.set_latency(1, 20, 1, 20);
+  cfg.ref_stride = 24'h00_0100;
+  cfg.ref_base = 32'(top - 4094 * 32'h100);
+  $display("top rows: %0dx%0d at REF_BASE %08h, REF_STRIDE %0h, latency 1 to 20", cfg.width, cfg.height, cfg.ref_base,
+           cfg.ref_stride);
+  for (int i = 0; i < 2; i++) begin
+    refcomp_frame f = compaxi_frame($sformatf("rows%0d", i), cfg, kinds, i, 80, i == 0 ? FILTER_NONE : FILTER_ALL, 1);
+    compaxi_run(f);
+    frames.push_back(f);
+  end
+  tb_check(compaxi_reads.size() == 4094 && compaxi_reads[4093].addr == top - 256,
+           $sformatf("%0d reads in the filtering frame, the last at %0h", compaxi_reads.size(),
+                     compaxi_reads.size() == 0 ? 0 : compaxi_reads[compaxi_reads.size()-1].addr));
+  expect_events(event_bit(MSA_EV_FRAME_DONE), ERROR_EVENTS | REFCOMP_FMT_EVENT | event_bit(MSA_EV_FRAME_BAD));
+  expect_counter(MSA_CNT_FRAME, 2, 2);
   compaxi_end();
 endtask
 
@@ -677,6 +706,7 @@ task automatic run_comp_axi_test(string name);
     "compaxi_top_address": fork test_compaxi_top_address(); join
     "compaxi_reorder": fork test_compaxi_reorder(); join
     "compaxi_hold": fork test_compaxi_hold(); join
+    "compaxi_top_rows": fork test_compaxi_top_rows(); join
     default: fork test_compaxi_error(name.substr(8, name.len() - 1)); join
   endcase
 endtask
