@@ -803,9 +803,10 @@ random rows the odd ones, because the merge reads only rows two apart, so the fl
      - ``top_front_comp_axi_top_rows``
    * - read latencies drawn from 1 to 3,000 clocks a burst, so that any burst can return before
        every earlier one still outstanding, and read beats offered in 30% of clocks, at
-       ``LA_MAX`` 15 and ``WR_MAX`` 4, on rows of one beat and of 19 beats (152 wide) and of 6 and
-       125 beats (1,000 wide). A burst must be seen to overtake at least two earlier ones at 152
-       pixels and eight at 1,000, with more than 1,000 clocks without a beat inside read bursts
+       ``LA_MAX`` 15 and ``WR_MAX`` 4, on rows of one beat and of 19 beats (152 wide) and of 19 and
+       480 beats (3,840 wide). A burst must be seen to overtake at least two earlier ones at 152
+       pixels, where the read buffer holds four bursts, and ten at 3,840, where the tracker limits
+       the reads in flight, with more than 1,000 clocks without a beat inside read bursts
      - ``top_front_comp_axi_reorder``
    * - read error responses on the only burst of a one-beat row (``SLVERR``), on the last, 13-beat
        burst of a 125-beat row (``DECERR``) and on the first read that is granted with 15 bursts

@@ -444,7 +444,7 @@ endtask
 task automatic test_compaxi_reorder();
   string kinds[$] = '{"flat", "random"};
   msa_cfg_t narrow = compaxi_held_cfg(152, 24, 3);
-  msa_cfg_t wide = compaxi_held_cfg(1000, 12, 3);
+  msa_cfg_t wide = compaxi_held_cfg(3840, 6, 3);
   refcomp_frame frames[$];
   int narrow_most;
   compaxi_begin();
@@ -464,7 +464,7 @@ task automatic test_compaxi_reorder();
   end
   narrow_most = compaxi_overtaken_most;
   for (int i = 0; i < 3; i++) begin
-    refcomp_frame f = compaxi_frame($sformatf("wide%0d", i), wide, kinds, 3 + i, 4000,
+    refcomp_frame f = compaxi_frame($sformatf("wide%0d", i), wide, kinds, 3 + i, 12000,
                                     i == 0 ? FILTER_NONE : FILTER_ALL, 1);
     compaxi_run(f);
     frames.push_back(f);
@@ -480,7 +480,7 @@ task automatic test_compaxi_reorder();
     tb_check(compaxi_count_length(frames[i-1].ref_frame.lengths, r.width / 8) != 0,
              $sformatf("%s read no row of W/8 beats", frames[i].name));
   end
-  tb_check(narrow_most >= 2 && compaxi_overtaken_most >= 8,
+  tb_check(narrow_most >= 2 && compaxi_overtaken_most >= 10,
            "read data was not reordered across several outstanding bursts");
   tb_check(compaxi_r_gaps > 1000, "too few clocks without a beat inside read bursts");
   expect_events(event_bit(MSA_EV_FRAME_DONE), ERROR_EVENTS | REFCOMP_FMT_EVENT | event_bit(MSA_EV_FRAME_BAD));
