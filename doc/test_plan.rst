@@ -773,8 +773,9 @@ model's encoding, and the events, counters, interrupt and ``STATUS.REF_VALID`` a
 frames.
 
 The write room is checked on every output pixel that starts a block of 8. When it enters the
-pipeline, the rows before it hold at least their lengths (a row holds H(k) plus one beat for each
-block not yet packed, which is never less than L), its own row holds at least the beat just charged,
+pipeline, the rows before it hold at least their lengths (a row whose blocks have all been charged
+holds H(k) plus one beat for each block not yet packed, which is never less than L), its own row
+holds at least the beat just charged,
 and at most the W beats accepted before the pixel's output handshake have been given back, so::
 
     sum of L(r) over the rows before it + 1 - W beats accepted <= 64
@@ -794,8 +795,8 @@ random rows the odd ones, because the merge reads only rows two apart, so the fl
        in a burst of 13, rows of 6), 1,024 x 6 at ``0xFFFF_D000`` and stride ``0x800`` (a full last
        row of 128 beats that ends on byte ``0xFFFF_FFFF``), and 3,840 x 4 at ``0xFFFF_8800`` and
        stride ``0x1E00`` (rows starting at offsets 0x800, 0x600, 0x400 and 0x200 of their pages,
-       so that bursts end on a page boundary in mid-row), each written and
-       then read while filtering. The last byte of the address space must be read and written
+       so that bursts end on a page boundary in mid-row), each written and then read while
+       filtering. The last byte of the address space must be read and written
      - ``top_front_comp_axi_top_address``
    * - 4,094 rows of WIDTH 8 at ``REF_STRIDE`` 256, the smallest stride there is, with the last
        row at ``0xFFFF_FF00``, written and read back while filtering with latencies of 1 to 20
@@ -820,12 +821,13 @@ random rows the odd ones, because the merge reads only rows two apart, so the fl
      - ``top_front_comp_axi_read_error_one_beat``, ``top_front_comp_axi_read_error_full_last``,
        ``top_front_comp_axi_read_error_demand``
    * - a write error response on the 13-beat last burst of a 125-beat row of a filtering frame:
-       ``AXI_ERR``, one write error, ``REF_VALID`` cleared, every row still written; the next
+       ``AXI_ERR``, one write error, ``REF_VALID`` cleared and every row still written. The next
        frame does not filter and the one after it does
      - ``top_front_comp_axi_write_error_short_last``
    * - a write error response on the 13-beat last burst of the last row, answered 3,000 clocks
-       after the request and so after the frame's last output beat: every pixel filtered, ``AXI_ERR``,
-       one write error and ``REF_VALID`` cleared at the frame's end; the next frame does not filter
+       after its last W beat and so after the frame's last output beat: every pixel filtered,
+       ``AXI_ERR``, one write error and ``REF_VALID`` cleared at the frame's end. The next frame
+       does not filter
      - ``top_front_comp_axi_write_error_after_output``
    * - rows of 11 to 27 beats at 2,048 pixels with ``AWREADY`` and ``WREADY`` held low for 30,000
        clocks and every AXI ready signal and the sink held low for 2,000 clocks in every 40,000,
@@ -837,7 +839,8 @@ random rows the odd ones, because the merge reads only rows two apart, so the fl
 The memory model holds AWREADY and WREADY together and every ready signal together, so neither W
 alone (with AW accepted) nor AR alone is held in these tests. Its error response covers every beat
 of one read burst and one write burst a frame, so an error on a single beat of a burst and errors on
-several bursts of a frame are not tested here.
+several bursts of a frame are not tested here. It returns each read burst whole, so the beats of
+bursts of different IDs are never interleaved.
 
 Cover points
 ============

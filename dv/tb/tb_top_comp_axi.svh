@@ -155,8 +155,8 @@ function automatic longint compaxi_bytes(compaxi_burst_t list[$]);
   return total;
 endfunction
 
-// the bursts seen against the expected ones, in order; a frame that stopped filtering asks for a
-// prefix of its reads
+// the bursts seen against the expected ones, in order, where a frame that stopped filtering asks for
+// a prefix of its reads
 function automatic void compaxi_compare(string name, string channel, compaxi_burst_t seen[$],
                                         compaxi_burst_t expected[$], bit prefix);
   int wrong = 0;
@@ -339,7 +339,7 @@ task automatic test_compaxi_top_address();
   int lengths_seen[$];
   compaxi_begin();
 
-  // W/8 = 125 beats ends in a burst of 13; rows 2,000 bytes in a stride of 2,048
+  // rows of 2,000 bytes at a stride of 2,048, and W/8 = 125 beats end in a burst of 13
   cfg.ref_stride = 24'h00_0800;
   cfg.ref_base = 32'(top - 10 * 32'h800);
   $display("top address: %0dx%0d at REF_BASE %08h, REF_STRIDE %0h", cfg.width, cfg.height, cfg.ref_base,
@@ -618,8 +618,8 @@ task automatic test_compaxi_error(string kind);
   repeat (3) @(posedge aclk);
   tb_check(irq === 1'b0, "irq still high after EVENT was cleared");
 
-  // the frame after a read error filters against the faulty frame's rows; after a write error it
-  // does not filter, and the one after it does
+  // The frame after a read error filters against the faulty frame's rows. After a write error it
+  // does not filter, and the one after it does.
   compaxi_run(compaxi_frame("next0", cfg, kinds, 2, slot, write ? FILTER_NONE : FILTER_ALL, 1));
   if (write) compaxi_run(compaxi_frame("next1", cfg, kinds, 3, slot, FILTER_ALL, 1));
   expect_events(event_bit(MSA_EV_FRAME_DONE), ERROR_EVENTS | REFCOMP_FMT_EVENT | event_bit(MSA_EV_FRAME_BAD));
