@@ -775,8 +775,8 @@ frames.
 The write room is checked on every output pixel that starts a block of 8. When it enters the
 pipeline, the rows before it hold at least their lengths (a row whose blocks have all been charged
 holds H(k) plus one beat for each block not yet packed, which is never less than L), its own row
-holds at least the beat just charged,
-and at most the W beats accepted before the pixel's output handshake have been given back, so::
+holds at least the beat just charged, and at most the W beats accepted before the pixel's output
+handshake have been given back, so::
 
     sum of L(r) over the rows before it + 1 - W beats accepted <= 64
 
