@@ -83,12 +83,18 @@ function automatic int comp_short_rows(msa_tnr_frame f);
   return count;
 endfunction
 
+// rows of W/8 beats in the model's table and in the bursts the design wrote
 function automatic void comp_expect_raw_rows(msa_tnr_frame frames[$]);
   foreach (frames[i]) begin
-    if (frames[i].ref_frame == null) continue;
+    msa_ref_frame r = frames[i].ref_frame;
+    int written_short = 0;
+    if (r == null) continue;
     tb_check(comp_short_rows(frames[i]) == 0,
              $sformatf("%s: %0d rows of its random codes are shorter than W/8 beats", frames[i].name,
                        comp_short_rows(frames[i])));
+    if (r.comp) foreach (r.row_write_beats[row]) written_short += (r.row_write_beats[row] != frames[i].width / 8);
+    tb_check(r.comp && written_short == 0,
+             $sformatf("%s: %0d rows written in other than W/8 beats", frames[i].name, written_short));
   end
 endfunction
 
@@ -135,13 +141,27 @@ function automatic int comp_check_write_room(msa_tnr_frame f);
   return worst;
 endfunction
 
-task automatic comp_end(bit allow_loss = 0);
+task automatic comp_check_errors();
   expect_events(0, event_bit(MSA_EV_REF_FMT) | event_bit(MSA_EV_AXI_ERR));
   expect_counter(MSA_CNT_REF_FMT, 0, 0);
   expect_counter(MSA_CNT_AXI_RD, 0, 0);
   expect_counter(MSA_CNT_AXI_WR, 0, 0);
   tb_check(u_mem.violations == 0, $sformatf("%0d AXI violations", u_mem.violations));
+endtask
+
+task automatic comp_end(bit allow_loss = 0);
+  comp_check_errors();
   tnr_end(allow_loss);
+endtask
+
+// frames sent back to back are not checked one by one, so STATUS is read after the last
+task automatic comp_expect_ref_valid(msa_tnr_frame last, bit expected);
+  logic [31:0] status;
+  bit model_valid = msa_model_ref_valid(tnr_state);
+  read_reg(MSA_REG_STATUS, status);
+  tb_check(status[4] == expected && model_valid == expected,
+           $sformatf("%s: STATUS.REF_VALID %0d after the last frame (model %0d), expected %0d", last.name, status[4],
+                     model_valid, expected));
 endtask
 
 task automatic comp_run_sequence(msa_tnr_frame frames[$]);
@@ -150,9 +170,25 @@ task automatic comp_run_sequence(msa_tnr_frame frames[$]);
   tnr_settle();
   tnr_check_sequence(frames);
   comp_check_row_starts(frames);
+  comp_expect_ref_valid(frames[frames.size()-1], 1'b1);
 endtask
 
-// the same frames with REF_COMP clear and then set give the same output, frame by frame
+// start and length of each output frame in beats first to last - 1, split at the start-of-frame beats
+function automatic void comp_output_frames(int first, int last, output int starts[$], output int counts[$]);
+  starts.delete();
+  counts.delete();
+  for (int i = first; i < last; i++) begin
+    if (out_beats[i].sof) begin
+      starts.push_back(i);
+      counts.push_back(0);
+    end
+    if (starts.size() != 0) counts[counts.size()-1]++;
+  end
+endfunction
+
+// The same frames with REF_COMP clear and then set give the same output, frame by frame. The
+// output is split here rather than where the model check matched it, so that the two runs are
+// compared even when they disagree with the model.
 task automatic test_comp_equal();
   int width;
   string scenes[8] = '{"natural", "flat", "ramp", "random", "natural", "natural", "ramp", "flat"};
@@ -162,6 +198,12 @@ task automatic test_comp_equal();
   msa_tnr_frame plain[$];
   msa_tnr_frame compressed[$];
   int differ_frames = 0;
+  int plain_first;
+  int compressed_first;
+  int plain_starts[$];
+  int plain_counts[$];
+  int compressed_starts[$];
+  int compressed_counts[$];
   if (!$value$plusargs("width=%d", width)) width = 384;
   tnr_begin();
   u_mem.set_latency(50, 1000, 50, 1000);
@@ -178,18 +220,29 @@ task automatic test_comp_equal();
   end
 
   // the first compressed frame follows an uncompressed one, so it does not filter either
+  plain_first = out_beats.size();
   comp_run_sequence(plain);
+  compressed_first = out_beats.size();
   comp_run_sequence(compressed);
+  comp_output_frames(plain_first, compressed_first, plain_starts, plain_counts);
+  comp_output_frames(compressed_first, out_beats.size(), compressed_starts, compressed_counts);
+  tb_check(plain_starts.size() == 8 && compressed_starts.size() == 8,
+           $sformatf("%0d output frames with REF_COMP clear and %0d with it set, expected 8 each",
+                     plain_starts.size(), compressed_starts.size()));
 
   foreach (plain[i]) begin
     int differ = 0;
-    tb_check(plain[i].out_start >= 0 && compressed[i].out_start >= 0 && plain[i].out_count == compressed[i].out_count,
-             $sformatf("%s and %s: %0d and %0d output beats", plain[i].name, compressed[i].name, plain[i].out_count,
-                       compressed[i].out_count));
-    if (plain[i].out_start < 0 || compressed[i].out_start < 0) continue;
-    for (int k = 0; k < plain[i].out_count && k < compressed[i].out_count; k++) begin
-      logic [31:0] a = out_beats[plain[i].out_start+k].data;
-      logic [31:0] b = out_beats[compressed[i].out_start+k].data;
+    int plain_count;
+    int compressed_count;
+    if (i >= plain_starts.size() || i >= compressed_starts.size()) break;
+    plain_count = plain_counts[i];
+    compressed_count = compressed_counts[i];
+    tb_check(plain_count == width * 12 && compressed_count == width * 12,
+             $sformatf("%s and %s: %0d and %0d output beats", plain[i].name, compressed[i].name, plain_count,
+                       compressed_count));
+    for (int k = 0; k < plain_count && k < compressed_count; k++) begin
+      logic [31:0] a = out_beats[plain_starts[i]+k].data;
+      logic [31:0] b = out_beats[compressed_starts[i]+k].data;
       if (a !== b) begin
         differ++;
         if (differ <= 4)
@@ -197,7 +250,7 @@ task automatic test_comp_equal();
       end
     end
     differ_frames += (differ != 0);
-    $display("%s against %s: %0d beats, %0d differ", compressed[i].name, plain[i].name, compressed[i].out_count, differ);
+    $display("%s against %s: %0d beats, %0d differ", compressed[i].name, plain[i].name, compressed_count, differ);
   end
   tb_check(differ_frames == 0, $sformatf("%0d frames differ between REF_COMP clear and set", differ_frames));
   comp_end();
@@ -230,6 +283,7 @@ task automatic test_comp_throughput();
   tnr_settle();
   tnr_check_sequence(frames);
   comp_check_row_starts(frames);
+  comp_expect_ref_valid(frames[2], 1'b1);
   rate = throughput_ready_cycles == 0 ? 0.0 : real'(throughput_beats) / real'(throughput_ready_cycles);
   $display("FIGURE comp_%s_rows %0d", scene, throughput_rows);
   $display("FIGURE comp_%s_row_bubbles %0d", scene, throughput_bubbles);
@@ -277,6 +331,7 @@ task automatic test_comp_raw_rows();
   tnr_settle();
   tnr_check_sequence(uniform);
   comp_check_row_starts(uniform);
+  comp_expect_ref_valid(uniform[2], 1'b1);
   $display("FIGURE comp_random_uniform_row_bubbles %0d", throughput_bubbles);
   tb_check(throughput_rows == 3 * height, $sformatf("%0d rows measured", throughput_rows));
   tb_check(throughput_bubbles == 0, $sformatf("%0d ready clocks without a pixel inside rows at uniform latency",
@@ -373,6 +428,7 @@ task automatic test_comp_write_stall();
   u_mem.hold_writes = 0;
   tnr_check_sequence(frames);
   comp_check_row_starts(frames);
+  comp_expect_ref_valid(frames[3], 1'b1);
   $display("write channel held for %0d clocks, in %0d of them with a write request waiting", held, held_with_data);
   tb_check(held_with_data > 1000, $sformatf("the master had a write waiting in only %0d held clocks", held_with_data));
   foreach (frames[i]) begin
@@ -707,7 +763,13 @@ task automatic run_comp_test(string name);
     "comp_widths": fork test_comp_widths(); join
     "comp_one_beat": fork test_comp_one_beat(); join
     "comp_demand_reserved": fork test_comp_demand_reserved(); join
-    "comp_denoise": fork test_tnr_denoise(1); join
+    "comp_denoise":
+    fork
+      begin
+        test_tnr_denoise(1);
+        comp_check_errors();
+      end
+    join
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
