@@ -139,6 +139,30 @@ function automatic refcomp_fault_e refcomp_decode(logic [127:0] words[], int wid
   return REFCOMP_ROW_OK;
 endfunction
 
+// the model's encoding of a row against the encoder above, bit for bit up to its length
+function automatic bit refcomp_model_agrees(refcomp_row encoded, logic [15:0] codes[], int first, string where);
+  logic [15:0] row_codes[] = new[encoded.width];
+  logic [127:0] beats[];
+  int length;
+  int raw_start;
+  foreach (row_codes[i]) row_codes[i] = codes[first+i];
+  msa_model_ref_encode_row(row_codes, beats, length, raw_start);
+  checks++;
+  if (length != encoded.length || raw_start != encoded.raw_start) begin
+    tb_error($sformatf("%s encodes to %0d beats, raw start %0d, and in the model to %0d, %0d", where, encoded.length,
+                       encoded.raw_start, length, raw_start));
+    return 0;
+  end
+  for (int j = 0; j < length; j++) begin
+    if (beats[j] !== encoded.beats[j]) begin
+      tb_error($sformatf("%s beat %0d: %032h in the model, %032h from the row format", where, j, beats[j],
+                         encoded.beats[j]));
+      return 0;
+    end
+  end
+  return 1;
+endfunction
+
 function automatic void refcomp_read_row(longint unsigned addr, int length, output logic [127:0] words[]);
   words = new[length < 0 ? 0 : length];
   foreach (words[j]) words[j] = u_mem.peek_word(addr + 16 * j);
@@ -260,6 +284,14 @@ function automatic void refcomp_snapshot(refcomp_frame f);
     if (int'(own) != int'(result.kind) || (own != REFCOMP_ROW_OK && column != result.pixel))
       tb_error($sformatf("%s: stored row %0d decodes with %s at column %0d, and with the model's error %0d at %0d",
                          f.name, row, own.name(), column, result.kind, result.pixel));
+    if (own == REFCOMP_ROW_OK && result.kind == MSA_MODEL_FMT_NONE) begin
+      int differ = 0;
+      foreach (codes[i]) differ += (own_codes[i] !== codes[i]);
+      checks++;
+      if (differ != 0)
+        tb_error($sformatf("%s: stored row %0d decodes to %0d codes that differ between the model and the decoder above",
+                           f.name, row, differ));
+    end
     if (result.kind != MSA_MODEL_FMT_NONE && f.fault_pixel < 0) begin
       f.fault = result.kind;
       f.fault_pixel = row * f.width + result.pixel;
@@ -474,6 +506,7 @@ task automatic test_refcomp_format(string kind);
   refcomp_written_codes(stored, codes);
   for (int row = 0; row < stored.height; row++) begin
     rows.push_back(refcomp_encode(codes, row * stored.width, stored.width));
+    void'(refcomp_model_agrees(rows[row], codes, row * stored.width, $sformatf("stored row %0d", row)));
     tb_check(rows[row].length == refcomp_stored.lengths[row] && rows[row].raw_start == refcomp_stored.raw_starts[row],
              $sformatf("row %0d encodes to %0d beats, raw start %0d, and in the model to %0d, %0d", row,
                        rows[row].length, rows[row].raw_start, refcomp_stored.lengths[row],

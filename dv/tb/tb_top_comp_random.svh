@@ -369,6 +369,7 @@ function automatic void comprand_tally(msa_tnr_frame f);
     tb_check(encoded.length == r.lengths[row] && encoded.raw_start == r.raw_starts[row],
              $sformatf("%s: row %0d encodes to %0d beats, raw start %0d, and in the model to %0d, %0d", f.name, row,
                        encoded.length, encoded.raw_start, r.lengths[row], r.raw_starts[row]));
+    void'(refcomp_model_agrees(encoded, codes, row * f.width, $sformatf("%s: row %0d", f.name, row)));
     comprand_rows_seen++;
     comprand_one_beat_rows += (r.lengths[row] == 1);
     comprand_full_rows += (r.lengths[row] == blocks);
@@ -761,7 +762,8 @@ task automatic test_comprand_demand();
     end
   end
   tb_check(comprand_reference_shown != 0, "no filtering frame showed its decoded reference in the output");
-  tb_check(comprand_one_beat_rows == comprand_rows_seen, "rows longer than one beat");
+  tb_check(comprand_rows_seen != 0 && comprand_one_beat_rows == comprand_rows_seen,
+           $sformatf("%0d of %0d checked rows of one beat", comprand_one_beat_rows, comprand_rows_seen));
   tb_check(reserved != 0, "no read of a filtering frame took the last tracker entry, so the case was not exercised");
   expect_counter(MSA_CNT_FRAME, frames_count, frames_count);
   expect_counter(MSA_CNT_CFG, 0, 0);
