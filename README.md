@@ -311,6 +311,33 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
   be made from DRAM contents, because the table is written only by the encoder. They are checked
   in the codec testbench (`refcodec_err_*`), the read-side unit tests and the proof of the
   reference DMA, not at top level.
+- The read side checks a table entry only when the decoder takes it, not at its look-up as
+  "Format errors" of the specification states. An entry of length 0 holds the row's reads from
+  the look-up on, but an entry whose raw start lies past the row does not, so one to seven bursts
+  of that row are read before the error, which comes up to several thousand clocks after the
+  look-up. The error is still raised before the head issues the row's first pixel, and such an
+  entry can only come from a fault of the table itself. `refdma_dec_rd_entry_zero_lookup` and
+  `refdma_dec_rd_entry_raw_lookup` fail for this and are listed in `dv/known_failures.txt`. The
+  signed-off RTL was left unchanged.
+- Several assertions of the reference DMA restate the logic they guard and so catch an edit of
+  that logic (the planted faults show this) but not a fault in the reasoning behind it: in the
+  decoder `a_head_in_queue`, `a_desc_kept` and `a_error_drops`, in the read side `a_comp_ready` and
+  `a_demand_one`, and in `dv/tb/msa_refdma_rd_checks.sv` `a_demand_oldest`, `a_demand_waits` and
+  `a_one_demand`, whose record of the open demand read copies the design's. On the write side
+  `a_aw_4k` holds by construction, and `a_width_range` and `a_block_width` only catch widths that
+  the width function cannot produce. No assertion compares the burst lengths of compressed frames
+  with their end marks; the top-level tests of the memory interface check every burst against the
+  model's row lengths instead.
+- The assertions bound into the reference DMA in simulation (`dv/tb/msa_refdma_checks.sv` and
+  `dv/tb/msa_refdma_rd_checks.sv`) report through the simulator's error count, not the
+  testbench's, so a top-level run in which one fires still prints the testbench's pass line. The
+  run fails on the simulator's exit status.
+- The AXI memory model holds AW and W together or every ready together, never W or AR alone,
+  returns each read burst whole (beats of different IDs are never interleaved), reorders only
+  through its random latency, and gives an error response to every beat of at most one read and
+  one write burst a frame.
+- `top_front_comp_equal_w8` cannot see a decoder that drops the sign of a residual, because none
+  of its filtering frames decodes a negative residual. The same fault is caught at width 384.
 - A frame that stops filtering for another reason in the clock of a format error raises no
   `REF_FMT`, as the specification states. At most one format error is counted per frame.
 - The decoder's clock keeps running while it waits for a beat from memory inside a compressed
