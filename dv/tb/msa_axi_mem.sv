@@ -628,8 +628,12 @@ module msa_axi_mem (
           if (burst.error && r_beat == 0) begin
             f.read_errors++;
             if (f.read_error_cycle < 0) begin
+              // The count of the output frame in progress belongs to the frame before when the
+              // response comes ahead of this frame's first beat. tnr_expect takes the frame's own
+              // count from the running total.
               f.read_error_cycle = cycle;
               f.out_at_read_error = out_frame_beats;
+              f.out_total_at_read_error = out_beats.size();
             end
           end
         end
@@ -698,6 +702,7 @@ module msa_axi_mem (
           if (f.write_error_cycle < 0) begin
             f.write_error_cycle = cycle;
             f.out_at_write_error = out_frame_beats;
+            f.out_total_at_write_error = out_beats.size();
           end
         end
         free_id(4'(b_id), 1);

@@ -1179,6 +1179,8 @@ package msa_tb_pkg;
     longint write_error_cycle = -1;
     longint out_at_read_error = -1;
     longint out_at_write_error = -1;
+    longint out_total_at_read_error = -1;
+    longint out_total_at_write_error = -1;
     int late_reads;
     int max_reads_outstanding;
     int max_writes_outstanding;

@@ -146,6 +146,13 @@ function automatic void tnr_leave(msa_tnr_frame f, bit bad, bit write_error);
   msa_model_ref_end(tnr_state, !bad);
 endfunction
 
+// output beats of the frame sent when its error response arrived, from the running total; a
+// response ahead of the frame's first beat, at start, gives 0
+function automatic longint tnr_beats_at(longint total_at_error, int start);
+  if (total_at_error < 0) return -1;
+  return (total_at_error > start) ? total_at_error - start : 0;
+endfunction
+
 // expected stream of one frame from its output segment: the first BYPASS pixel sets how many
 // pixels the model filters when an error or a bad frame stops the filter
 function automatic void tnr_expect(msa_tnr_frame f, int start, int count);
@@ -185,18 +192,31 @@ function automatic void tnr_expect(msa_tnr_frame f, int start, int count);
              $sformatf("%s: expected to filter but made no reference access", f.name));
 
   // error timing: BYPASS from the next pixel issued after the response
-  if (f.ref_frame != null && f.ref_frame.read_error_cycle >= 0 && first >= 0) begin
-    int limit = f.ref_frame.read_error_row * f.width + 128 * f.ref_frame.read_error_burst;
-    tb_check(first >= f.ref_frame.out_at_read_error && first <= limit,
-             $sformatf("%s: first BYPASS pixel %0d, expected from %0d (sent when the read error arrived) to %0d (first pixel of the failed burst)",
-                       f.name, first, f.ref_frame.out_at_read_error, limit));
-  end
-  if (f.ref_frame != null && f.ref_frame.write_error_cycle >= 0 && first >= 0) begin
-    // the pixels between the head and the output at the response are bounded here by one row
-    longint limit = f.ref_frame.out_at_write_error + f.width;
-    tb_check(first >= f.ref_frame.out_at_write_error && first <= limit,
-             $sformatf("%s: first BYPASS pixel %0d, expected from %0d (sent when the write error arrived) to %0d",
-                       f.name, first, f.ref_frame.out_at_write_error, limit));
+  if (f.ref_frame != null) begin
+    msa_ref_frame r = f.ref_frame;
+    bit read_bound;
+    bit write_bound;
+    if (r.read_error_cycle >= 0) r.out_at_read_error = tnr_beats_at(r.out_total_at_read_error, start);
+    if (r.write_error_cycle >= 0) r.out_at_write_error = tnr_beats_at(r.out_total_at_write_error, start);
+
+    // The filter stops at the first error response, so with a read and a write error in one frame
+    // only the bound of the earlier one holds. Both hold when they arrive in the same clock.
+    read_bound = r.read_error_cycle >= 0 && (r.write_error_cycle < 0 || r.read_error_cycle <= r.write_error_cycle);
+    write_bound = r.write_error_cycle >= 0 && (r.read_error_cycle < 0 || r.write_error_cycle <= r.read_error_cycle);
+
+    if (read_bound && first >= 0) begin
+      int limit = r.read_error_row * f.width + 128 * r.read_error_burst;
+      tb_check(first >= r.out_at_read_error && first <= limit,
+               $sformatf("%s: first BYPASS pixel %0d, expected from %0d (sent when the read error arrived) to %0d (first pixel of the failed burst)",
+                         f.name, first, r.out_at_read_error, limit));
+    end
+    if (write_bound && first >= 0) begin
+      // the pixels between the head and the output at the response are bounded here by one row
+      longint limit = r.out_at_write_error + f.width;
+      tb_check(first >= r.out_at_write_error && first <= limit,
+               $sformatf("%s: first BYPASS pixel %0d, expected from %0d (sent when the write error arrived) to %0d",
+                         f.name, first, r.out_at_write_error, limit));
+    end
   end
   if (f.ref_frame != null && (f.ref_frame.read_error_row >= 0 || f.ref_frame.write_error_row >= 0))
     tb_check(f.ref_frame.read_error_cycle >= 0 || f.ref_frame.write_error_cycle >= 0,
