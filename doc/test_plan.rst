@@ -441,6 +441,13 @@ Targets
 Temporal filter and reference DMA
 =================================
 
+After an AXI error response the first BYPASS pixel of a frame must lie between the number of the
+frame's output beats accepted when the response arrived and, for a read error, the first pixel of
+the failed burst, or, for a write error, that number plus one row. The number counts the frame's own
+beats, so a response that arrives before the frame's first output beat gives 0. With a read and a
+write error in one frame only the bound of the error that arrived first applies, because the filter
+stops at the first response.
+
 .. list-table::
    :header-rows: 1
 
@@ -639,6 +646,13 @@ frames, and the counter of reference format errors at the end of every test.
        format error
      - ``top_front_refcomp_read_error_first``, ``top_front_refcomp_read_error_last``,
        ``top_front_refcomp_write_error``
+   * - a read error on burst 0 of row 0, whose response arrives before the frame's first output
+       beat, so that every pixel of the frame carries BYPASS, with the checks of the row above
+     - ``top_front_refcomp_read_error_row0``
+   * - a read error on row 3 and a write error on row 8 of the same frame, the read error
+       arriving first: one count in each counter, the first BYPASS pixel within the bounds of the
+       read error, and the reference invalid after the frame
+     - ``top_front_refcomp_read_write_error``
    * - a format error made in memory between frames: a width field above 16 (and a second one two
        rows later, which is not counted again), a row that needs more beats than its length, and a
        row that leaves its last beat unused. ``REF_FMT``, counter 15 at 1 and the interrupt, no

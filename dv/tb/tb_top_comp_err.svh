@@ -419,9 +419,11 @@ task automatic refcomp_run(refcomp_frame f, bit write = 1);
   refcomp_finish(f);
 endtask
 
-// AXI errors: a read error on the first or the last, short burst of a row, a write error
+// AXI errors: a read error on the first or the last, short burst of a row, a write error, a read
+// error on the frame's first burst, and a read error followed by a write error in one frame
 task automatic test_refcomp_axi_error(string kind);
-  bit write = (kind == "write");
+  bit write = (kind == "write" || kind == "read_write");
+  bit read = (kind != "write");
   msa_cfg_t cfg = comp_cfg(640, 14, 3);
   refcomp_frame faulty;
   int error_row = -1;
@@ -429,7 +431,7 @@ task automatic test_refcomp_axi_error(string kind);
   longint stored_bytes;
   int lengths[];
   refcomp_begin();
-  if (!write) u_mem.set_latency(50, 1000, 1000, 1000);
+  if (read) u_mem.set_latency(50, 1000, 1000, 1000);
   u_apb.write(MSA_REG_IRQ_ENABLE, event_bit(MSA_EV_AXI_ERR));
   refcomp_run(refcomp_new("stored", cfg, 0, FILTER_NONE, 1));
   lengths = refcomp_stored.lengths;
@@ -437,6 +439,10 @@ task automatic test_refcomp_axi_error(string kind);
   case (kind)
     "read_first": begin
       error_row = 5;
+      error_burst = 0;
+    end
+    "read_row0", "read_write": begin
+      error_row = (kind == "read_row0") ? 0 : 3;
       error_burst = 0;
     end
     "read_last": begin
@@ -459,7 +465,7 @@ task automatic test_refcomp_axi_error(string kind);
   clear_counters();
   tb_check(irq === 1'b0, "irq high before the error");
   faulty = refcomp_new({kind, "_error"}, cfg, 1, FILTER_UNTIL_BYPASS, write ? 0 : 1);
-  if (write) begin
+  if (kind == "write") begin
     faulty.ref_frame.write_error_row = error_row;
     faulty.ref_frame.write_error_burst = error_burst;
   end else begin
@@ -467,14 +473,34 @@ task automatic test_refcomp_axi_error(string kind);
     faulty.ref_frame.read_error_burst = error_burst;
     if (kind == "read_first") faulty.ref_frame.error_resp = 2'b11;
   end
+  // the write error lands well after the read error, which stops the filter in row 1 to 3
+  if (kind == "read_write") begin
+    faulty.ref_frame.write_error_row = 8;
+    faulty.ref_frame.write_error_burst = 0;
+  end
   refcomp_run(faulty);
   expect_events(event_bit(MSA_EV_AXI_ERR) | event_bit(MSA_EV_FRAME_DONE),
                 event_bit(MSA_EV_FRAME_BAD) | REFCOMP_FMT_EVENT);
-  expect_counter(MSA_CNT_AXI_RD, write ? 0 : 1, write ? 0 : 1);
+  expect_counter(MSA_CNT_AXI_RD, read ? 1 : 0, read ? 1 : 0);
   expect_counter(MSA_CNT_AXI_WR, write ? 1 : 0, write ? 1 : 0);
   tb_check(irq === 1'b1, "irq low after an AXI error with its enable set");
   tb_check(faulty.ref_frame.late_reads == 0, "reads requested after the error response");
-  if (!write)
+  if (kind == "read_row0") begin
+    longint first_beat = (faulty.out_start >= 0) ? longint'(out_beats[faulty.out_start].cycle) : -1;
+    $display("read error at cycle %0d, first output beat of the frame at cycle %0d", faulty.ref_frame.read_error_cycle,
+             first_beat);
+    tb_check(faulty.ref_frame.read_error_cycle >= 0 && faulty.ref_frame.read_error_cycle < first_beat,
+             "the read error did not arrive before the frame's first output beat, so the case was not exercised");
+    tb_check(faulty.first_bypass == 0, $sformatf("first BYPASS pixel %0d, expected 0", faulty.first_bypass));
+  end
+  if (kind == "read_write") begin
+    $display("read error at cycle %0d, write error at cycle %0d", faulty.ref_frame.read_error_cycle,
+             faulty.ref_frame.write_error_cycle);
+    tb_check(faulty.ref_frame.read_error_cycle >= 0 &&
+             faulty.ref_frame.read_error_cycle < faulty.ref_frame.write_error_cycle,
+             "the read error did not arrive before the write error, so the case was not exercised");
+  end
+  if (read)
     tb_check(faulty.ref_frame.read_bytes < stored_bytes,
              $sformatf("%0d bytes read of %0d stored, so reads did not stop at the error", faulty.ref_frame.read_bytes,
                        stored_bytes));
@@ -937,6 +963,7 @@ endtask
 
 function automatic bit is_refcomp_err_test(string name);
   return name inside {"refcomp_read_error_first", "refcomp_read_error_last", "refcomp_write_error",
+                      "refcomp_read_error_row0", "refcomp_read_write_error",
                       "refcomp_format_width", "refcomp_format_long", "refcomp_format_short", "refcomp_mode_change",
                       "refcomp_bad_mid_row", "refcomp_reset_core", "refcomp_reset_apb", "refcomp_q",
                       "refcomp_first_frame", "refcomp_limits", "refcomp_power"};
@@ -949,9 +976,11 @@ task automatic run_refcomp_err_test(string name);
   end
   case (name)
     // one call for the three kinds, so that the error test is compiled once
-    "refcomp_read_error_first", "refcomp_read_error_last", "refcomp_write_error": begin
+    "refcomp_read_error_first", "refcomp_read_error_last", "refcomp_write_error", "refcomp_read_error_row0",
+    "refcomp_read_write_error": begin
       string kind = name == "refcomp_read_error_first" ? "read_first" : name == "refcomp_read_error_last" ?
-          "read_last" : "write";
+          "read_last" : name == "refcomp_read_error_row0" ? "read_row0" : name == "refcomp_read_write_error" ?
+          "read_write" : "write";
       fork test_refcomp_axi_error(kind); join
     end
     "refcomp_format_width", "refcomp_format_long", "refcomp_format_short": begin
