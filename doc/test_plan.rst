@@ -605,6 +605,12 @@ random-code tests check this bound on every output pixel.
    * - rows of one burst, LA_MAX 1, WR_MAX 15, write responses after 60,000 clocks: a read of a
        filtering frame accepted with 16 bursts outstanding, which only a demand read may take
      - ``top_front_comp_demand_reserved``
+   * - rows of 64 pixels in linear frames, with a DEC table of 16 LSB per long code, whose coded
+       blocks of 12 to 16 bits end at exactly 512 or 768 bits, and rows whose next block would end
+       one bit past its beat, so that the row is plain from that block; written by one frame and
+       decoded by the next, which filters. The stored rows must hold at least one block ending on
+       its beat and one plain start caused by the one-bit excess, both read back from memory
+     - ``top_front_comp_exact_fit``
 
 .. list-table::
    :header-rows: 1

@@ -751,6 +751,150 @@ task automatic test_comp_demand_reserved();
   comp_end();
 endtask
 
+// Linear frames with long codes decoded to 16 x code, so that the reference code of a pixel follows
+// its own long code alone, 64 codes a step at the bottom of the reference curve and one at the top.
+function automatic msa_cfg_t comp_fit_cfg(int width, int height, int stagger);
+  msa_cfg_t cfg = comp_cfg(width, height, stagger);
+  cfg.linear_force = 1;
+  cfg.dec_nseg = 5'd1;
+  cfg.dec[0].start_code = 12'd0;
+  cfg.dec[0].start_value = 16'd0;
+  cfg.dec[0].shift = 4'd4;
+  return cfg;
+endfunction
+
+function automatic logic [15:0] comp_fit_ref(msa_cfg_t cfg, int row, int col, int code);
+  msa_lin_t value = msa_model_decode(cfg, msa_code_t'(code), msa_model_channel(cfg, row, col), 0);
+  return msa_model_encode_ref(cfg, 28'(longint'(value) << 4));
+endfunction
+
+// Block widths of the four row kinds of a 64-pixel row. Block 3 of the first kind and block 5 of
+// the third end exactly on their beat (512 and 768 bits). Block 2 of the second kind and block 4
+// of the fourth would end one bit past theirs (385 and 641 bits), so the row turns plain there.
+int comp_fit_widths[4][8] = '{'{14, 15, 16, 16, 0, 0, 0, 0}, '{15, 15, 16, 0, 0, 0, 0, 0},
+                              '{15, 15, 15, 16, 15, 16, 0, 0}, '{12, 16, 16, 16, 16, 0, 0, 0}};
+
+// Every pixel of a row holds the row's base code but one in each block of nonzero width, at column
+// 8k + 2, whose reference code differs from the base's by a residual of exactly that width. Its
+// residual back to the base at 8k + 4 is no wider, and both stay inside the block.
+function automatic void comp_fit_fill(msa_frame f, msa_draw draw);
+  for (int row = 0; row < f.height; row++) begin
+    int kind = row % 4;
+    int base = draw.range(40, 200);
+    for (int col = 0; col < f.width; col++) f.long_px[row*f.width+col] = msa_code_t'(base);
+    for (int k = 0; k < f.width / 8; k++) begin
+      int width = (k < 8) ? comp_fit_widths[kind][k] : 0;
+      int col = 8 * k + 2;
+      logic [15:0] level = comp_fit_ref(f.cfg, row, col, base);
+      int fits[$];
+      if (width == 0) continue;
+      for (int code = base + 1; code < 4096; code++) begin
+        logic [15:0] spike = comp_fit_ref(f.cfg, row, col, code);
+        if (msa_model_bitlen(msa_model_ref_fold(spike, level)) == width &&
+            msa_model_bitlen(msa_model_ref_fold(level, spike)) <= width)
+          fits.push_back(code);
+      end
+      if (fits.size() == 0) tb_error($sformatf("no long code gives a residual of %0d bits in row %0d", width, row));
+      else f.long_px[row*f.width+col] = msa_code_t'(fits[draw.range(0, fits.size() - 1)]);
+    end
+  end
+  foreach (f.short_px[i]) f.short_px[i] = msa_code_t'(f.long_px[i] / 16);
+endfunction
+
+function automatic string comp_fit_list(int values[]);
+  string text = "";
+  foreach (values[i]) text = {text, $sformatf(" %0d", values[i])};
+  return text;
+endfunction
+
+// Rows of the model's encoding whose coded block k ends at exactly 128 (k + 1) bits, and rows whose
+// raw start R is a block that would end one bit past 128 (R + 1), each also found in the row stored
+// in memory: the width fields read back to the same positions, and block R held plain.
+function automatic void comp_fit_tally(msa_tnr_frame f, output int exact, output int excess);
+  int blocks = f.width / 8;
+  exact = 0;
+  excess = 0;
+  for (int row = 0; row < f.height; row++) begin
+    logic [15:0] codes[] = new[f.width];
+    logic [127:0] words[];
+    int widths[];
+    int ends[];
+    int stored_ends[] = new[blocks];
+    int raw_start;
+    int length;
+    int position = 0;
+    int fit = -1;
+    int over = -1;
+    bit stored_fit = 0;
+    bit stored_over = 0;
+    foreach (codes[i]) codes[i] = f.ref_expected[row*f.width+i];
+    raw_start = msa_model_ref_layout(codes, widths, ends);
+    length = (ends[blocks-1] + 127) / 128;
+    for (int k = 0; k < raw_start; k++) if (ends[k] == 128 * (k + 1)) fit = k;
+    if (raw_start < blocks && (raw_start == 0 ? 0 : ends[raw_start-1]) +
+        msa_model_ref_coded_bits(raw_start, widths[raw_start]) == 128 * (raw_start + 1) + 1)
+      over = raw_start;
+
+    // the stored row, walked by its width fields
+    words = new[length];
+    foreach (words[j]) words[j] = u_mem.peek_word(f.ref_frame.pixel_addr(row, 0) + 16 * j);
+    for (int k = 0; k < raw_start; k++) begin
+      int width = int'(msa_model_ref_get(words, position, 5));
+      position += msa_model_ref_coded_bits(k, width) - 5;
+      stored_ends[k] = position;
+      tb_check(width == widths[k], $sformatf("%s: stored row %0d block %0d has width %0d, the model's encoding %0d",
+                                             f.name, row, k, width, widths[k]));
+    end
+    if (fit >= 0) stored_fit = (stored_ends[fit] == 128 * (fit + 1));
+    if (over >= 0) begin
+      stored_over = 1;
+      for (int i = 0; i < 8; i++)
+        if (msa_model_ref_get(words, position, 16) !== codes[8*over+i]) stored_over = 0;
+    end
+    $display("%s: row %0d, %0d beats, raw start %0d, block widths%s, %s%s", f.name, row, length, raw_start,
+             comp_fit_list(widths),
+             fit >= 0 ? $sformatf("block %0d ends at bit %0d%s", fit, ends[fit], stored_fit ? " (stored)" : "") : "",
+             over >= 0 ? $sformatf("block %0d would end at bit %0d, raw from it%s", over, 128 * (over + 1) + 1,
+                                   stored_over ? " (stored)" : "") : "");
+    exact += (fit >= 0 && stored_fit);
+    excess += (over >= 0 && stored_over);
+  end
+endfunction
+
+// Rows whose coded blocks end exactly on a beat, and rows one bit too long for one, written by a
+// frame that does not filter and decoded by the next, which filters a fresh scene against them
+task automatic test_comp_exact_fit();
+  int width = 64;
+  int height = 8;
+  msa_cfg_t cfg = comp_fit_cfg(width, height, 3);
+  msa_draw draw = new(32'h0005_3000);
+  msa_tnr_frame frames[$];
+  int exact;
+  int excess;
+  tnr_begin();
+  u_mem.set_latency(50, 1000, 50, 1000);
+  $display("exact fit: %0dx%0d linear, STAGGER 3, residuals of 12 to 16 bits, a fresh scene in each frame", width,
+           height);
+  for (int i = 0; i < 2; i++) begin
+    msa_tnr_frame f = new($sformatf("fit%0d", i), cfg);
+    comp_fit_fill(f, draw);
+    build_lines(f, tnr_slot(width), 4, 0);
+    f.vblank = tnr_slot(width);
+    f.filter = (i == 0) ? FILTER_NONE : FILTER_ALL;
+    f.ref_valid_after = 1;
+    tnr_run(f);
+    frames.push_back(f);
+    // the next frame updates the rows in place, so they are read back now
+    if (i == 0) comp_fit_tally(f, exact, excess);
+  end
+  comp_check_row_starts(frames);
+  $display("FIGURE comp_exact_fit_rows %0d", exact);
+  $display("FIGURE comp_one_bit_over_rows %0d", excess);
+  tb_check(exact != 0, "no stored row has a coded block that ends exactly on its beat, so the case was not exercised");
+  tb_check(excess != 0, "no stored row turns plain at a block one bit too long, so the case was not exercised");
+  comp_end();
+endtask
+
 task automatic run_comp_test(string name);
   case (name)
     "comp_equal": fork test_comp_equal(); join
@@ -763,6 +907,7 @@ task automatic run_comp_test(string name);
     "comp_widths": fork test_comp_widths(); join
     "comp_one_beat": fork test_comp_one_beat(); join
     "comp_demand_reserved": fork test_comp_demand_reserved(); join
+    "comp_exact_fit": fork test_comp_exact_fit(); join
     "comp_denoise":
     fork
       begin
