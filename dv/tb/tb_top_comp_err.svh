@@ -975,7 +975,7 @@ task automatic run_refcomp_err_test(string name);
     return;
   end
   case (name)
-    // one call for the three kinds, so that the error test is compiled once
+    // one call for every kind, so that the error test is compiled once
     "refcomp_read_error_first", "refcomp_read_error_last", "refcomp_write_error", "refcomp_read_error_row0",
     "refcomp_read_write_error": begin
       string kind = name == "refcomp_read_error_first" ? "read_first" : name == "refcomp_read_error_last" ?
