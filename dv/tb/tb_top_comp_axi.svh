@@ -107,9 +107,13 @@ always @(posedge aclk) begin
       end else compaxi_w_beat++;
     end
   end
+  // a core reset abandons the bursts in flight, so their remaining beats are never sent
   if (!aresetn) begin
     compaxi_r_open = 0;
     foreach (compaxi_id_busy[id]) compaxi_id_busy[id] = 0;
+    compaxi_w_lasts.delete();
+    compaxi_w_burst = compaxi_writes.size();
+    compaxi_w_beat = 0;
   end
 end
 
