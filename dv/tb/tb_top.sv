@@ -587,6 +587,7 @@ module tb;
     else if (is_timing_test(name)) run_timing_test(name);
     else if (is_refcomp_err_test(name)) run_refcomp_err_test(name);
     else if (is_comp_random_test(name)) run_comp_random_test(name);
+    else if (is_comp_config_test(name)) run_comp_config_test(name);
     else run_test(name);
     test_done = 1;
     finish_test();
@@ -596,4 +597,5 @@ module tb;
   // stream of every test in the simulator.
   `include "tb_top_timing.svh"
   `include "tb_top_comp_random.svh"
+  `include "tb_top_comp_config.svh"
 endmodule
