@@ -2,7 +2,7 @@
 
 function automatic bit is_comp_config_test(string name);
   return name inside {"compcfg_geometry", "compcfg_tnr_toggle", "compcfg_fallback", "compcfg_bad_sof",
-                      "compcfg_bad_lost"};
+                      "compcfg_bad_lost", "compcfg_hold", "compcfg_tall", "compcfg_drain"};
 endfunction
 
 // codes and height of the last compressed reference written, for the traffic check
@@ -60,7 +60,8 @@ function automatic void compcfg_traffic(refcomp_frame f);
   longint written = 0;
   longint stored = 0;
   int rows_sent;
-  if (r == null) return;
+  // an uncompressed frame's bytes are checked with its written pixels
+  if (r == null || !r.comp) return;
   rows_sent = (f.out_start >= 0) ? f.out_count / f.width : 0;
   refcomp_written_codes(f, codes);
   for (int row = 0; row < rows_sent; row++) written += 16 * refcomp_encode(codes, row * f.width, f.width).length;
@@ -80,11 +81,9 @@ function automatic void compcfg_traffic(refcomp_frame f);
                                                r.read_bytes, stored));
   else if (f.filter == FILTER_NONE)
     tb_check(r.read_bytes == 0, $sformatf("%s: %0d bytes read by a frame that does not filter", f.name, r.read_bytes));
-  if (r.comp) begin
-    compcfg_stored_codes = codes;
-    compcfg_stored_width = f.width;
-    compcfg_stored_rows = rows_sent;
-  end
+  compcfg_stored_codes = codes;
+  compcfg_stored_width = f.width;
+  compcfg_stored_rows = rows_sent;
 endfunction
 
 // a frame whose output ended with a fill row raised FRAME_DONE
@@ -103,10 +102,10 @@ task automatic compcfg_begin();
 endtask
 
 // One frame on its own. A frame without TNR_EN must move no byte on the bus.
-task automatic compcfg_run(refcomp_frame f);
+task automatic compcfg_run(refcomp_frame f, bit write = 1);
   longint unsigned read_before = axi_read_bytes;
   longint unsigned write_before = axi_write_bytes;
-  refcomp_run(f);
+  refcomp_run(f, write);
   compcfg_traffic(f);
   compcfg_frames_done += compcfg_done(f);
   if (f.ref_frame == null)
@@ -143,7 +142,8 @@ task automatic compcfg_send(msa_tnr_frame frames[$], bit decoys);
         u_sensor.send_frame_then_blank(frames[i]);
         running = 0;
       end
-      if (i + 1 < frames.size()) begin
+      // a pending set equal to the one before is not written again
+      if (i + 1 < frames.size() && (decoys || frames[i+1].pending != frames[i].pending)) begin
         while (in_sof_count == sofs && running) @(posedge aclk);
         if (decoys) compcfg_decoy(frames[i+1].pending);
         write_cfg(frames[i+1].pending);
@@ -505,6 +505,176 @@ task automatic test_compcfg_bad_lost();
   refcomp_end(0);
 endtask
 
+// SHADOW.HOLD set between compressed frames, with a pending set of another geometry, REF_COMP clear
+// and TNR_EN clear: the held frames reuse the frame set and filter in the compressed format
+task automatic test_compcfg_hold();
+  msa_cfg_t cfg = comp_cfg(192, 8, 3);
+  msa_cfg_t next = cfg;
+  msa_cfg_t pending;
+  logic [31:0] ctrl;
+  compcfg_begin();
+  next.width = 12'd128;
+  next.height = 12'd10;
+  next.ref_base = cfg.ref_base + 32'h0008_0000;
+  pending = next;
+  pending.ref_comp = 0;
+  pending.tnr_en = 0;
+  compcfg_run(compcfg_frame("hold_first", cfg, FILTER_NONE, 1));
+  compcfg_run(compcfg_frame("hold_filter", cfg, FILTER_ALL, 1));
+  u_apb.write(MSA_REG_SHADOW, 32'h1);
+  write_cfg(pending);
+  for (int i = 0; i < 2; i++) begin
+    clear_events();
+    compcfg_run(compcfg_frame($sformatf("held%0d", i), cfg, FILTER_ALL, 1), 0);
+    expect_events(event_bit(MSA_EV_FRAME_START) | event_bit(MSA_EV_FRAME_DONE),
+                  ERROR_EVENTS | REFCOMP_FMT_EVENT | event_bit(MSA_EV_FRAME_BAD));
+  end
+  read_reg(MSA_REG_CTRL, ctrl);
+  tb_check(ctrl === refcomp_ctrl(pending), $sformatf("CTRL reads %08h under HOLD, written %08h", ctrl,
+                                                     refcomp_ctrl(pending)));
+  write_cfg(next);
+  u_apb.write(MSA_REG_SHADOW, 32'h0);
+  compcfg_run(compcfg_frame("released0", next, FILTER_NONE, 1), 0);
+  compcfg_run(compcfg_frame("released1", next, FILTER_ALL, 1), 0);
+  expect_counter(MSA_CNT_FRAME, compcfg_frames_done, compcfg_frames_done);
+  expect_counter(MSA_CNT_CFG, 0, 0);
+  refcomp_end(0);
+endtask
+
+// Every entry of the length table: frames of 4,094 rows, the largest HEIGHT, after a frame of 100
+// rows and before one, 16 pixels wide in forced linear mode, with fast memory so that a row fits a
+// line of 40 clocks
+task automatic test_compcfg_tall();
+  int heights[5] = '{100, 4094, 4094, 100, 100};
+  bit filter[5] = '{0, 0, 1, 0, 1};
+  compcfg_begin();
+  u_mem.set_latency(1, 4, 1, 4);
+  u_mem.ready_permille = 1000;
+  u_mem.beat_permille = 1000;
+  sink_ready_permille = 1000;
+  foreach (heights[i]) begin
+    msa_cfg_t cfg = comp_cfg(16, heights[i], 1);
+    refcomp_frame f;
+    int varied = 0;
+    cfg.linear_force = 1;
+    f = new($sformatf("tall%0d_16x%0d", i, heights[i]), cfg);
+    comprand_fill(f, 30, 30);
+    build_lines(f, 40, 4, 1);
+    f.vblank = 400;
+    f.filter = filter[i] ? FILTER_ALL : FILTER_NONE;
+    f.ref_valid_after = 1;
+    compcfg_run(f);
+    foreach (f.ref_frame.lengths[row]) varied += (f.ref_frame.lengths[row] != f.ref_frame.lengths[0]);
+    $display("%s: %0d of %0d rows stored with another length than row 0", f.name, varied, f.height);
+    tb_check(varied != 0, $sformatf("%s: every row stored with one length, so a lost table entry would not show",
+                                    f.name));
+  end
+  expect_counter(MSA_CNT_FRAME, compcfg_frames_done, compcfg_frames_done);
+  expect_counter(MSA_CNT_CFG, 0, 0);
+  refcomp_end(0);
+endtask
+
+// A filtering frame followed back to back by a frame that never enters the pipeline, while the
+// first still sends its last rows: a frame dropped whole by the start of frame after it, or a frame
+// committed with ENABLE 0. Either counts against the draining frame, whose end then leaves
+// REF_VALID clear, so the frame after it does not filter although its key is the same.
+task automatic compcfg_drain(msa_cfg_t cfg, bit disabled, int index);
+  msa_cfg_t off = cfg;
+  refcomp_frame draining;
+  refcomp_frame dropped;
+  refcomp_frame next;
+  msa_tnr_frame frames[$];
+  msa_frame all[$];
+  int starts[$];
+  int counts[$];
+  int base;
+  longint unsigned beats_out;
+  int outstanding;
+  longint unsigned since_response;
+  off.enable = 0;
+  draining = compcfg_frame($sformatf("drain%0d_filter", index), cfg, FILTER_ALL, -1);
+  draining.vblank = 64;
+  dropped = compcfg_frame($sformatf("drain%0d_%s", index, disabled ? "disabled" : "dropped"), disabled ? off : cfg,
+                          FILTER_NONE, -1);
+  dropped.expect_kind = EXPECT_NONE;
+  // the dropped frame makes no access, and one of a single line never completes
+  dropped.ref_frame = null;
+  if (!disabled) while (dropped.lines.size() > 1) void'(dropped.lines.pop_back());
+  dropped.vblank = 64;
+  next = compcfg_frame($sformatf("drain%0d_next", index), cfg, FILTER_NONE, 1);
+  frames = '{draining, dropped, next};
+  base = u_sensor.lines_sent;
+  fork
+    compcfg_send(frames, 0);
+    compcfg_at_line(base, draining.lines.size(), beats_out, outstanding, since_response);
+  join
+  $display("%s: start of frame of %s with %0d of %0d pixels out", draining.name, dropped.name, beats_out,
+           draining.width * draining.height);
+  tb_check(beats_out < longint'(draining.width * (draining.height - 1)),
+           $sformatf("%s: the frame was not draining at the next start of frame, so the case was not exercised",
+                     draining.name));
+  compcfg_wait_last(next);
+
+  // the event lands while the draining frame is in the pipeline
+  for (int i = out_consumed; i < out_beats.size(); i++) begin
+    if (out_beats[i].sof) begin
+      starts.push_back(i);
+      counts.push_back(0);
+    end
+    if (starts.size() != 0) counts[counts.size()-1]++;
+  end
+  tb_check(starts.size() == 2, $sformatf("%0d output frames, expected %s and %s", starts.size(), draining.name,
+                                         next.name));
+  tnr_enter(draining);
+  if (starts.size() > 0) tnr_expect(draining, starts[0], counts[0]);
+  msa_model_ref_event(tnr_state, !disabled, disabled, 1'b0);
+  tnr_leave(draining, 0, 0);
+  tnr_enter(next);
+  if (starts.size() > 1) tnr_expect(next, starts[1], counts[1]);
+  tnr_leave(next, 0, 0);
+  all = '{draining, dropped, next};
+  void'(check_output(all, FRONT));
+  tnr_check_written(draining);
+  tnr_check_written(next);
+  compcfg_traffic(draining);
+  compcfg_traffic(next);
+  comp_check_row_starts('{draining});
+  tnr_frames_checked += 2;
+  compcfg_frames_done += 2;
+  refcomp_stored = next.ref_frame;
+  tnr_check_status(next);
+endtask
+
+task automatic test_compcfg_drain();
+  msa_cfg_t cfg = comp_cfg(192, 10, 3);
+  compcfg_begin();
+  compcfg_run(compcfg_frame("drain_first", cfg, FILTER_NONE, 1));
+  compcfg_run(compcfg_frame("drain_filter", cfg, FILTER_ALL, 1));
+
+  clear_events();
+  clear_counters();
+  compcfg_drain(cfg, 0, 0);
+  expect_events(event_bit(MSA_EV_OVERFLOW) | event_bit(MSA_EV_FRAME_BAD) | event_bit(MSA_EV_SOF_ERR) |
+                event_bit(MSA_EV_FRAME_DONE),
+                event_bit(MSA_EV_ORDER_ERR) | event_bit(MSA_EV_GAP_ERR) | event_bit(MSA_EV_AXI_ERR) |
+                REFCOMP_FMT_EVENT);
+  expect_counter(MSA_CNT_OVERFLOW, 1, 1);
+  expect_counter(MSA_CNT_BAD_FRAME, 1, 1);
+  expect_counter(MSA_CNT_SOF_ERR, 1, 1);
+  expect_counter(MSA_CNT_FRAME, 2, 2);
+  compcfg_run(compcfg_frame("drain0_after", cfg, FILTER_ALL, 1));
+
+  clear_events();
+  clear_counters();
+  compcfg_drain(cfg, 1, 1);
+  expect_events(event_bit(MSA_EV_FRAME_DONE) | event_bit(MSA_EV_FRAME_START),
+                ERROR_EVENTS | event_bit(MSA_EV_FRAME_BAD) | REFCOMP_FMT_EVENT);
+  expect_counter(MSA_CNT_FRAME, 2, 2);
+  compcfg_run(compcfg_frame("drain1_after", cfg, FILTER_ALL, 1));
+  expect_counter(MSA_CNT_FRAME, 3, 3);
+  refcomp_end(0);
+endtask
+
 task automatic run_comp_config_test(string name);
   if (!FRONT) begin
     tb_error($sformatf("%s runs on the front variant only", name));
@@ -516,6 +686,9 @@ task automatic run_comp_config_test(string name);
     "compcfg_fallback": fork test_compcfg_fallback(); join
     "compcfg_bad_sof": fork test_compcfg_bad_sof(); join
     "compcfg_bad_lost": fork test_compcfg_bad_lost(); join
+    "compcfg_hold": fork test_compcfg_hold(); join
+    "compcfg_tall": fork test_compcfg_tall(); join
+    "compcfg_drain": fork test_compcfg_drain(); join
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
