@@ -2,7 +2,8 @@
 
 function automatic bit is_comp_config_test(string name);
   return name inside {"compcfg_geometry", "compcfg_tnr_toggle", "compcfg_fallback", "compcfg_bad_sof",
-                      "compcfg_bad_lost", "compcfg_hold", "compcfg_tall", "compcfg_drain"};
+                      "compcfg_bad_lost", "compcfg_hold", "compcfg_tall", "compcfg_drain",
+                      "compcfg_bad_stall"};
 endfunction
 
 // codes and height of the last compressed reference written, for the traffic check
@@ -675,6 +676,85 @@ task automatic test_compcfg_drain();
   refcomp_end(0);
 endtask
 
+// Noisy rows take W/8 beats, so the encoder gives back no charge and the 64 beats of write room
+// last 512 pixels. With AWREADY and WREADY held low, the head of a 640-wide frame stops inside a row.
+// An early start of frame then makes the frame bad there, and its fill pixels wait for write room
+// until the write channel is released.
+task automatic test_compcfg_bad_stall();
+  msa_cfg_t cfg = comp_cfg(640, 10, 3);
+  refcomp_frame frames[4];
+  refcomp_frame cut;
+  refcomp_frame after_cut;
+  msa_tnr_frame pair[$];
+  int done_before;
+  longint sent_at_cut = -1;
+  longint unsigned held = 0;
+  compcfg_begin();
+  foreach (frames[i]) begin
+    frames[i] = compcfg_frame($sformatf("stall%0d", i), cfg, FILTER_NONE, 1);
+    comprand_fill(frames[i], 0, 100);
+  end
+  frames[1].filter = FILTER_ALL;
+  compcfg_run(frames[0]);
+  compcfg_run(frames[1]);
+
+  clear_events();
+  clear_counters();
+  done_before = compcfg_frames_done;
+  cut = frames[2];
+  cut.filter = FILTER_UNTIL_BYPASS;
+  cut.expect_kind = EXPECT_BAD;
+  cut.ref_valid_after = 0;
+  while (cut.lines.size() > (cut.height * 2 * 3) / 5) void'(cut.lines.pop_back());
+  cut.vblank = 64;
+  after_cut = compcfg_frame("stall_after_cut", cfg, FILTER_NONE, 1);
+  comprand_fill(after_cut, 0, 100);
+  pair = '{cut, after_cut};
+  fork
+    compcfg_send(pair, 0);
+    begin
+      longint unsigned sofs = in_sof_count;
+      while (in_sof_count == sofs) @(posedge aclk);
+      while (out_beats.size() - out_consumed < cut.width + cut.width / 2) @(posedge aclk);
+      u_mem.hold_writes = 1;
+      $display("%s: write channel held at cycle %0d, %0d pixels out", cut.name, cycle, out_beats.size() - out_consumed);
+      while (in_sof_count == sofs + 1) begin
+        @(posedge aclk);
+        held += (axi_req.aw_valid || axi_req.w_valid);
+      end
+      sent_at_cut = out_beats.size() - out_consumed;
+      repeat (3000) @(posedge aclk);
+      u_mem.hold_writes = 0;
+      $display("%s: start of frame of %s with %0d pixels out, write channel released at cycle %0d", cut.name,
+               after_cut.name, sent_at_cut, cycle);
+    end
+  join
+  compcfg_wait_last(after_cut);
+  tnr_check_sequence(pair);
+  comp_check_row_starts(pair);
+  compcfg_traffic(cut);
+  compcfg_traffic(after_cut);
+  tnr_bad_frames++;
+  compcfg_frames_done += 1 + compcfg_done(cut);
+  refcomp_stored = after_cut.ref_frame;
+  tnr_check_status(after_cut);
+  $display("%s: %0d pixels sent, fill from %0d, %0d held clocks with a write waiting", cut.name, cut.out_count,
+           cut.fill_from, held);
+  // the head runs ahead of the output, so the fill starts at or after the pixels out at the cut
+  tb_check(sent_at_cut >= 0 && cut.fill_from % cut.width != 0 && cut.fill_from >= sent_at_cut,
+           $sformatf("%s: %0d pixels out at the cut, fill from %0d, so the frame did not turn bad inside a held row",
+                     cut.name, sent_at_cut, cut.fill_from));
+  tb_check(held > 1000, $sformatf("%s: a write waited in only %0d held clocks", cut.name, held));
+  expect_events(event_bit(MSA_EV_SOF_ERR) | event_bit(MSA_EV_FRAME_BAD) | event_bit(MSA_EV_FRAME_DONE),
+                event_bit(MSA_EV_ORDER_ERR) | event_bit(MSA_EV_AXI_ERR) | REFCOMP_FMT_EVENT);
+  expect_counter(MSA_CNT_SOF_ERR, 1, 1);
+  expect_counter(MSA_CNT_BAD_FRAME, 1, 1);
+  frames[3].filter = FILTER_ALL;
+  compcfg_run(frames[3]);
+  expect_counter(MSA_CNT_FRAME, compcfg_frames_done - done_before, compcfg_frames_done - done_before);
+  refcomp_end(0);
+endtask
+
 task automatic run_comp_config_test(string name);
   if (!FRONT) begin
     tb_error($sformatf("%s runs on the front variant only", name));
@@ -689,6 +769,7 @@ task automatic run_comp_config_test(string name);
     "compcfg_hold": fork test_compcfg_hold(); join
     "compcfg_tall": fork test_compcfg_tall(); join
     "compcfg_drain": fork test_compcfg_drain(); join
+    "compcfg_bad_stall": fork test_compcfg_bad_stall(); join
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
