@@ -327,9 +327,61 @@ task automatic compcfg_at_line(int base, int index, output longint unsigned beat
   since_response = cycle - power_last_response;
 endtask
 
+// An extra row after the frame's last output beat while its last write responses are outstanding.
+// The frame has not ended, so it has not left the pipeline, and the extra row makes it bad: its
+// reference is not valid and the next frame does not filter. Whether a frame that has sent every row
+// before it turns bad raises FRAME_DONE is left open by the interface, so only the counter is held to
+// the event.
+task automatic compcfg_extra_drained(msa_cfg_t cfg);
+  refcomp_frame late;
+  msa_line_t extra;
+  int outstanding;
+  logic [31:0] events;
+  clear_events();
+  u_mem.set_latency(50, 1000, 5000, 6000);
+  late = compcfg_frame("sof_extra_drained", cfg, FILTER_ALL, 0);
+  late.expect_kind = EXPECT_GOOD_OR_BAD;
+  late.vblank = 0;
+  extra.short_exp = 0;
+  extra.vshort_exp = 0;
+  extra.row = 0;
+  extra.beats = late.width / 4;
+  extra.tlast = 1;
+  extra.sof = 0;
+  extra.gap = 0;
+  refcomp_prepare(late);
+  u_sensor.send_frame_then_blank(late);
+  while (out_beats.size() - out_consumed < late.width * late.height) @(posedge aclk);
+  repeat (50) @(posedge aclk);
+  outstanding = axi_writes_outstanding;
+  u_sensor.send_line(late, extra);
+  u_sensor.idle(8);
+  $display("%s: extra row %0d clocks after the last output beat, %0d writes outstanding", late.name,
+           u_sensor.line_start_cycle - out_beats[out_beats.size()-1].cycle, outstanding);
+  tb_check(outstanding != 0, $sformatf("%s: no write outstanding at the extra row, so the frame had ended", late.name));
+  tnr_wait(late);
+  read_reg(MSA_REG_EVENT, events);
+  $display("%s: EVENT %05h, FRAME_DONE %0d", late.name, events, events[MSA_EV_FRAME_DONE]);
+  compcfg_frames_done += events[MSA_EV_FRAME_DONE];
+  // the FRAME_BAD event came while the frame was in the pipeline
+  msa_model_ref_event(tnr_state, 1'b1, 1'b0, 1'b0);
+  refcomp_finish(late);
+  tnr_bad_frames++;
+  compcfg_traffic(late);
+  tb_check(late.out_count == late.width * late.height && late.fill_from < 0,
+           $sformatf("%s: %0d pixels sent, fill from %0d, although every row was out before the extra row", late.name,
+                     late.out_count, late.fill_from));
+  expect_events(event_bit(MSA_EV_SOF_ERR) | event_bit(MSA_EV_FRAME_BAD),
+                event_bit(MSA_EV_ORDER_ERR) | event_bit(MSA_EV_AXI_ERR) | REFCOMP_FMT_EVENT);
+  u_mem.set_latency(50, 1000, 50, 1000);
+  compcfg_run(compcfg_frame("sof_after_drained0", cfg, FILTER_NONE, 1));
+  compcfg_run(compcfg_frame("sof_after_drained1", cfg, FILTER_ALL, 1));
+endtask
+
 // A frame cut by an early start of frame while it filters, and extra rows after the last line
-// of a filtering frame: one in blanking after the frame has ended, which leaves it good, and one
-// right after the last line, while the frame is still in the pipeline, which makes it bad.
+// of a filtering frame: one in blanking after the frame has ended, which leaves it good, one right
+// after the last line, and one after the last output beat with write responses outstanding, both
+// while the frame is still in the pipeline, which makes it bad.
 task automatic test_compcfg_bad_sof();
   msa_cfg_t cfg = comp_cfg(192, 10, 3);
   int slot = tnr_slot(192);
@@ -423,6 +475,9 @@ task automatic test_compcfg_bad_sof();
   expect_counter(MSA_CNT_SOF_ERR, 3, 3);
   compcfg_run(compcfg_frame("sof_after_early0", cfg, FILTER_NONE, 1));
   compcfg_run(compcfg_frame("sof_after_early1", cfg, FILTER_ALL, 1));
+
+  compcfg_extra_drained(cfg);
+  expect_counter(MSA_CNT_SOF_ERR, 4, 4);
   expect_counter(MSA_CNT_FRAME, compcfg_frames_done - done_before, compcfg_frames_done - done_before);
   expect_counter(MSA_CNT_ORDER, 0, 0);
   refcomp_end(0);
