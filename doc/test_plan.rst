@@ -755,6 +755,86 @@ stimulus misses what it is there for.
        interface "Flow control" of reference compression may do
      - ``top_front_comp_random_demand_s1``
 
+Reference compression: configuration changes and bad frames
+============================================================
+
+These tests run compressed frames of the front variant while the configuration changes between
+frames and while frames fall back or turn bad. Every frame is checked as in the tests above: its
+output against the bit-exact model, its stored rows against the model's encoding, and its reads
+and writes against the stored table. The bytes that a frame writes are also taken from the
+testbench's own encoder of the row format, 16 x sum of L(r) over the rows it sent, and those of a
+frame that filters from the same encoder over the rows of the frame before it. A frame without
+``TNR_EN`` must move no byte on the bus. Whether a frame filters is given by each test from
+interface "Filtering and reference validity" and must agree with the model, with the BYPASS flags
+and with the reads. ``STATUS.REF_VALID`` is read after every frame run on its own and after every
+group of frames sent back to back, and the events and counters of each case are read after it.
+
+Frames sent back to back have the registers of the next frame written after the start of frame
+before it, so that the writes land while that frame runs, and a blanking of 64 or 200 clocks, so
+that the next start of frame commits while the frame before still drains. In the geometry test the
+pending ``CTRL``, ``WIDTH``, ``HEIGHT``, ``REF_BASE`` and ``REF_STRIDE`` are first written to other
+values, with ``REF_COMP`` and ``TNR_EN`` inverted, and then to the next frame's values.
+
+A frame turns bad in a way that the test sets up so that the case is certain, and the test fails
+when its stimulus misses the case: the frame must still be in the pipeline (or must have ended,
+for the extra row in blanking), must have written rows before the fault, or must have reads
+outstanding at it. Where the bad frame's output stops depends on timing, so the output check takes
+whole rows or a row completed with fill, and the stored rows and the frames-done count follow what
+was sent. An extra row that arrives after the frame's last output beat but before its last write
+response makes the frame bad, because the frame has not ended. The interface does not say whether
+such a frame, all of whose rows were sent, raises FRAME_DONE, so that test checks only that the
+frames-done counter agrees with the event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - tests
+   * - ``HEIGHT`` raised and lowered (12, 16, 7 rows) and ``WIDTH`` raised (256 to 320), then
+       ``REF_BASE`` and ``REF_STRIDE`` moved and moved back to the key of two frames before, each
+       change followed by a frame that does not filter and one that filters, frames back to back
+       with decoy values in mid-frame
+     - ``top_front_comp_cfg_geometry``
+   * - ``TNR_EN`` cleared for one frame, with ``REF_COMP`` set and once with it clear: no access,
+       BYPASS on every pixel and ``REF_VALID`` clear after it, the next frame writes and reads
+       nothing, the one after filters
+     - ``top_front_comp_cfg_tnr_toggle``
+   * - compressed triple, split dual and split triple frames, and frames that fall back while they
+       filter: dual to linear, triple to dual, split triple to split dual and split dual to linear,
+       with their ``LINEAR`` or ``DUAL`` event, no order error, ``REF_VALID`` set, and the next
+       frame filtering against them
+     - ``top_front_comp_cfg_fallback``
+   * - an early start of frame cutting a filtering frame (``SOF_ERR``, ``FRAME_BAD``, the rows sent
+       stored, the next frame not filtering); an extra row in blanking after the frame has ended
+       (``SOF_ERR`` only, ``REF_VALID`` set, the next frame filtering); an extra row right after the
+       last line and one after the last output beat with write responses outstanding (bad,
+       ``REF_VALID`` clear)
+     - ``top_front_comp_cfg_bad_sof``
+   * - the last short line lost with ``LINE_GAP_MAX`` set (``GAP_ERR``, the rows sent stored), and
+       a line of exposure id 3 before the first output row while the frame's first reads are
+       outstanding (``ORDER_ERR``, nothing sent or written, the read data dropped), each followed
+       by a frame that does not filter and one that filters
+     - ``top_front_comp_cfg_bad_lost``
+   * - ``SHADOW.HOLD`` set while the pending set holds another geometry with ``REF_COMP`` and
+       ``TNR_EN`` clear: the held frames filter in the compressed format and raise FRAME_START, and
+       after the release the new set does not filter in its first frame
+     - ``top_front_comp_cfg_hold``
+   * - frames of 4,094 rows, 16 pixels wide, after a frame of 100 rows and before one, so that every
+       entry of the length table is written and read back, with rows of both lengths
+     - ``top_front_comp_cfg_tall``
+   * - while a filtering frame still sends its last rows, a one-line frame dropped whole by the start
+       of frame after it (``OVERFLOW``, ``FRAME_BAD``, ``SOF_ERR``), and a frame committed with
+       ``ENABLE`` 0: the draining frame ends good but leaves ``REF_VALID`` clear, so the next frame,
+       whose key is the same, does not filter
+     - ``top_front_comp_cfg_drain``
+   * - noisy rows of 640 pixels with ``AWREADY`` and ``WREADY`` held low, so that the head waits for
+       write room inside a row, then an early start of frame: fill from a pixel inside the row,
+       written once the channel is released, and the stored rows exact
+     - ``top_front_comp_cfg_bad_stall``
+
+The Q-channel between compressed frames is tested by ``top_front_refcomp_q`` and
+``top_front_comp_random_q_s1`` above, and this group adds no test of its own.
+
 Cover points
 ============
 
