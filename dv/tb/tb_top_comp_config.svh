@@ -6,7 +6,7 @@ function automatic bit is_comp_config_test(string name);
                       "compcfg_bad_stall"};
 endfunction
 
-// codes and height of the last compressed reference written, for the traffic check
+// codes and rows of the last compressed reference written, for the traffic check
 logic [15:0] compcfg_stored_codes[];
 int compcfg_stored_width;
 int compcfg_stored_rows;
@@ -87,10 +87,10 @@ function automatic void compcfg_traffic(refcomp_frame f);
   compcfg_stored_rows = rows_sent;
 endfunction
 
-// a frame whose output ended with a fill row raised FRAME_DONE
+// FRAME_DONE of a good frame, and of a bad frame whose last row was completed with fill
 function automatic bit compcfg_done(msa_tnr_frame f);
   if (f.expect_kind == EXPECT_GOOD) return 1;
-  return f.out_start >= 0 && (f.fill_from >= 0 || f.out_count == f.width * f.height);
+  return f.out_start >= 0 && f.fill_from >= 0;
 endfunction
 
 task automatic compcfg_begin();
@@ -284,6 +284,7 @@ task automatic test_compcfg_fallback();
   string modes[8] = '{"dual", "dual", "triple", "triple", "split_triple", "split_dual", "split_triple", "dual"};
   // lines the sensor leaves out: the short lines, or the very-short lines
   string lost[8] = '{"", "short", "vshort", "", "vshort", "short", "", ""};
+  // the fallback event of each frame, FRAME_DONE where it has none
   msa_event_e events[8] = '{MSA_EV_FRAME_DONE, MSA_EV_LINEAR, MSA_EV_DUAL, MSA_EV_FRAME_DONE, MSA_EV_DUAL,
                             MSA_EV_LINEAR, MSA_EV_FRAME_DONE, MSA_EV_FRAME_DONE};
   logic [31:0] fallbacks = event_bit(MSA_EV_LINEAR) | event_bit(MSA_EV_DUAL);
