@@ -55,7 +55,7 @@ endfunction
 // Bytes of the rows a compressed frame wrote, from the testbench's own encoder of the row format,
 // and of the rows it read, from the frame stored before it. The codes of every frame with a
 // reference are kept for the next one.
-function automatic void compcfg_traffic(refcomp_frame f);
+function automatic void compcfg_traffic(msa_tnr_frame f);
   msa_ref_frame r = f.ref_frame;
   logic [15:0] codes[];
   longint written = 0;
@@ -187,8 +187,7 @@ task automatic compcfg_group(msa_tnr_frame frames[$], bit decoys);
   tnr_check_sequence(frames);
   comp_check_row_starts(frames);
   foreach (frames[i]) begin
-    refcomp_frame f;
-    if ($cast(f, frames[i])) compcfg_traffic(f);
+    compcfg_traffic(frames[i]);
     compcfg_frames_done += compcfg_done(frames[i]);
     if (frames[i].expect_kind == EXPECT_BAD) tnr_bad_frames++;
   end
