@@ -588,6 +588,7 @@ module tb;
     else if (is_refcomp_err_test(name)) run_refcomp_err_test(name);
     else if (is_comp_random_test(name)) run_comp_random_test(name);
     else if (is_comp_axi_test(name)) run_comp_axi_test(name);
+    else if (is_comp_config_test(name)) run_comp_config_test(name);
     else run_test(name);
     test_done = 1;
     finish_test();
@@ -598,4 +599,5 @@ module tb;
   `include "tb_top_timing.svh"
   `include "tb_top_comp_random.svh"
   `include "tb_top_comp_axi.svh"
+  `include "tb_top_comp_config.svh"
 endmodule
