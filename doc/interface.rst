@@ -307,7 +307,10 @@ front variant BYPASS set as well. If the frame becomes bad before its first outp
 nothing of it is sent. A bad frame that stops between rows, or before its first row, sends no fill
 and ends inside the block once its last pixel has left: such a frame raises no FRAME_DONE and is
 not counted as done, and the stream shows no end-of-frame marker for it. A bad frame whose last
-row is completed with fill pixels ends with that row and raises FRAME_DONE. Because the pipeline runs up to ``STAGGER + 2`` lines behind the input (three lines in a split frame), the
+row is completed with fill pixels ends with that row and raises FRAME_DONE. A frame that becomes
+bad after its last output beat, while it waits for write responses, has already sent its
+end-of-frame marker: it raises FRAME_DONE when it ends and is counted as done, and its FRAME_BAD
+event clears ``REF_VALID``. Because the pipeline runs up to ``STAGGER + 2`` lines behind the input (three lines in a split frame), the
 row at which a bad frame stops depends on timing. Every complete row sent before the fill is exact.
 
 Data path arithmetic

@@ -888,9 +888,8 @@ for the extra row in blanking), must have written rows before the fault, or must
 outstanding at it. Where the bad frame's output stops depends on timing, so the output check takes
 whole rows or a row completed with fill, and the stored rows and the frames-done count follow what
 was sent. An extra row that arrives after the frame's last output beat but before its last write
-response makes the frame bad, because the frame has not ended. The interface does not say whether
-such a frame, all of whose rows were sent, raises FRAME_DONE, so that test checks only that the
-frames-done counter agrees with the event.
+response makes the frame bad, because the frame has not ended, and the frame, whose end-of-frame
+marker was sent, must still raise FRAME_DONE and be counted as done (interface "Bad frames").
 
 .. list-table::
    :header-rows: 1

@@ -329,9 +329,8 @@ endtask
 
 // An extra row after the frame's last output beat while its last write responses are outstanding.
 // The frame has not ended, so it has not left the pipeline, and the extra row makes it bad: its
-// reference is not valid and the next frame does not filter. Whether a frame that has sent every row
-// before it turns bad raises FRAME_DONE is left open by the interface, so only the counter is held to
-// the event.
+// reference is not valid and the next frame does not filter. Its end-of-frame marker was sent, so it
+// still raises FRAME_DONE when it ends and is counted as done.
 task automatic compcfg_extra_drained(msa_cfg_t cfg);
   refcomp_frame late;
   msa_line_t extra;
@@ -362,7 +361,9 @@ task automatic compcfg_extra_drained(msa_cfg_t cfg);
   tnr_wait(late);
   read_reg(MSA_REG_EVENT, events);
   $display("%s: EVENT %05h, FRAME_DONE %0d", late.name, events, events[MSA_EV_FRAME_DONE]);
-  compcfg_frames_done += events[MSA_EV_FRAME_DONE];
+  tb_check(events[MSA_EV_FRAME_DONE] === 1'b1,
+           $sformatf("%s: no FRAME_DONE for a frame that sent every row before it turned bad", late.name));
+  compcfg_frames_done++;
   // the FRAME_BAD event came while the frame was in the pipeline
   msa_model_ref_event(tnr_state, 1'b1, 1'b0, 1'b0);
   refcomp_finish(late);
