@@ -525,12 +525,21 @@ module refdma_props
     end
   end
 
+  // packed beats waiting for W, against the room charged by the head
+  logic [6:0] ring_beats_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ring_beats_q <= '0;
+    else ring_beats_q <= ring_beats_q + 7'(u_dut.u_wr.enc_beat_valid) - 7'(u_dut.u_wr.beat_sent);
+  end
+
   if (COMPRESSED) begin : g_comp_demand
     always_comb begin
       if (rst_n) begin
         a_demand_oldest : assert (!(waiting && demand_q == '0 && u_dut.rd_want) || u_dut.rd_demand);
         a_demand_waits : assert (!(u_dut.rd_grant && u_dut.rd_demand) || waiting);
         a_code_ready : assert (!ref_pop || u_dut.u_rd.u_codes.head_valid_q);
+        a_packed_within_room : assert (ring_beats_q <= 7'(u_dut.u_wr.room_q));
       end
     end
   end else begin : g_plain_demand
@@ -674,3 +683,4 @@ module msa_ram_1r1w #(
   assign rdata = '0;
 endmodule
 `endif
+
