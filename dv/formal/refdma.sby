@@ -1,15 +1,17 @@
 [tasks]
-track_safety
-track_full
-track_progress
-track_cover
-track_full_cover
+track_safety track
+track_full track
+track_progress track
+track_cover track
+track_full_cover track
 refdma_progress dma
 refdma_cover dma
 comp_progress dma
 comp_cover dma
 comp_write dma
 comp_write_cover dma
+codec_trip codec
+codec_cover codec
 
 [options]
 track_safety: mode prove
@@ -34,15 +36,21 @@ comp_write: mode bmc
 comp_write: depth 36
 comp_write_cover: mode cover
 comp_write_cover: depth 35
+codec_trip: mode bmc
+codec_trip: depth 43
+codec_cover: mode cover
+codec_cover: depth 43
 
 [engines]
-~dma: smtbmc yices
+track: smtbmc yices
 refdma_progress: abc bmc3
 refdma_cover: smtbmc boolector
 comp_progress: abc bmc3
 comp_cover: smtbmc boolector
 comp_write: abc bmc3
 comp_write_cover: smtbmc boolector
+codec_trip: abc bmc3
+codec_cover: smtbmc boolector
 
 [script]
 track_safety: read_slang -G ENTRIES=8 --top track_props msa_refdma_track.sv refdma_props.sv
@@ -56,6 +64,8 @@ comp_progress: read_slang -U SYNTHESIS -D REFDMA -G COMP=1 -G POP_DELAY=2 --top 
 comp_cover: read_slang -U SYNTHESIS -D REFDMA -G COMP=1 -G POP_DELAY=2 --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
 comp_write: read_slang -U SYNTHESIS -D REFDMA -G COMP=1 -G WRITE_ONLY=1 -G POP_DELAY=2 --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
 comp_write_cover: read_slang -U SYNTHESIS -D REFDMA -G COMP=1 -G WRITE_ONLY=1 -G POP_DELAY=2 --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
+codec_trip: read_slang -U SYNTHESIS -D CODEC -G ROWS=1 -G WIDE=0 -G STEADY=1 --top codec_props msa_pkg.sv msa_clk_gate.sv msa_refdma_dec.sv msa_refdma_enc.sv refdma_props.sv
+codec_cover: read_slang -U SYNTHESIS -D CODEC -G ROWS=1 -G WIDE=0 -G STEADY=1 --top codec_props msa_pkg.sv msa_clk_gate.sv msa_refdma_dec.sv msa_refdma_enc.sv refdma_props.sv
 track_safety: prep -top track_props
 track_full: prep -top track_props
 track_progress: prep -top track_props
@@ -65,6 +75,9 @@ dma: prep -flatten -top refdma_props
 dma: formalff -declockgate
 dma: setundef -init -zero
 dma: opt -sat
+codec: prep -flatten -top codec_props
+codec: formalff -declockgate
+codec: setundef -init -zero
 
 [files]
 ../../build/formal/rtl/msa_pkg.sv

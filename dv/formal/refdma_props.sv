@@ -684,3 +684,232 @@ module msa_ram_1r1w #(
 endmodule
 `endif
 
+`ifdef CODEC
+module codec_props
+  import msa_pkg::*;
+#(
+    parameter int unsigned ROWS = 2,
+    parameter int unsigned WIDE = 1,
+    parameter int unsigned STEADY = 0
+) (
+    input logic                      clk,
+    input logic                      wide,
+    input logic                      in_valid,
+    input logic [MSA_REF_CODE_W-1:0] in_code,
+    input logic                      beat_go,
+    input logic                      entry_go,
+    input logic                      code_ready
+);
+
+  localparam int unsigned BEATS = 2 * ROWS;
+
+  typedef logic [MSA_REF_CODE_W-1:0] code_t;
+  typedef logic [$clog2(ROWS+1)-1:0] row_count_t;
+  typedef logic [$clog2(BEATS+1)-1:0] beat_count_t;
+
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge clk) rst_n <= 1'b1;
+
+  // one frame, started in the first clock after reset
+  logic                       started_q;
+  logic                       start;
+  logic                       dec_start_q;
+  logic                       wide_q;
+  logic [MSA_REF_BEATS_W-1:0] blocks;
+
+  assign start  = rst_n & ~started_q;
+  assign blocks = wide_q ? MSA_REF_BEATS_W'(2) : MSA_REF_BEATS_W'(1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started_q   <= 1'b0;
+      dec_start_q <= 1'b0;
+    end else begin
+      started_q   <= 1'b1;
+      dec_start_q <= start;
+    end
+    if (start) wide_q <= wide & (WIDE != 0);
+  end
+
+  // codes given to the encoder
+  code_t      code_q     [ROWS][16];
+  logic [3:0] in_col_q;
+  row_count_t in_row_q;
+  logic       enc_valid;
+  logic       enc_row_end;
+
+  assign enc_valid   = in_valid & started_q & (32'(in_row_q) < ROWS);
+  assign enc_row_end = in_col_q == (wide_q ? 4'd15 : 4'd7);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_col_q <= '0;
+      in_row_q <= '0;
+    end else if (enc_valid) begin
+      code_q[in_row_q][in_col_q] <= in_code;
+      in_col_q <= enc_row_end ? '0 : in_col_q + 1'b1;
+      if (enc_row_end) in_row_q <= in_row_q + 1'b1;
+    end
+  end
+
+  // encoder, on its gate as in the write side
+  logic                              enc_clk;
+  logic                              enc_beat_valid;
+  logic         [MSA_AXI_DATA_W-1:0] enc_beat_data;
+  logic                              enc_beat_row_end;
+  logic                              enc_give_back;
+  logic                              enc_entry_valid;
+  msa_ref_len_t                      enc_entry;
+  logic                              enc_busy;
+
+  msa_clk_gate u_enc_gate (
+      .clk    (clk),
+      .en     (start | enc_valid | enc_busy),
+      .test_en(1'b0),
+      .gclk   (enc_clk)
+  );
+
+  msa_refdma_enc u_enc (
+      .clk         (enc_clk),
+      .rst_n       (rst_n),
+      .start       (start),
+      .blocks      (blocks),
+      .in_valid    (enc_valid),
+      .in_code     (in_code),
+      .in_row_end  (enc_row_end),
+      .beat_valid  (enc_beat_valid),
+      .beat_data   (enc_beat_data),
+      .beat_row_end(enc_beat_row_end),
+      .give_back   (enc_give_back),
+      .entry_valid (enc_entry_valid),
+      .entry       (enc_entry),
+      .busy        (enc_busy)
+  );
+
+  // packed rows, as memory and the length table would hold them
+  logic         [MSA_AXI_DATA_W-1:0] beat_q       [BEATS];
+  msa_ref_len_t                      entry_q      [ROWS];
+  beat_count_t                       packed_q;
+  row_count_t                        entries_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packed_q  <= '0;
+      entries_q <= '0;
+    end else begin
+      if (enc_beat_valid) begin
+        beat_q[packed_q] <= enc_beat_data;
+        packed_q <= packed_q + 1'b1;
+      end
+      if (enc_entry_valid) begin
+        entry_q[entries_q] <= enc_entry;
+        entries_q <= entries_q + 1'b1;
+      end
+    end
+  end
+
+  // decoder, on its gate as in the read side
+  logic                      dec_clk;
+  logic                      dec_en;
+  logic                      dec_live;
+  logic                      dec_entry_valid;
+  logic                      dec_entry_ready;
+  logic                      dec_beat_valid;
+  logic                      dec_beat_ready;
+  logic                      dec_code_valid;
+  logic [MSA_REF_CODE_W-1:0] dec_code;
+  logic                      dec_fmt_error;
+  logic                      dec_busy;
+  row_count_t                fed_entries_q;
+  beat_count_t               fed_beats_q;
+  logic                      entry_take;
+  logic                      beat_take;
+  logic                      code_take;
+
+  assign dec_entry_valid = entry_go & (fed_entries_q != entries_q);
+  assign dec_beat_valid  = beat_go & (fed_beats_q != packed_q);
+  assign dec_en          = dec_start_q | dec_entry_valid | dec_beat_valid | dec_busy;
+  assign dec_live        = dec_en & ~dec_start_q;
+  assign entry_take      = dec_entry_valid & dec_entry_ready & dec_live;
+  assign beat_take       = dec_beat_valid & dec_beat_ready & dec_live;
+  assign code_take       = dec_code_valid & code_ready & dec_live;
+
+  msa_clk_gate u_dec_gate (
+      .clk    (clk),
+      .en     (dec_en),
+      .test_en(1'b0),
+      .gclk   (dec_clk)
+  );
+
+  msa_refdma_dec u_dec (
+      .clk        (dec_clk),
+      .rst_n      (rst_n),
+      .start      (dec_start_q),
+      .blocks     (blocks),
+      .stop       (1'b0),
+      .entry_valid(dec_entry_valid),
+      .entry      (entry_q[fed_entries_q]),
+      .entry_ready(dec_entry_ready),
+      .beat_valid (dec_beat_valid),
+      .beat_data  (beat_q[fed_beats_q]),
+      .beat_ready (dec_beat_ready),
+      .code_valid (dec_code_valid),
+      .code       (dec_code),
+      .code_ready (code_ready),
+      .fmt_error  (dec_fmt_error),
+      .busy       (dec_busy)
+  );
+
+  // decoded codes against the codes given
+  logic [3:0] out_col_q;
+  row_count_t out_row_q;
+  logic       out_row_end;
+
+  assign out_row_end = out_col_q == (wide_q ? 4'd15 : 4'd7);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fed_entries_q <= '0;
+      fed_beats_q   <= '0;
+      out_col_q     <= '0;
+      out_row_q     <= '0;
+    end else begin
+      if (entry_take) fed_entries_q <= fed_entries_q + 1'b1;
+      if (beat_take) fed_beats_q <= fed_beats_q + 1'b1;
+      if (code_take) begin
+        out_col_q <= out_row_end ? '0 : out_col_q + 1'b1;
+        if (out_row_end) out_row_q <= out_row_q + 1'b1;
+      end
+    end
+  end
+
+  // a steady stream leaves only the codes free
+  always_comb begin
+    if (rst_n && STEADY != 0) assume (in_valid && beat_go && entry_go && code_ready);
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_codec_no_format_error : assert (!(dec_fmt_error && dec_live));
+      a_codec_entry :
+      assert (!enc_entry_valid ||
+          (enc_entry.beats != '0 && enc_entry.beats <= blocks && enc_entry.raw_start <= blocks));
+      a_codec_code :
+      assert (!code_take || (32'(out_row_q) < ROWS && (out_row_q < in_row_q ||
+          (out_row_q == in_row_q && out_col_q < in_col_q)) &&
+          dec_code == code_q[out_row_q][out_col_q]));
+      a_codec_beats : assert (32'(packed_q) <= BEATS);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_codec_last : cover (code_take && out_row_end && 32'(out_row_q) == ROWS - 1);
+      c_codec_plain : cover (code_take && out_row_end && entry_q[out_row_q].raw_start == '0);
+      c_codec_coded : cover (code_take && out_row_end && entry_q[out_row_q].raw_start != '0);
+    end
+  end
+
+endmodule
+`endif

@@ -40,6 +40,8 @@ proofs=(
   "refdma comp_cover"
   "refdma comp_write"
   "refdma comp_write_cover"
+  "refdma codec_trip"
+  "refdma codec_cover"
 )
 
 # proofs run side by side, JOBS at a time, and report in list order
