@@ -120,7 +120,7 @@ planted faults, so two cores need over an hour.
 | `make elab` | synthesis elaboration of each top, failing on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make coverage` | line and branch coverage of `rtl/*.sv` in Verilator over the coverage set (`dv/coverage/tests.txt`, `TESTS=` to choose), with the exclusions of `dv/coverage/exclusions.txt`; fails below 90% or on a cover point of the test plan that no test hits |
 | `make mutants` | runs the deliberate test bugs of `dv/mutants/mutants.tsv` against their unit tests, one check each ([dv/mutants/README.rst](dv/mutants/README.rst)) |
-| `make formal` | SymbiYosys proofs of the line order, slot ownership, pair release, the reference tracker and the demand read at small sizes ([dv/formal/README.rst](dv/formal/README.rst)), side by side |
+| `make formal` | SymbiYosys proofs of the line order, slot ownership, pair release, the reference tracker, the demand read and the reference codec's round trip at small sizes ([dv/formal/README.rst](dv/formal/README.rst)), side by side |
 | `make synth` | synthesis of each top at the ASAP7 slow corner against `syn/msa.sdc` (not in CI) |
 | `make pnr` | synthesis, then place and route of each top under OpenROAD-flow-scripts from `syn/pnr/TOP/config.mk`, failing on an unrouted net, a router DRC violation or negative setup or hold slack at the WC or BC corner (not in CI) |
 | `make gate-synth`, `make lec`, `make gates` | synthesis that keeps the stages for the equivalence check, the equivalence of each netlist to its RTL, and each netlist from unknown values through reset and through the basic, triple LFM and split basic tests of its variant and, in the front, the compressed-reference equality test; `NETLIST=routed` takes the netlists of `make pnr` (not in CI) |
@@ -346,7 +346,11 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
   on filtering frames of rows of 8 and 16 pixels, and the write after the row's first pixel to 36
   clocks on frames that do not filter, so no proof reaches a write of a filtering compressed frame
   (dv/formal/README.rst). The in-place order of rows of several bursts is checked in simulation by
-  the memory model.
+  the memory model. Harnesses that joined a filtering frame's reads to its writes, with the real
+  decoder, reached 19 to 27 clocks in about three minutes, short of the 40 or more that such a
+  write needs, and were not kept. The round trip of the encoder and the decoder is proved on one
+  row of 8 pixels fed one code a clock (43 clocks); rows of 16 pixels and free stream timing were
+  out of reach.
 - The split-frame predicate now comes from one package function, and the stagger buffer and the
   order checker take the intake's split bit without masking it again. An equivalence run of the
   whole tops against the netlists of the RTL before the change gave no answer (exit 2, budget
