@@ -88,8 +88,9 @@ test of release 1.2 passes unchanged. The release was signed off on the RTL of c
 (`rtl/` and `syn/msa.sdc` have not changed since) with the layout settings of commit `5940dbb`:
 `make synth` three times, `make pnr`, `make lec` and `make gates` on the synthesized and the routed
 netlists of both tops, and `make fullframe`, each passing, with the figures below. The full-frame
-runs ran on commit `ccea860`, and later commits add top-level tests and documents only. The tree
-also passes `make ci` (lint, simulation tests, elaboration, coverage, planted faults and proofs).
+runs ran on commit `ccea860`. Later commits add tests, proofs and testbench checks, and
+specification text for cases it had left open, and leave `rtl/` unchanged. The tree also passes
+`make ci` (lint, simulation tests, elaboration, coverage, planted faults and proofs).
 
 ## Repository
 
