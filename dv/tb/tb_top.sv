@@ -589,6 +589,7 @@ module tb;
     else if (is_comp_random_test(name)) run_comp_random_test(name);
     else if (is_comp_axi_test(name)) run_comp_axi_test(name);
     else if (is_comp_config_test(name)) run_comp_config_test(name);
+    else if (is_status_test(name)) run_status_test(name);
     else run_test(name);
     test_done = 1;
     finish_test();
@@ -600,4 +601,5 @@ module tb;
   `include "tb_top_comp_random.svh"
   `include "tb_top_comp_axi.svh"
   `include "tb_top_comp_config.svh"
+  `include "tb_top_status.svh"
 endmodule
