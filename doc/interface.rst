@@ -1101,6 +1101,79 @@ the transfer completes, and its value is held from the next clock.
 Status
 ------
 
+STATUS shows where the block stands in the frame sequence. ``INPUT_ACTIVE`` follows the frame at the
+input, ``HEAD_ACTIVE`` the frame in the pipeline, and ``BLANKING`` the time between the end of one
+frame and the start of the next. In the table, the start-of-frame beat of a frame is taken in clock
+s, the beat that ends its last legal line (see `Frame completion`_) in clock i, and the frame ends in
+clock e as defined under `Flow control`_ (the clock of the last output beat, or two clocks after the
+last write response if that is later). A bit listed as set from a clock reads 1 in a read whose
+first access clock is that clock or later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set
+     - cleared
+   * - 0
+     - INPUT_ACTIVE
+     - from clock s + 3, the clock after the frame's line start, for a frame committed with
+       ``ENABLE`` 1
+     - from clock i + 3, when the frame is complete, and from the clock in which ``FRAME_BAD`` is
+       raised for the frame, because a bad frame accepts no more lines. A start of frame that cuts an
+       unfinished frame keeps the bit set for the new frame
+   * - 1
+     - HEAD_ACTIVE
+     - when the head takes the frame, in clock s + 4 when the previous frame has ended by then, and
+       otherwise in the second clock after the previous frame's end
+     - from clock e + 1. A bad frame that stops without ``FRAME_DONE`` ends when its last pixel has
+       left the block (see `Bad frames`_), and the bit is cleared in the clock after that
+   * - 2
+     - BLANKING
+     - from clock e + 1 when ``INPUT_ACTIVE`` is 0 by then, which includes a bad frame that ends
+       without output
+     - from clock s + 3 of the next frame committed with ``ENABLE`` 1
+   * - 3
+     - STOPPED
+     - in the stopped state of the Q-channel
+     - when the stopped state ends
+
+For one frame with the block idle at its start of frame, STATUS therefore reads 0x04 before clock
+s + 3, 0x01 in clock s + 3, 0x03 from clock s + 4, 0x02 from clock i + 3 while the output drains, and
+0x04 again from clock e + 1, with the mode bits below added while ``HEAD_ACTIVE`` is set. In the
+front variant, a frame that filters or writes its reference has not ended while write responses are
+outstanding after its last output beat, so ``HEAD_ACTIVE`` stays 1 and ``BLANKING`` 0 until then.
+A frame committed with ``ENABLE`` 0 sets none of the bits and leaves ``BLANKING`` set.
+
+No APB transfer completes in the stopped state (see `Q-channel`_), so a read held through it is
+sampled after the exit, in the clock before ``qacceptn`` rises, and ``STOPPED`` always reads 0.
+Software learns of the stopped state from the Q-channel itself.
+
+.. list-table:: Reset values
+   :header-rows: 1
+
+   * - reset
+     - INPUT_ACTIVE
+     - HEAD_ACTIVE
+     - BLANKING
+     - STOPPED
+   * - ``aresetn``
+     - 0
+     - 0
+     - 1
+     - 0
+   * - ``presetn`` alone
+     - unchanged
+     - unchanged
+     - unchanged
+     - unchanged
+
+While ``aresetn`` is asserted, a STATUS read ends with ``PSLVERR`` and zero data (see `Reset`_).
+After the release, STATUS reads 0x04 (REF_VALID and the mode bits are 0) and keeps that value while
+the rest of a sensor frame cut by the reset is discarded. ``presetn`` resets none of the bits,
+because they follow the core, and a read after its release shows the frame that ran through it.
+
 ``LINEAR``, ``TRIPLE`` and ``SPLIT`` give the mode in which the frame at the head of the pipeline
 runs, after any fallback, and all three are 0 while ``HEAD_ACTIVE`` is 0.
 

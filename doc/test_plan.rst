@@ -354,6 +354,56 @@ read in R returns 0 in every case. A frame that does not write a reference ends 
 last output beat (interface "Flow control"), so FRAME_DONE falls in L. L is taken from a frame sent
 without a reset.
 
+Frame status bits
+=================
+
+These tests check ``INPUT_ACTIVE``, ``HEAD_ACTIVE``, ``BLANKING`` and ``STOPPED`` against the
+interface section "Status". The frames are 64 x 12 dual frames at STAGGER 3 with the sink always
+ready. Where a frame is read in every clock, STATUS is read back to back, one read every three
+clocks, and each read is dated by its first access clock. The sensor starts each of three passes
+of the same frame one clock later, so that the three passes together read every clock around the
+frame. Each read is compared with the value that the section gives for its clock, from the clocks
+of the start-of-frame beat (s), of the beat that ends the last line (i) and of the frame's end (e),
+all taken at the ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - tests
+   * - STATUS 0x04 after reset, then three passes of a frame read in every clock from before its
+       start of frame to after its end, which cover the input, the drain after input completion
+       and blanking
+     - ``top_*_status_frame``
+   * - a frame, then a Q-channel request in blanking, accepted. A STATUS read started in the
+       stopped state completes in the clock in which ``qacceptn`` rises and returns 0x04 with
+       ``STOPPED`` 0. A read after the wake-up returns 0x04, and a further frame is read in every
+       clock
+     - ``top_*_status_qch``
+   * - a frame cut after 12 lines by the next start of frame. ``INPUT_ACTIVE`` reads 1 in every
+       read from s + 3 of the cut frame to the next start of frame. The next frame is read in
+       every clock from its last line on, is exact and raises ``SOF_ERR`` and ``FRAME_BAD``
+     - ``top_*_status_early_sof``
+   * - a frame whose last line (short row 11) is lost, with ``LINE_GAP_MAX`` at 1.5 line slots.
+       A read two clocks after irq rises for ``FRAME_BAD`` and a read in blanking after the frame
+       find ``INPUT_ACTIVE`` 0 (STATUS 0x04 in blanking). A following frame is read in every clock
+     - ``top_*_status_line_gap``
+   * - a core reset after 8 lines of a frame. STATUS reads ``INPUT_ACTIVE`` and ``HEAD_ACTIVE``
+       before the reset, ends with ``PSLVERR`` and zero data while ``aresetn`` is asserted, and
+       reads 0x04 after the release while the rest of the sensor frame arrives and after it. The
+       next frame is read in every clock. Then ``presetn`` alone, low for six clocks after 6 lines
+       of a frame, and a read after its release gives the value of its clock with
+       ``INPUT_ACTIVE`` 1
+     - ``top_*_status_reset``
+   * - front: a frame that writes its reference and three that filter, with every write response
+       1,500 clocks after its burst and reads at 100 clocks, each read in every clock
+       (``REF_VALID`` masked). Every frame has write responses outstanding after its last output
+       beat, and every read in that time has ``HEAD_ACTIVE`` 1 and ``BLANKING`` 0
+     - ``top_front_status_write_response``
+
+``top_*_status_line_gap`` fails on the RTL of release 1.3. ``INPUT_ACTIVE`` stays set after the
+watchdog has made the frame bad, up to the next start of frame, so STATUS reads 0x05 in blanking.
+
 Corner cases
 ============
 
