@@ -373,8 +373,12 @@ all taken at the ports.
      - tests
    * - STATUS 0x04 after reset, then three passes of a frame read in every clock from before its
        start of frame to after its end, which cover the input, the drain after input completion
-       and blanking
+       and blanking. Then a frame committed with ``ENABLE`` 0, in which every read gives 0x04
      - ``top_*_status_frame``
+   * - two frames, the first with its vertical blanking cut to 10 clocks, in three
+       passes read in every clock. ``HEAD_ACTIVE`` reads 0 in the clock after the first frame's
+       end alone, and ``BLANKING`` reads 0 from s + 3 of the first frame to the second frame's end
+     - ``top_*_status_back_to_back``
    * - a frame, then a Q-channel request in blanking, accepted. A STATUS read started in the
        stopped state completes in the clock in which ``qacceptn`` rises and returns 0x04 with
        ``STOPPED`` 0. A read after the wake-up returns 0x04, and a further frame is read in every

@@ -41,6 +41,10 @@ task automatic status_poll();
     bit slverr;
     u_apb.transfer(0, MSA_REG_STATUS, 0, 0, data, slverr, 1);
     tb_check(!slverr && !$isunknown(data), $sformatf("STATUS read gave %08h, PSLVERR %0d", data, slverr));
+    // the three passes of a frame read every clock only if the reads are exactly three clocks apart
+    if (status_samples.size() != 0)
+      tb_check(longint'(timing_access_clock) == status_samples[$].clock + 3,
+               $sformatf("STATUS reads in clocks %0d and %0d", status_samples[$].clock, timing_access_clock));
     status_samples.push_back('{longint'(timing_access_clock), data});
   end
 endtask
@@ -140,6 +144,97 @@ task automatic test_status_frame();
     status_run_frame(f.name, f, phase, 0);
   end
   status_read_expect("blanking", STATUS_BLANK);
+  test_status_disabled();
+endtask
+
+// The second frame's start of frame arrives while the first frame drains. The head takes the second
+// frame in the clock after the first one's end, so HEAD_ACTIVE reads 0 in that clock alone, and
+// BLANKING never rises between the frames.
+task automatic test_status_back_to_back();
+  write_cfg(status_cfg());
+  for (int phase = 0; phase < 3; phase++) begin
+    msa_frame frames[$];
+    msa_frame first = make_frame($sformatf("first_phase%0d", phase), status_cfg(), SCENE_NATURAL);
+    msa_frame second = make_frame($sformatf("second_phase%0d", phase), status_cfg(), SCENE_NATURAL);
+    int first_tlast = status_tlast_clocks.size();
+    longint start = longint'(cycle);
+    longint first_sof;
+    longint first_end = -1;
+    longint s[2];
+    longint i[2];
+    longint e[2];
+    int checked = 0;
+    int wrong = 0;
+    first.vblank = 10;
+    frames = '{first, second};
+    foreach (frames[n]) frames[n].predict(FRONT);
+    status_samples.delete();
+    status_polling = 1;
+    fork
+      status_poll();
+      begin
+        repeat (8 + phase) @(posedge aclk);
+        u_sensor.send_frame_then_blank(first);
+        first_sof = status_sof_clock;
+        fork
+          u_sensor.send_frame_then_blank(second);
+          begin
+            drain(longint'(first.width) * first.height, 0);
+            first_end = status_out_clock;
+          end
+        join
+        drain(good_beats(frames) - longint'(first.width) * first.height, 64);
+        repeat (40) @(posedge aclk);
+        status_polling = 0;
+      end
+    join
+    s = '{first_sof, status_sof_clock};
+    i = '{status_tlast_clocks[first_tlast+first.lines.size()-1], status_tlast_clocks[first_tlast+first.lines.size()+
+                                                                                     second.lines.size()-1]};
+    e = '{first_end, status_out_clock};
+    tb_check(s[1] + 3 <= e[0] && i[0] < s[1],
+             $sformatf("%s: second start of frame in clock %0d, first frame's last line %0d and end %0d", first.name,
+                       s[1], i[0], e[0]));
+    foreach (status_samples[n]) begin
+      longint c = status_samples[n].clock;
+      logic [31:0] expected = '0;
+      expected[0] = (c >= s[0] + 3 && c < i[0] + 3) || (c >= s[1] + 3 && c < i[1] + 3);
+      expected[1] = (c >= s[0] + 4 && c <= e[0]) || (c >= e[0] + 2 && c <= e[1]);
+      expected[2] = !(c >= s[0] + 3 && c <= e[1]);
+      checked++;
+      if (status_samples[n].value != expected) begin
+        wrong++;
+        if (wrong <= 4)
+          tb_error($sformatf("%s: STATUS %02h in clock %0d, expected %02h (starts of frame %0d and %0d, last lines %0d and %0d, ends %0d and %0d)",
+                             first.name, status_samples[n].value, c, expected, s[0], s[1], i[0], i[1], e[0], e[1]));
+      end
+    end
+    tb_check(wrong == 0 && checked > 100, $sformatf("%s: %0d of %0d STATUS reads wrong", first.name, wrong, checked));
+    void'(check_output(frames, FRONT));
+  end
+endtask
+
+// a frame committed with ENABLE 0 is dropped without leaving blanking
+task automatic test_status_disabled();
+  msa_cfg_t cfg = status_cfg();
+  msa_frame off;
+  cfg.enable = 0;
+  off = make_frame("disabled", cfg, SCENE_NATURAL);
+  write_cfg(cfg);
+  status_samples.delete();
+  status_polling = 1;
+  fork
+    status_poll();
+    begin
+      u_sensor.send_frame_then_blank(off);
+      status_polling = 0;
+    end
+  join
+  foreach (status_samples[n])
+    tb_check(status_samples[n].value == STATUS_BLANK,
+             $sformatf("disabled: STATUS %02h in clock %0d", status_samples[n].value, status_samples[n].clock));
+  tb_check(status_samples.size() > 100, $sformatf("disabled: only %0d STATUS reads", status_samples.size()));
+  tb_check(out_beats.size() == out_consumed, "disabled: output beats from a frame committed with ENABLE 0");
 endtask
 
 // Q-channel: a read held through the stopped state is sampled after the exit
@@ -362,13 +457,14 @@ task automatic test_status_write_response();
 endtask
 
 function automatic bit is_status_test(string name);
-  return name inside {"status_frame", "status_qch", "status_early_sof", "status_line_gap", "status_reset",
+  return name inside {"status_frame", "status_back_to_back", "status_qch", "status_early_sof", "status_line_gap", "status_reset",
                       "status_write_response"};
 endfunction
 
 task automatic run_status_test(string name);
   case (name)
     "status_frame": test_status_frame();
+    "status_back_to_back": test_status_back_to_back();
     "status_qch": test_status_qch();
     "status_early_sof": test_status_early_sof();
     "status_line_gap": test_status_line_gap();
