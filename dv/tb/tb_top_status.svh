@@ -329,6 +329,7 @@ task automatic test_status_line_gap();
   msa_cfg_t cfg = status_cfg();
   msa_frame lost;
   msa_frame next;
+  msa_frame frames[$];
   longint rise;
   cfg.line_gap_max = 20'(slot_for(64) * 3 / 2);
   lost = make_frame("lost_last_line", cfg, SCENE_NATURAL);
@@ -353,6 +354,8 @@ task automatic test_status_line_gap();
     end
   join
   drain(0, 2000);
+  frames = '{lost};
+  void'(check_output(frames, FRONT));
   status_read_expect("lost_last_line in blanking", STATUS_BLANK);
   u_apb.write(MSA_REG_IRQ_ENABLE, 32'h0);
   expect_counter(MSA_CNT_GAP, 1, 1);
