@@ -352,6 +352,14 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
   write needs, and were not kept. The round trip of the encoder and the decoder is proved on one
   row of 8 pixels fed one code a clock (43 clocks); rows of 16 pixels and free stream timing were
   out of reach.
+- After a frame made bad by the line-gap watchdog, `STATUS.INPUT_ACTIVE` stays set until the next
+  start of frame, where the specification's "Status" clears it when `FRAME_BAD` is raised, because
+  a bad frame accepts no more lines. Quiescence needs the input frame to be over as well, so in a
+  trial (not kept as a test) a Q-channel request in the blanking after such a frame was denied, and
+  the block cannot be stopped until the next frame. `top_front_status_line_gap` and
+  `top_companion_status_line_gap` fail for this and are listed in `dv/known_failures.txt`. The
+  signed-off RTL was left unchanged. `STATUS.STOPPED` always reads 0, as the Q-channel section
+  states, because no APB transfer completes in the stopped state.
 - The split-frame predicate now comes from one package function, and the stagger buffer and the
   order checker take the intake's split bit without masking it again. An equivalence run of the
   whole tops against the netlists of the RTL before the change gave no answer (exit 2, budget
