@@ -110,9 +110,8 @@ The test command is `make ci`, which runs `make lint`, `make test`, `make elab`,
 listed in `dv/known_failures.txt` (simulation) and `dv/coverage/known_failures.txt` (coverage runs)
 with their reasons. They run, are named on the line before the totals, and do not fail the run.
 `.ci/run` installs what is missing and calls `make ci`. On an 8-core machine with little else
-running, `.ci/run` took 31 minutes in a clean clone with an empty HOME (792 checks). The simulation
-and coverage runs alone add up to 122 CPU-minutes, with about 20 more for the proofs and the
-planted faults, so two cores need over an hour.
+running, `.ci/run` took 41 minutes in a clean clone with an empty HOME (847 checks) and 244
+CPU-minutes, of which the simulation tests take 121 minutes of test time at eight in parallel.
 
 | target | what it does |
 | --- | --- |
