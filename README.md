@@ -342,6 +342,13 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
   `REF_FMT`, as the specification states. At most one format error is counted per frame.
 - The decoder's clock keeps running while it waits for a beat from memory inside a compressed
   frame that filters. The power tests count its enables only in frames where it must stop.
+  A reading of the codec found more registers that load without new data: the decoder's width
+  register loads while it waits and on plain blocks, its beat queue shifts all 512 bits on every
+  pop, and the encoder's row slack loads on every enabled clock, while the encoder's clock runs
+  through pauses inside a row. The same reading found state kept twice (the write side's beat-end
+  flags beside the burst queue's lengths, its lane count beside the head walker's column, the
+  decoder's row limits derived from the length) and five hand-written FIFOs beside `msa_fifo`,
+  which has no clear input. None of this changes a result, and it was left for a later change.
 - The proofs of compressed frames are bounded: the demand read and the row-start wait to 26 clocks
   on filtering frames of rows of 8 and 16 pixels, and the write after the row's first pixel to 36
   clocks on frames that do not filter, so no proof reaches a write of a filtering compressed frame
