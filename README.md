@@ -112,6 +112,11 @@ with their reasons. They run, are named on the line before the totals, and do no
 `.ci/run` installs what is missing and calls `make ci`. On an 8-core machine with little else
 running, `.ci/run` took 41 minutes in a clean clone with an empty HOME (847 checks) and 244
 CPU-minutes, of which the simulation tests take 121 minutes of test time at eight in parallel.
+Pinned to two cores of the same machine, lint, the simulation tests and elaboration took 41
+minutes, the planted faults 15 and the proofs 13. The coverage stage had not ended when this was
+written. From its CPU time on eight cores (26 minutes to compile, about 55 of test time) it is
+estimated at 30 to 35 minutes, which puts a two-core run at about 100 minutes, close to the
+two-hour limit of CI (see the known issues).
 
 | target | what it does |
 | --- | --- |
@@ -193,6 +198,9 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
   +332.8 ps in three runs on this tree (worst path from WREADY into the write-data skid buffer), so
   the figure still moves by some 175 ps between builds of RTL that differ little. It does not
   compare with the figures of earlier releases.
+- `make ci` is estimated at about 100 minutes on a two-core machine (see "Running"), where the aim
+  is well inside two hours. Most of it is the 684 simulation tests and the coverage build and runs.
+  No test was taken out of the set to shorten it.
 - The hold-buffer counts of release 1.0 (34,981 and 34,659) were read from that release's layout
   as timing-repair buffers, and the later counts are the instances named `hold*` in the routed
   netlist, so the comparison is not strictly like for like.
