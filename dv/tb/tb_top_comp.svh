@@ -173,19 +173,6 @@ task automatic comp_run_sequence(msa_tnr_frame frames[$]);
   comp_expect_ref_valid(frames[frames.size()-1], 1'b1);
 endtask
 
-// start and length of each output frame in beats first to last - 1, split at the start-of-frame beats
-function automatic void comp_output_frames(int first, int last, output int starts[$], output int counts[$]);
-  starts.delete();
-  counts.delete();
-  for (int i = first; i < last; i++) begin
-    if (out_beats[i].sof) begin
-      starts.push_back(i);
-      counts.push_back(0);
-    end
-    if (starts.size() != 0) counts[counts.size()-1]++;
-  end
-endfunction
-
 // The same frames with REF_COMP clear and then set give the same output, frame by frame. The
 // output is split here rather than where the model check matched it, so that the two runs are
 // compared even when they disagree with the model.
@@ -224,8 +211,8 @@ task automatic test_comp_equal();
   comp_run_sequence(plain);
   compressed_first = out_beats.size();
   comp_run_sequence(compressed);
-  comp_output_frames(plain_first, compressed_first, plain_starts, plain_counts);
-  comp_output_frames(compressed_first, out_beats.size(), compressed_starts, compressed_counts);
+  tnr_output_frames(plain_first, compressed_first, plain_starts, plain_counts);
+  tnr_output_frames(compressed_first, out_beats.size(), compressed_starts, compressed_counts);
   tb_check(plain_starts.size() == 8 && compressed_starts.size() == 8,
            $sformatf("%0d output frames with REF_COMP clear and %0d with it set, expected 8 each",
                      plain_starts.size(), compressed_starts.size()));

@@ -374,19 +374,26 @@ task automatic tnr_wait(msa_tnr_frame f);
   axi_quiet = FRONT;
 endtask
 
-// frames sent back to back: output frames split at their starts of frame, in order
-task automatic tnr_check_sequence(msa_tnr_frame frames[$]);
-  int starts[$];
-  int counts[$];
-  int next = 0;
-  msa_frame all[$];
-  for (int i = out_consumed; i < out_beats.size(); i++) begin
+// start and length of each output frame in beats first to last - 1, split at the start-of-frame beats
+function automatic void tnr_output_frames(int first, int last, output int starts[$], output int counts[$]);
+  starts.delete();
+  counts.delete();
+  for (int i = first; i < last; i++) begin
     if (out_beats[i].sof) begin
       starts.push_back(i);
       counts.push_back(0);
     end
     if (starts.size() != 0) counts[counts.size()-1]++;
   end
+endfunction
+
+// frames sent back to back: output frames split at their starts of frame, in order
+task automatic tnr_check_sequence(msa_tnr_frame frames[$]);
+  int starts[$];
+  int counts[$];
+  int next = 0;
+  msa_frame all[$];
+  tnr_output_frames(out_consumed, out_beats.size(), starts, counts);
   foreach (frames[i]) begin
     tnr_enter(frames[i]);
     if (frames[i].expect_kind != EXPECT_NONE && FRONT) begin
