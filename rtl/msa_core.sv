@@ -401,6 +401,12 @@ module msa_core
       !back_events.frame_done)
   else $error("msa_core: two units drive one event field");
 
+  // the intake reports lost and stray beats only while no frame is taking lines
+  a_stray_outside_input :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+      rx_events.frame_bad |-> !stagger_status.input_active)
+  else $error("msa_core: stray beat reported while a frame takes lines");
+
   a_no_issue_in_blanking :
   assert property (@(posedge clk) disable iff (!core_rst_n) issue_valid |-> !status.blanking)
   else $error("msa_core: head issue during blanking");

@@ -172,6 +172,18 @@ module msa_rx
     if (beat_in_line && !beat_idx[0]) half_q <= beat_data_q;
   end
 
+  // intake occupancy
+  // A beat keeps the intake busy for two clocks after it is taken, also one that leaves no line
+  // event (the middle of a line, a bad frame's remainder, beats outside a frame), because a
+  // quiescence request must see it. Only a beat of a disabled frame without start of frame is
+  // let go after one clock.
+  logic beat_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) beat_held_q <= 1'b0;
+    else beat_held_q <= beat_valid_q & (beat_sof_q | ~in_disabled);
+  end
+
   // outputs to the stagger buffer
   logic frame_start_q;
   logic line_start_q;
@@ -252,14 +264,14 @@ module msa_rx
       ((line_start_q | line_end_q | word_valid_q) & ~line_dropped);
 
   always_comb begin
-    events             = '0;
-    events.trunc_line  = trunc_q;
-    events.long_line   = long_q;
-    events.sof_err     = stray_q;
-    events.frame_bad   = stray_q;
+    events            = '0;
+    events.trunc_line = trunc_q;
+    events.long_line  = long_q;
+    events.sof_err    = stray_q;
+    events.frame_bad  = stray_q;
   end
 
-  assign busy = ~ready_q | beat_valid_q | frame_start_q | line_start_q | line_end_q |
+  assign busy = ~ready_q | beat_valid_q | beat_held_q | frame_start_q | line_start_q | line_end_q |
       line_abort_q | word_valid_q | stray_q | commit_q;
 
   // the frame set is taken one clock after the commit, so the pending set is not read, and only

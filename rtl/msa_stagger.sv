@@ -418,6 +418,8 @@ module msa_stagger
   assign events = events_q;
 
   // status and sleep
+  // A bad frame accepts no more lines, so it leaves the input status in the clock of its
+  // FRAME_BAD event. Its remaining lines still pass the order check for SOF_ERR.
   logic storing;
 
   assign storing = ic_valid & ~ic_bad & ~ic_complete;
@@ -431,7 +433,7 @@ module msa_stagger
 
   always_comb begin
     status              = '0;
-    status.input_active = ic_valid & ~ic_complete;
+    status.input_active = storing;
     status.head_active  = head_active;
     status.blanking     = sleep_q;
     status.linear       = head_active & linear_q[head_tag];
