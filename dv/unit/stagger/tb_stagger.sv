@@ -426,6 +426,74 @@ module tb;
     if (rst_n && sleep && (issue_valid || status.head_active)) fail("head active while asleep");
   end
 
+  // input status
+  // INPUT_ACTIVE rises only in the third clock after the start-of-frame beat of an enabled
+  // frame. A FRAME_BAD event in any other clock ends it until that clock of the next frame. In
+  // that clock the event can belong to the frame that the start of frame cut, and then the bit
+  // stays set for the new frame.
+  logic   [2:0] sof_enabled_q;
+  logic         input_active_q;
+  bit           input_bad_q;
+  longint       bad_event_cycle;
+  bit           bad_active_before;
+  bit           bad_active_at;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sof_enabled_q  <= '0;
+      input_active_q <= 1'b0;
+      input_bad_q    <= 1'b0;
+    end else begin
+      bit at_start;
+      at_start = sof_enabled_q[2];
+      if (status.input_active && !input_active_q && !at_start)
+        fail("INPUT_ACTIVE set outside the third clock after a start of frame");
+      if (status.input_active && (input_bad_q || events.frame_bad) && !at_start)
+        fail("INPUT_ACTIVE set after FRAME_BAD");
+      if (events.frame_bad) begin
+        bad_event_cycle   = cycle;
+        bad_active_before = input_active_q;
+        bad_active_at     = status.input_active;
+      end
+      sof_enabled_q <= {sof_enabled_q[1:0], commit & cfg_pending.enable};
+      input_active_q <= status.input_active;
+      input_bad_q    <= at_start ? events.frame_bad & ~status.input_active :
+          input_bad_q | events.frame_bad;
+    end
+  end
+
+  // intake occupancy
+  // A taken beat keeps the unit busy in the next two clocks, so that a quiescence request sees
+  // it, and a beat of a disabled frame without start of frame in the next clock only.
+  bit   frame_enabled_q;
+  logic beat_q;
+  logic held_q;
+  logic held_again_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_q       <= 1'b0;
+      held_q       <= 1'b0;
+      held_again_q <= 1'b0;
+    end else begin
+      if ((beat_q || held_again_q) && !busy)
+        fail($sformatf("unit idle %0d clocks after a beat", held_again_q ? 2 : 1));
+      beat_q       <= s_axis_tvalid & s_axis_tready;
+      held_q       <= s_axis_tvalid & s_axis_tready & (s_axis_tuser[0] | frame_enabled_q);
+      held_again_q <= held_q;
+      if (s_axis_tvalid && s_axis_tready && s_axis_tuser[0]) frame_enabled_q <= cfg_pending.enable;
+    end
+  end
+
+  // idle clocks while a watched frame still sends lines
+  bit watch_remainder;
+  int remainder_quiet;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_remainder && sleep && !busy && !status.input_active && !s_axis_tvalid)
+      remainder_quiet++;
+  end
+
   // the sensor is never stalled, and only the tests of lost beats offer one while TREADY is low
   bit allow_lost;
   int lost_beats;
@@ -1501,6 +1569,155 @@ module tb;
     run_frame(new_frame(64, 12, 4, 0));
   endtask
 
+  // One frame of each cause of FRAME_BAD, each followed by blanking. The input status is set
+  // until the event and clear from it on, and once the head has let the frame go the unit is
+  // idle, also between the discarded lines that still arrive.
+  task automatic bad_status_frame(string cause, frame_c frame, bit remainder, bit set_before = 1,
+                                  int jitter = 8);
+    longint sent;
+    sent            = cycle;
+    remainder_quiet = 0;
+    watch_remainder = remainder;
+    run_frame(frame, jitter);
+    watch_remainder = 1'b0;
+    bad_status_check(cause, sent, remainder, set_before);
+  endtask
+
+  task automatic bad_status_check(string cause, longint sent, bit remainder, bit set_before);
+    longint start;
+    start = cycle;
+    while (bad_event_cycle <= sent && cycle - start < 5000) @(posedge clk);
+    if (bad_event_cycle <= sent) fail($sformatf("%s: no FRAME_BAD", cause));
+    else if (bad_active_before != set_before || bad_active_at)
+      fail($sformatf(
+           "%s: INPUT_ACTIVE %0d before and %0d in the FRAME_BAD clock %0d",
+           cause,
+           bad_active_before,
+           bad_active_at,
+           bad_event_cycle
+           ));
+    if (remainder && remainder_quiet == 0)
+      fail($sformatf("%s: unit never idle while the rest of the frame arrived", cause));
+    wait_drained();
+    idle(4);
+    if (status.input_active || !status.blanking || busy)
+      fail($sformatf("%s: status %b busy %0d in blanking after the drain", cause, status, busy));
+    $display("%s: FRAME_BAD in clock %0d, %0d idle clocks among the discarded lines", cause,
+             bad_event_cycle, remainder ? remainder_quiet : 0);
+    idle(500);
+  endtask
+
+  task automatic test_bad_status();
+    frame_c frame;
+    frame_c next;
+    longint sent;
+    int     width;
+    width          = 64;
+    beat_gap_pct   = 10;
+    sink_ready_pct = 100;
+    back_ready_pct = 100;
+
+    frame          = new_frame(width, 12, 3);
+    fault_line(frame, 5, EXP_LONG, FAULT_TRUNC, 5);
+    bad_status_frame("truncated line", frame, 1);
+
+    frame = new_frame(width, 12, 3);
+    fault_line(frame, 4, EXP_SHORT, FAULT_LONG, 3);
+    bad_status_frame("long line", frame, 1);
+
+    // a line without TLAST swallows the next line, so it is the last one here
+    frame = new_frame(width, 12, 3);
+    fault_line(frame, 11, EXP_SHORT, FAULT_NOLAST, 2);
+    bad_status_frame("missing TLAST", frame, 0);
+
+    frame = new_frame(width, 12, 3);
+    drop_line(frame, 5, EXP_SHORT);
+    bad_status_frame("lost short line", frame, 1);
+
+    frame = new_frame(width, 12, 3);
+    frame.lines.insert(9, '{0, EXP_ILLEGAL, FAULT_NONE, 0, 5, 1});
+    bad_status_frame("exposure id 3", frame, 1);
+
+    // a single-exposure frame with a short line, which ends its automatic linear mode
+    frame = new_frame(width, 12, 3, 0);
+    frame.lines.insert(7, '{0, EXP_SHORT, FAULT_NONE, 0, 6, 1});
+    bad_status_frame("short line after the linear fallback", frame, 1);
+
+    // the last line lost, so only the watchdog ends the frame
+    beat_gap_pct = 0;
+    frame        = new_frame(width, 12, 3, 1, 0, 1, 150);
+    frame.period = 100;
+    drop_line(frame, 11, EXP_SHORT);
+    bad_status_frame("line gap after the last line", frame, 0, 1, 0);
+
+    frame             = new_frame(width, 12, 3, 1, 0, 1, 300);
+    frame.pause_after = 9;
+    frame.pause       = 600;
+    bad_status_frame("line gap mid-frame", frame, 1);
+    beat_gap_pct = 10;
+
+    // a start of frame that is also a one-beat line is bad before the bit would rise
+    frame        = new_frame(width, 12, 3);
+    fault_line(frame, 0, EXP_LONG, FAULT_TRUNC, 1);
+    bad_status_frame("truncated first line", frame, 1, 0);
+
+    // an extra row while the head still holds the frame, which has already ended its input
+    sink_pause = 1'b1;
+    frame      = new_frame(width, 12, 3);
+    frame.lines.push_back('{12, EXP_LONG, FAULT_NONE, 0, 15, 0});
+    sent = cycle;
+    run_frame(frame);
+    if (bad_event_cycle <= sent || bad_active_before || bad_active_at)
+      fail($sformatf(
+           "extra row: FRAME_BAD in clock %0d, INPUT_ACTIVE %0d before, %0d at it",
+           bad_event_cycle,
+           bad_active_before,
+           bad_active_at
+           ));
+    sink_pause = 1'b0;
+    bad_status_check("extra row", sent, 0, 0);
+
+    // a start of frame that cuts a frame keeps the bit set for the new frame
+    frame = new_frame(width, 12, 3);
+    while (frame.lines.size() > 13) void'(frame.lines.pop_back());
+    frame.lines[12].fault = FAULT_CUT;
+    frame.lines[12].beats = 7;
+    run_frame(frame);
+    next = new_frame(width, 12, 3);
+    sent = cycle;
+    run_frame(next);
+    if (bad_event_cycle <= sent || !bad_active_before || !bad_active_at)
+      fail($sformatf(
+           "early start of frame: FRAME_BAD in clock %0d, INPUT_ACTIVE %0d before, %0d at it",
+           bad_event_cycle,
+           bad_active_before,
+           bad_active_at
+           ));
+    close_pending(1'b0, 0);
+    wait_drained();
+    idle(500);
+
+    // the slots run out while the sink is stopped, and the rest of the frame is discarded
+    beat_gap_pct  = 0;
+    sink_pause    = 1'b1;
+    frame         = new_frame(64, 48, 32);
+    frame.period  = 40;
+    frame.exp_bad = 1;
+    configure(frame);
+    sent = cycle;
+    send_lines(frame, 0);
+    exp_min[EV_OVERFLOW]++;
+    exp_max[EV_OVERFLOW]++;
+    exp_min[EV_BAD]++;
+    exp_max[EV_BAD]++;
+    exp_min[EV_START]++;
+    exp_max[EV_START]++;
+    idle(500);
+    sink_pause = 1'b0;
+    bad_status_check("overflow", sent, 0, 1);
+    run_frame(new_frame(64, 12, 3));
+  endtask
+
   // The stop comes at frame end, and the next frame starts while stopped. The wake comes in its
   // second line, so the intake sees the rest of that line and the later lines with no start of
   // frame. They are discarded with one SOF_ERR and one FRAME_BAD, and the next frame is exact.
@@ -2262,6 +2479,7 @@ module tb;
       "blanking": test_blanking();
       "throughput": test_throughput();
       "reset": test_reset();
+      "bad_status": test_bad_status();
       "stray_stop": test_stray_stop();
       "stray_reset": test_stray_reset();
       "power": test_power();
