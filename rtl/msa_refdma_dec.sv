@@ -30,6 +30,7 @@ module msa_refdma_dec
   localparam int unsigned POS_W = BEATS_W + OFFSET_W;
   localparam int unsigned DEPTH = 4;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned SLOT_W = $clog2(DEPTH);
   localparam int unsigned INDEX_W = 4;
   localparam int unsigned LEN_W = $clog2(MSA_REF_MAX_WIDTH + 1);
   localparam int unsigned SIZE_W = 8;
@@ -41,6 +42,7 @@ module msa_refdma_dec
 
   typedef logic [BEAT_W-1:0] beat_t;
   typedef logic [POS_W-1:0] pos_t;
+  typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [END_W-1:0] end_t;
   typedef logic [LEN_W-1:0] len_t;
@@ -83,27 +85,20 @@ module msa_refdma_dec
   assign fmt_error = fmt_error_q;
 
   // beat queue
-  // Entry 0 always holds the beat of the field being extracted, and a field passes at most two
-  // beats, so the queue shifts by up to two.
-  beat_t                queue_q     [  DEPTH];
-  beat_t                queue_view  [2*DEPTH];
+  // Beats stay in their slots and the head moves over them. The head slot is the low bits of the
+  // count of beats passed, which a field moves on by up to two.
+  beat_t                queue_q     [DEPTH];
   logic   [COUNT_W-1:0] count_q;
   logic   [        1:0] pops;
   logic                 push;
-  logic   [COUNT_W-1:0] push_slot;
+  slot_t                head_slot;
+  slot_t                push_slot;
   index_t               head_beat_q;
 
   assign beat_ready = ~start & (drop_q | (count_q < COUNT_W'(DEPTH)));
   assign push       = beat_valid & beat_ready & ~drop_q;
-  assign push_slot  = count_q - COUNT_W'(pops);
-
-  for (genvar slot = 0; slot < 2 * DEPTH; slot++) begin : g_view
-    if (slot < DEPTH) begin : g_entry
-      assign queue_view[slot] = queue_q[slot];
-    end else begin : g_spare
-      assign queue_view[slot] = '0;
-    end
-  end
+  assign head_slot  = slot_t'(head_beat_q);
+  assign push_slot  = head_slot + slot_t'(count_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,23 +114,22 @@ module msa_refdma_dec
   end
 
   always_ff @(posedge clk) begin
-    for (int slot = 0; slot < DEPTH; slot++) begin
-      if (push && push_slot == COUNT_W'(slot)) queue_q[slot] <= beat_data;
-      else if (pops == 2'd1) queue_q[slot] <= queue_view[slot+1];
-      else if (pops == 2'd2) queue_q[slot] <= queue_view[slot+2];
-    end
+    if (push) queue_q[push_slot] <= beat_data;
   end
 
   // block parser
   // The parser works ahead of the extractor: it reads the width field of each coded block, checks
-  // the block against the row's length and leaves its descriptor for the extractor. Its beat is
-  // kept as a distance from the queue head, so the width is read with one mux and one shifter.
+  // the block against the row's length and leaves its descriptor for the extractor. The distance
+  // of its beat from the queue head is kept in a register for the wait, and the beat itself is
+  // read from the slot of its number, with one mux and one shifter.
   parse_e               parse_q;
-  index_t               row_beats_q;
+  logic   [BEATS_W-1:0] row_len_q;
   logic   [BEATS_W-1:0] row_raw_q;
-  pos_t                 row_limit_q;
-  pos_t                 row_floor_q;
-  pos_t                 row_head_max_q;
+  logic   [BEATS_W-1:0] row_len_less1;
+  index_t               row_beats;
+  pos_t                 row_limit;
+  pos_t                 row_floor;
+  pos_t                 row_head_max;
   index_t               row_base_q;
   logic   [BEATS_W-1:0] block_q;
   pos_t                 pos_q;
@@ -149,6 +143,8 @@ module msa_refdma_dec
   logic                 row_start;
   logic                 head_cross;
   logic                 head_data;
+  logic                 head_take;
+  slot_t                head_beat_slot;
   logic   [ HEAD_W-1:0] head_window;
   logic   [FIELD_W-1:0] head_width;
   logic   [ SIZE_W-1:0] coded_size;
@@ -165,17 +161,26 @@ module msa_refdma_dec
   logic                 block_start;
   logic   [FIELD_W-1:0] block_width;
 
-  assign block_coded = block_q < row_raw_q;
-  assign block_first = block_q == '0;
-  assign block_last  = block_q == blocks - 1'b1;
-  assign entry_bad   = entry.beats == '0 || entry.beats > blocks || entry.raw_start > blocks;
-  assign entry_ready = ~start & (drop_q | (parse_q == PARSE_ENTRY));
-  assign row_start   = entry_valid & entry_ready & ~drop_q;
+  assign block_coded    = block_q < row_raw_q;
+  assign block_first    = block_q == '0;
+  assign block_last     = block_q == blocks - 1'b1;
+  assign entry_bad      = entry.beats == '0 || entry.beats > blocks || entry.raw_start > blocks;
+  assign entry_ready    = ~start & (drop_q | (parse_q == PARSE_ENTRY));
+  assign row_start      = entry_valid & entry_ready & ~drop_q;
 
-  assign head_cross  = pos_q[OFFSET_W-1:0] > OFFSET_W'(BEAT_W - FIELD_W);
-  assign head_data   = 5'(count_q) > 5'(dist_q) + 5'(head_cross);
-  assign head_window = {queue_view[dist_q[2:0]+1'b1][FIELD_W-2:0], queue_view[dist_q[2:0]]};
-  assign head_width  = FIELD_W'(head_window >> pos_q[OFFSET_W-1:0]);
+  // row limits in bits, from the length
+  assign row_len_less1  = row_len_q - 1'b1;
+  assign row_beats      = index_t'(row_len_q);
+  assign row_limit      = {row_len_q, OFFSET_W'(0)};
+  assign row_floor      = {row_len_less1, OFFSET_W'(0)};
+  assign row_head_max   = {row_len_less1, OFFSET_W'(BEAT_W - FIELD_W)};
+
+  assign head_cross     = pos_q[OFFSET_W-1:0] > OFFSET_W'(BEAT_W - FIELD_W);
+  assign head_data      = 5'(count_q) > 5'(dist_q) + 5'(head_cross);
+  assign head_take      = parse_q == PARSE_HEAD & block_coded & head_data;
+  assign head_beat_slot = slot_t'(row_base_q) + slot_t'(pos_q[POS_W-1:OFFSET_W]);
+  assign head_window    = {queue_q[head_beat_slot+1'b1][FIELD_W-2:0], queue_q[head_beat_slot]};
+  assign head_width     = FIELD_W'(head_window >> pos_q[OFFSET_W-1:0]);
 
   always_comb begin
     if (block_first) coded_size = SIZE_W'(FIRST_SIZE) + SIZE_W'(6 * width_q);
@@ -183,8 +188,8 @@ module msa_refdma_dec
   end
 
   assign block_end = pos_q + pos_t'(size_q);
-  assign end_over = block_end > row_limit_q;
-  assign end_short = block_last & (block_end <= row_floor_q);
+  assign end_over = block_end > row_limit;
+  assign end_short = block_last & (block_end <= row_floor);
   assign desc_write = parse_q == PARSE_END & (~desc_valid_q | block_start) & ~end_over &
       ~end_short & ~drop_q & ~start;
 
@@ -193,7 +198,7 @@ module msa_refdma_dec
     if (!drop_q && !start) begin
       case (parse_q)
         PARSE_ENTRY: error_now = entry_valid & entry_bad;
-        PARSE_HEAD:  error_now = block_coded & (pos_q > row_head_max_q);
+        PARSE_HEAD:  error_now = block_coded & (pos_q > row_head_max);
         PARSE_SIZE:  error_now = block_coded & (width_q > FIELD_W'(MSA_REF_MAX_WIDTH));
         PARSE_END:   error_now = end_over | end_short;
         default:     error_now = 1'b0;
@@ -225,7 +230,7 @@ module msa_refdma_dec
     row_base_next = row_base_q;
     pos_next      = pos_q;
     if (row_start) begin
-      row_base_next = row_base_q + row_beats_q;
+      row_base_next = row_base_q + row_beats;
       pos_next      = '0;
     end else if (desc_write) begin
       pos_next = block_end;
@@ -234,33 +239,24 @@ module msa_refdma_dec
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_beats_q    <= '0;
-      row_raw_q      <= '0;
-      row_limit_q    <= '0;
-      row_floor_q    <= '0;
-      row_head_max_q <= '0;
-      row_base_q     <= '0;
-      block_q        <= '0;
-      pos_q          <= '0;
-      dist_q         <= '0;
+      row_len_q  <= '0;
+      row_raw_q  <= '0;
+      row_base_q <= '0;
+      block_q    <= '0;
+      pos_q      <= '0;
+      dist_q     <= '0;
     end else if (start) begin
-      row_beats_q    <= '0;
-      row_raw_q      <= '0;
-      row_limit_q    <= '0;
-      row_floor_q    <= '0;
-      row_head_max_q <= '0;
-      row_base_q     <= '0;
-      block_q        <= '0;
-      pos_q          <= '0;
-      dist_q         <= '0;
+      row_len_q  <= '0;
+      row_raw_q  <= '0;
+      row_base_q <= '0;
+      block_q    <= '0;
+      pos_q      <= '0;
+      dist_q     <= '0;
     end else begin
       if (row_start) begin
-        row_beats_q    <= index_t'(entry.beats);
-        row_raw_q      <= entry.raw_start;
-        row_limit_q    <= {entry.beats, OFFSET_W'(0)};
-        row_floor_q    <= {entry.beats - 1'b1, OFFSET_W'(0)};
-        row_head_max_q <= {entry.beats, OFFSET_W'(0)} - pos_t'(FIELD_W);
-        block_q        <= '0;
+        row_len_q <= entry.beats;
+        row_raw_q <= entry.raw_start;
+        block_q   <= '0;
       end else if (desc_write) begin
         block_q <= block_q + 1'b1;
       end
@@ -271,7 +267,7 @@ module msa_refdma_dec
   end
 
   always_ff @(posedge clk) begin
-    if (parse_q == PARSE_HEAD) width_q <= head_width;
+    if (head_take) width_q <= head_width;
     if (parse_q == PARSE_SIZE) size_q <= block_coded ? coded_size : SIZE_W'(PLAIN_SIZE);
   end
 
@@ -418,7 +414,7 @@ module msa_refdma_dec
   logic [2*BEAT_W-1:0] window;
   logic [  CODE_W-1:0] field_bits;
 
-  assign window     = {queue_view[1], queue_view[0]};
+  assign window     = {queue_q[head_slot+1'b1], queue_q[head_slot]};
   assign field_bits = CODE_W'(window >> field_offset_q[OFFSET_W-1:0]) & field_mask_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -458,8 +454,19 @@ module msa_refdma_dec
 
   assign code_valid = code_valid_q;
   assign code = code_q;
-  assign busy = code_valid_q | bits_valid_q | field_valid_q | desc_valid_q | fmt_error_q |
+
+  // clocks with work other than a new beat or entry
+  // A stop is taken whenever the decoder holds a row or is offered a beat or an entry, as it was
+  // before the wait for beats left the clock, so that the frame drops in the same clock.
+  logic held;
+  logic parse_move;
+
+  assign held = code_valid_q | bits_valid_q | field_valid_q | desc_valid_q | fmt_error_q |
       (parse_q != PARSE_ENTRY);
+  assign parse_move = (parse_q == PARSE_HEAD & (~block_coded | head_data)) |
+      (parse_q == PARSE_SIZE) | desc_write;
+  assign busy = fmt_error_q | error_now | (stop & ~drop_q & (held | entry_valid | beat_valid)) |
+      parse_move | fire | block_start | bits_move | (code_valid_q & code_ready);
 
   // assertions
 `ifndef SYNTHESIS
@@ -481,10 +488,11 @@ module msa_refdma_dec
   assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q) <= DEPTH)
   else $error("%m: beat queue count %0d beyond its depth", count_q);
 
-  a_head_in_queue :
+  a_head_distance :
   assert property (@(posedge clk) disable iff (!rst_n)
-      parse_q == PARSE_HEAD && block_coded && head_data |-> 32'(dist_q) < DEPTH)
-  else $error("%m: width field read %0d beats ahead", dist_q);
+      parse_q == PARSE_HEAD |->
+      dist_q == index_t'(row_base_q + index_t'(pos_q[POS_W-1:OFFSET_W]) - head_beat_q))
+  else $error("%m: width field kept %0d beats from the head, not at its place in the row", dist_q);
 
   a_field_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -495,9 +503,27 @@ module msa_refdma_dec
   assert property (@(posedge clk) disable iff (!rst_n) fire |-> !$isunknown(field_bits))
   else $error("%m: field extracted from a beat not yet held");
 
-  a_desc_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_write |-> !desc_valid_q || block_start)
-  else $error("%m: block descriptor overwritten");
+  // blocks reach the extractor once each, in order, and a row only after every block of the one
+  // before
+  logic [BEATS_W-1:0] desc_block_q;
+  logic [BEATS_W-1:0] next_block_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_block_q <= '0;
+      next_block_q <= '0;
+    end else begin
+      if (desc_write) desc_block_q <= block_q;
+      if (clear) next_block_q <= '0;
+      else if (block_start) next_block_q <= desc_block_q + 1'b1;
+    end
+  end
+
+  a_block_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_start |-> (desc_first_q ? next_block_q == '0 || next_block_q == blocks :
+      desc_block_q == next_block_q))
+  else $error("%m: block %0d started where block %0d was due", desc_block_q, next_block_q);
 
   a_width_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -530,9 +556,98 @@ module msa_refdma_dec
       drop_q && !start |-> !code_valid && beat_ready && entry_ready && busy == fmt_error_q)
   else $error("%m: decoder active after it stopped");
 
-  a_error_drops :
-  assert property (@(posedge clk) disable iff (!rst_n) fmt_error |-> drop_q)
-  else $error("%m: format error without the drop");
+  logic error_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) error_seen_q <= 1'b0;
+    else if (start) error_seen_q <= 1'b0;
+    else if (fmt_error_q) error_seen_q <= 1'b1;
+  end
+
+  a_one_error :
+  assert property (@(posedge clk) disable iff (!rst_n) fmt_error && !start |-> !error_seen_q)
+  else $error("%m: second format error in a frame");
+
+  // A clock without busy, start, stop, beat or entry must change no register, because the clock
+  // gate outside closes on it. Checked on a free clock, and from a registered antecedent.
+  typedef struct packed {
+    logic                         drop;
+    logic                         fmt_error;
+    logic [COUNT_W-1:0]           count;
+    index_t                       head_beat;
+    logic [DEPTH-1:0][BEAT_W-1:0] queue;
+    parse_e                       parse;
+    logic [BEATS_W-1:0]           row_len;
+    logic [BEATS_W-1:0]           row_raw;
+    index_t                       row_base;
+    logic [BEATS_W-1:0]           block;
+    pos_t                         pos;
+    index_t                       distance;
+    logic [FIELD_W-1:0]           width;
+    logic [SIZE_W-1:0]            size;
+    logic                         desc_valid;
+    logic [FIELD_W+1:0]           desc;
+    logic                         field_valid;
+    logic [OFFSET_W:0]            field_offset;
+    end_t                         field_end;
+    logic [CODE_W+4:0]            field;
+    logic [FIELD_W+1:0]           field_block;
+    logic                         row_seen;
+    logic                         bits_valid;
+    logic [CODE_W:0]              bits;
+    logic                         code_valid;
+    logic [2*CODE_W-1:0]          codes;
+  } still_t;
+
+  still_t still_now;
+  still_t still_q;
+  logic   idle_q;
+
+  assign still_now = '{
+          drop: drop_q,
+          fmt_error: fmt_error_q,
+          count: count_q,
+          head_beat: head_beat_q,
+          queue: {queue_q[3], queue_q[2], queue_q[1], queue_q[0]},
+          parse: parse_q,
+          row_len: row_len_q,
+          row_raw: row_raw_q,
+          row_base: row_base_q,
+          block: block_q,
+          pos: pos_q,
+          distance: dist_q,
+          width: width_q,
+          size: size_q,
+          desc_valid: desc_valid_q,
+          desc: {desc_coded_q, desc_first_q, desc_width_q},
+          field_valid: field_valid_q,
+          field_offset: field_offset_q,
+          field_end: field_end_q,
+          field: {field_mask_q, field_raw_q, field_index_q, field_cross_q},
+          field_block: {field_coded_q, field_first_q, field_width_q},
+          row_seen: row_seen_q,
+          bits_valid: bits_valid_q,
+          bits: {bits_raw_q, bits_q},
+          code_valid: code_valid_q,
+          codes: {code_q, code_prev_q}
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= 1'b0;
+    end else begin
+      idle_q <= !busy && !start && !stop && !drop_q && !(beat_valid && beat_ready) &&
+          !(entry_valid && entry_ready);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    still_q <= still_now;
+  end
+
+  a_still_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_q |-> still_now === still_q)
+  else $error("%m: a register changed in a clock that the clock gate closes");
 `endif
 
 endmodule

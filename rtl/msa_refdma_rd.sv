@@ -645,8 +645,8 @@ module msa_refdma_rd
   end
 
   assign dec_beat_valid = comp & filtering & ~queue_empty;
-  assign dec_en = dec_run & comp & filtering &
-      (dec_start_q | rows_entry_valid | dec_beat_valid | dec_busy);
+  assign dec_en = dec_run & comp & filtering & (dec_start_q | (rows_entry_valid & dec_entry_ready) |
+      (dec_beat_valid & dec_beat_ready) | dec_busy);
   assign dec_live = dec_en & ~dec_start_q;
   assign entry_take = rows_entry_valid & dec_entry_ready & dec_live;
   assign beat_take = dec_beat_valid & dec_beat_ready & dec_live;

@@ -62,6 +62,45 @@ module tb_refdma_dec;
     forever #5 clk = ~clk;
   end
 
+  // a second decoder on a clock gated as in the read side, whose outputs must match
+  logic                      twin_clk;
+  logic                      twin_en;
+  logic                      twin_en_latched;
+  logic                      twin_entry_ready;
+  logic                      twin_beat_ready;
+  logic                      twin_code_valid;
+  logic [MSA_REF_CODE_W-1:0] twin_code;
+  logic                      twin_fmt_error;
+  logic                      twin_busy;
+
+  assign twin_en = start | (entry_valid & twin_entry_ready) | (beat_valid & twin_beat_ready) |
+      twin_busy;
+
+  always_latch begin
+    if (!clk) twin_en_latched = twin_en;
+  end
+
+  assign twin_clk = clk & twin_en_latched;
+
+  msa_refdma_dec twin (
+      .clk        (twin_clk),
+      .rst_n      (rst_n),
+      .start      (start),
+      .blocks     (blocks),
+      .stop       (stop),
+      .entry_valid(entry_valid),
+      .entry      (entry),
+      .entry_ready(twin_entry_ready),
+      .beat_valid (beat_valid),
+      .beat_data  (beat_data),
+      .beat_ready (twin_beat_ready),
+      .code_valid (twin_code_valid),
+      .code       (twin_code),
+      .code_ready (code_ready),
+      .fmt_error  (twin_fmt_error),
+      .busy       (twin_busy)
+  );
+
   // options
   int unsigned frames;
   int unsigned rows_option;
@@ -109,6 +148,38 @@ module tb_refdma_dec;
     checks++;
     if (!condition) fail(message);
   endtask
+
+  // The twin misses a stop pulse in a clock that its gate closes, as the read side would, which
+  // holds its stop, so the outputs are compared only until a stop.
+  bit     twin_apart;
+  longint twin_clocks;
+  longint twin_enabled;
+
+  always @(posedge clk) begin
+    if (rst_n && !twin_apart) begin
+      twin_clocks++;
+      if (twin_en_latched) twin_enabled++;
+      if (twin_entry_ready !== entry_ready || twin_beat_ready !== beat_ready ||
+          twin_code_valid !== code_valid || twin_fmt_error !== fmt_error ||
+          (code_valid && twin_code !== code))
+        fail($sformatf(
+             "cycle %0d: gated decoder gives ready %b %b, code %b %04h, error %b, expected %b %b, %b %04h, %b",
+             cycle,
+             twin_entry_ready,
+             twin_beat_ready,
+             twin_code_valid,
+             twin_code,
+             twin_fmt_error,
+             entry_ready,
+             beat_ready,
+             code_valid,
+             code,
+             fmt_error
+             ));
+    end
+    if (start) twin_apart = 1'b0;
+    if (stop) twin_apart = 1'b1;
+  end
 
   // frame under test
   logic         [         15:0] expect_codes[$];
@@ -244,8 +315,7 @@ module tb_refdma_dec;
     stop_at = (frame_error == ERR_NONE && chance(stop_percent)) ?
         $urandom_range(0, expect_codes.size() - 1) : -1;
     abandon_at = (abandon_percent != 0 && frame_error == ERR_NONE && stop_at < 0 &&
-                  chance(abandon_percent)) ?
-        $urandom_range(0, expect_codes.size() - 1) : -1;
+                  chance(abandon_percent)) ? $urandom_range(0, expect_codes.size() - 1) : -1;
   endtask
 
   // drive and check one frame
@@ -407,16 +477,16 @@ module tb_refdma_dec;
   endtask
 
   initial begin
-    frames        = 20;
-    rows_option   = 0;
-    width_option  = 0;
-    kind_option   = -1;
-    ready_percent = 80;
-    beat_percent  = 70;
-    entry_percent = 70;
-    error_percent = 0;
-    error_option  = 0;
-    stop_percent  = 0;
+    frames          = 20;
+    rows_option     = 0;
+    width_option    = 0;
+    kind_option     = -1;
+    ready_percent   = 80;
+    beat_percent    = 70;
+    entry_percent   = 70;
+    error_percent   = 0;
+    error_option    = 0;
+    stop_percent    = 0;
     abandon_percent = 0;
     void'($value$plusargs("frames=%d", frames));
     void'($value$plusargs("rows=%d", rows_option));
@@ -499,6 +569,9 @@ module tb_refdma_dec;
       if (error_option > 0) check(error_frames == frames, "a frame could not take its fault");
       if (stop_percent != 0) check(stop_frames != 0, "no frame was stopped");
       $display("frames left mid-row without a stop %0d", abandon_frames);
+      $display("gated decoder: clock enabled in %0d of %0d clocks compared", twin_enabled,
+               twin_clocks);
+      check(twin_clocks != 0, "the gated decoder was never compared");
       if (abandon_percent != 0) check(abandon_frames != 0, "no frame was left mid-row");
     end
     if (codes_total == 0 || checks == 0) fail("nothing was checked");
