@@ -53,11 +53,21 @@ module msa_clk_gate_mon (
 
   int index = -1;
 
+  // clocks that a test marks, through a hierarchical reference, as ones in which the gate must be
+  // closed, and those of them with the gate enabled
+  bit watch = 1'b0;
+  longint unsigned watched = 0;
+  longint unsigned watched_enabled = 0;
+
   initial index = power_register($sformatf("%m"), POWER_CLK_GATE);
 
   always @(posedge clk) begin
     if (en === 1'b1) begin
       power_count(index);
+    end
+    if (watch) begin
+      watched++;
+      if (en === 1'b1) watched_enabled++;
     end
   end
 endmodule

@@ -583,6 +583,7 @@ module tb;
     else if (is_split_test(name)) run_split_test(name);
     else if (is_split2_test(name)) run_split2_test(name);
     else if (is_split_err_test(name)) run_split_err_test(name);
+    else if (is_comp_power_test(name)) run_comp_power_test(name);
     else if (is_comp_test(name)) run_comp_test(name);
     else if (is_timing_test(name)) run_timing_test(name);
     else if (is_refcomp_err_test(name)) run_refcomp_err_test(name);
@@ -602,4 +603,5 @@ module tb;
   `include "tb_top_comp_axi.svh"
   `include "tb_top_comp_config.svh"
   `include "tb_top_status.svh"
+  `include "tb_top_comp_power.svh"
 endmodule
