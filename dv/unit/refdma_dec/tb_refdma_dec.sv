@@ -163,8 +163,7 @@ module tb_refdma_dec;
           twin_code_valid !== code_valid || twin_fmt_error !== fmt_error ||
           (code_valid && twin_code !== code))
         fail($sformatf(
-             "cycle %0d: gated decoder gives ready %b %b, code %b %04h, error %b, expected %b %b, %b %04h, %b",
-             cycle,
+             "gated decoder gives ready %b %b, code %b %04h, error %b, expected %b %b, %b %04h, %b",
              twin_entry_ready,
              twin_beat_ready,
              twin_code_valid,
