@@ -125,7 +125,7 @@ module msa_refdma_dec
   parse_e               parse_q;
   logic   [BEATS_W-1:0] row_len_q;
   logic   [BEATS_W-1:0] row_raw_q;
-  logic   [BEATS_W-1:0] row_len_less1;
+  logic   [BEATS_W-1:0] row_last_beat;
   index_t               row_beats;
   pos_t                 row_limit;
   pos_t                 row_floor;
@@ -169,11 +169,11 @@ module msa_refdma_dec
   assign row_start      = entry_valid & entry_ready & ~drop_q;
 
   // row limits in bits, from the length
-  assign row_len_less1  = row_len_q - 1'b1;
+  assign row_last_beat  = row_len_q - 1'b1;
   assign row_beats      = index_t'(row_len_q);
   assign row_limit      = {row_len_q, OFFSET_W'(0)};
-  assign row_floor      = {row_len_less1, OFFSET_W'(0)};
-  assign row_head_max   = {row_len_less1, OFFSET_W'(BEAT_W - FIELD_W)};
+  assign row_floor      = {row_last_beat, OFFSET_W'(0)};
+  assign row_head_max   = {row_last_beat, OFFSET_W'(BEAT_W - FIELD_W)};
 
   assign head_cross     = pos_q[OFFSET_W-1:0] > OFFSET_W'(BEAT_W - FIELD_W);
   assign head_data      = 5'(count_q) > 5'(dist_q) + 5'(head_cross);
@@ -491,7 +491,7 @@ module msa_refdma_dec
   a_head_distance :
   assert property (@(posedge clk) disable iff (!rst_n)
       parse_q == PARSE_HEAD |->
-      dist_q == index_t'(row_base_q + index_t'(pos_q[POS_W-1:OFFSET_W]) - head_beat_q))
+      dist_q == row_base_q + index_t'(pos_q[POS_W-1:OFFSET_W]) - head_beat_q)
   else $error("%m: width field kept %0d beats from the head, not at its place in the row", dist_q);
 
   a_field_in_window :
@@ -575,7 +575,7 @@ module msa_refdma_dec
     logic                         fmt_error;
     logic [COUNT_W-1:0]           count;
     index_t                       head_beat;
-    logic [DEPTH-1:0][BEAT_W-1:0] queue;
+    logic [DEPTH-1:0][BEAT_W-1:0] beats;
     parse_e                       parse;
     logic [BEATS_W-1:0]           row_len;
     logic [BEATS_W-1:0]           row_raw;
@@ -608,7 +608,7 @@ module msa_refdma_dec
           fmt_error: fmt_error_q,
           count: count_q,
           head_beat: head_beat_q,
-          queue: {queue_q[3], queue_q[2], queue_q[1], queue_q[0]},
+          beats: {queue_q[3], queue_q[2], queue_q[1], queue_q[0]},
           parse: parse_q,
           row_len: row_len_q,
           row_raw: row_raw_q,
