@@ -521,8 +521,9 @@ Temporal filter (front)
     out  = P / 4096 rounded half to even, sat 24 bits      (to the stream)
 
 v is kept to its full 41 bits. When ``K_MIN`` exceeds ``K_MAX``, ``K_MAX`` wins. A pixel that is
-not filtered (filter disabled, no valid reference, after an AXI error, or a fill
-pixel) has ``out = value`` and ``out4 = cur4``, and carries BYPASS. k = 256 gives ``out = value``
+not filtered (filter disabled, no valid reference, after an AXI error, a fill pixel, or a pixel
+without a reference position in a frame with ``CTRL.MC``, see `Reference position`_) has
+``out = value`` and ``out4 = cur4``, and carries BYPASS. k = 256 gives ``out = value``
 exactly.
 
 Encoders
@@ -618,7 +619,9 @@ included: the code is the reference encode of ``out4`` (see `Temporal filter (fr
 that filters reads every burst of its rows exactly once before it writes it, so such a frame reads
 and writes exactly 2 bytes per output pixel, and a frame with ``TNR_EN`` set that does not filter
 writes 2 bytes per output pixel and reads nothing. A frame with ``TNR_EN`` 0 makes no access. A frame
-with ``CTRL.REF_COMP`` set stores its rows compressed instead (see `Reference compression (front)`_).
+with ``CTRL.REF_COMP`` set stores its rows compressed instead (see `Reference compression (front)`_),
+and a frame with ``CTRL.MC`` set reads one buffer and writes the other (see
+`Motion compensation (front)`_).
 
 Reference DMA (front)
 =====================
@@ -644,6 +647,8 @@ limited to ``DMA_LIMIT.LA_MAX`` outstanding and writes to ``DMA_LIMIT.WR_MAX`` o
 value of 0 acts as 1, and neither a look-ahead read nor a write is issued when it would take the
 last free entry. That entry is kept for the demand read. A write burst is issued when its 128
 pixels are buffered or its row ends, and the write buffer holds four bursts.
+
+.. _DMA flow control:
 
 Flow control
 ------------
@@ -675,8 +680,9 @@ enters the pipeline counts against the entering frame, and one in the clock of a
 against the ending frame.
 
 A frame filters when it enters the pipeline with ``ENABLE`` and ``TNR_EN`` set and ``REF_VALID``
-set, when it is not already bad, and when its ``WIDTH``, ``HEIGHT``, ``REF_BASE``, ``REF_STRIDE``,
-``PWL_NSEG.REF``, ``REF`` table and ``CTRL.REF_COMP`` equal those of the frame before it in the pipeline. A frame that
+set, when it is not already bad, and when its ``WIDTH``, ``HEIGHT``, ``REF_BASE``, ``REF_BASE_B``
+(release 1.4), ``REF_STRIDE``, ``PWL_NSEG.REF``, ``REF`` table and ``CTRL.REF_COMP`` equal those of
+the frame before it in the pipeline. A frame that
 filters stops filtering for the rest of the frame when a read or write error response arrives or
 the frame becomes bad. Pixels that enter the pipeline from the clock after the one in which the
 error response is taken carry BYPASS, and no new read is requested from that clock on. Every pixel
@@ -785,7 +791,8 @@ uncompressed frame does.
 Flow control
 ------------
 
-A compressed frame that filters adds two conditions to the head. The first pixel of an output row
+A compressed frame that filters adds two conditions to the head, of which a frame with
+``CTRL.MC`` set applies only the second (see `Compressed frames`_). The first pixel of an output row
 enters the pipeline only when every read burst of that row has returned, and every pixel enters
 only when its decoded code is in the queue. Every write burst of row r is therefore issued after
 every read burst of row r has returned, whatever the lengths of the old and new row. Neither
@@ -855,6 +862,240 @@ compressed frames that filter, up to the clock in which the frame stops filterin
 clock gate, and the table, which sits behind the SRAM wrapper, is accessed only in such frames and
 sleeps in blanking like every SRAM.
 
+Motion compensation (front)
+===========================
+
+This section specifies release 1.4, which the RTL of this tree does not yet implement, so until it
+does ``MC_VEC`` and ``REF_BASE_B`` answer as unmapped addresses and ``CTRL.MC`` and ``STATUS.BUF``
+read as zero.
+
+A camera that moves shifts the whole scene between frames, and a filter that compares each pixel
+with the same position of the reference then blurs moving edges or stops filtering where the noise
+model sees the difference. With ``CTRL.MC`` set, a frame takes one global vector from software (for
+example from a gyro or an external motion estimator) and filters each pixel against the reference
+pixel that the vector points to. The vector is an integer number of steps of two pixels, and
+sub-pixel vectors are not supported. ``CTRL.MC`` and ``MC_VEC`` have no effect on the companion
+variant, where ``STATUS.BUF`` reads 0, or on a frame with ``TNR_EN`` 0. A frame with ``MC`` clear
+follows the sections above with the buffer named by ``BUF`` in place of ``REF_BASE`` (see
+`Buffers`_). As long as ``BUF`` is 0, which it is from a core reset until the first frame with
+``MC`` and ``TNR_EN`` set, and ``REF_BASE_B`` keeps its value, such a frame behaves bit for bit as
+in release 1.3.
+
+Reference position
+------------------
+
+``MC_VEC`` holds DX and DY, signed, in steps of two pixels, so the reference pixel always has the
+CFA colour of the output pixel. DX lies in -128 to 128 (256 pixels) and DY in -32 to 32 (64 rows),
+and the commit clamps each of them to its range (see `Configuration sets`_). The vector travels
+with its frame in the configuration sets. Output pixel (x, y) of a frame with ``MC`` is filtered as
+in `Temporal filter (front)`_ with ``prev`` taken from the reference code at column x + 2 DX and
+row y + 2 DY of the buffer that the frame reads. The pixel has a reference position when::
+
+    0 <= x + 2 DX <= W - 1    and    0 <= y + 2 DY <= H - 1
+
+A pixel without a reference position has no history. It takes k = 256, so ``out = value`` and
+``out4 = cur4`` exactly, it carries BYPASS, and the head never waits for reference data for it. Its
+code is written to the reference like that of every other pixel.
+
+The reference positions of a frame form a window of rows r0 to r1 and columns c0 to c1 of the
+reference, which are its needed rows and needed columns::
+
+    r0 = max(0, 2 DY)        r1 = min(H - 1, H - 1 + 2 DY)
+    c0 = max(0, 2 DX)        c1 = min(W - 1, W - 1 + 2 DX)
+
+The window holds H - 2 abs(DY) rows of W - 2 abs(DX) columns, and it is empty when 2 abs(DX) is
+at least W or 2 abs(DY) is at least H. A frame whose window is empty has no overlap with the
+reference. It reads nothing, every pixel passes unfiltered with BYPASS, and the head never waits
+for reference data, whether or not the frame filters.
+
+Buffers
+-------
+
+A vertical vector breaks the in-place update. With DY < 0, output row y reads reference row
+y + 2 DY, which the same frame has already overwritten at output row y + 2 DY. The reference
+therefore has two buffers, buffer 0 at ``REF_BASE`` and buffer 1 at ``REF_BASE_B``. Both have
+``REF_STRIDE`` and the layout of `Reference frame`_, or of `Reference compression (front)`_ in
+compressed frames, with the buffer's base in place of ``REF_BASE``. ``REF_BASE_B`` is a multiple of
+256 like ``REF_BASE``. Each buffer spans H x ``REF_STRIDE`` bytes from its base, and the two buffers
+must not overlap. Frames with ``MC`` clear use one buffer only, so software that never sets ``MC``
+may leave ``REF_BASE_B`` at any value. The block does not check the buffers. If software makes them
+overlap, the block does not hang and every frame ends, but the contents of the reference are
+unspecified, and so are the values of the pixels filtered against it and any format error that a
+compressed frame finds in it.
+
+The state bit ``BUF`` names the buffer that holds the reference. It is cleared by a core reset and
+read in ``STATUS``. When a frame enters the pipeline, it fixes its vector from the pipeline set,
+its read buffer and its write buffer, and the banks of the length table that go with them (see
+`Compressed frames`_). No access of the frame looks at ``BUF`` after that.
+
+.. list-table::
+   :header-rows: 1
+
+   * - frame entering the pipeline
+     - read buffer (when it filters)
+     - write buffer
+     - ``BUF`` after entry
+   * - ``TNR_EN`` set, ``MC`` clear
+     - ``BUF``
+     - ``BUF``, in place
+     - unchanged
+   * - ``TNR_EN`` set, ``MC`` set
+     - ``BUF``
+     - 1 - ``BUF``
+     - 1 - ``BUF``
+   * - ``TNR_EN`` clear
+     - none
+     - none
+     - unchanged
+
+``BUF`` toggles for every frame that enters the pipeline with ``MC`` and ``TNR_EN`` set, also when
+the frame does not filter, when its window is empty and when it later meets an error or becomes
+bad. A frame committed with ``ENABLE`` 0 never enters the pipeline and leaves ``BUF`` as it is.
+``STATUS.BUF`` reads the new value from the clock in which the frame enters the pipeline, which is
+the clock from which ``HEAD_ACTIVE`` is set for the frame (see `Status`_), and while ``BUF`` is 1 it
+adds 0x100 to every ``STATUS`` value given there. Every frame therefore reads the buffer that the
+frame before it wrote, so turning ``MC`` on or off costs no frame.
+
+The reads and the writes of a frame with ``MC`` go to different buffers, and its reads meet no write
+of an earlier frame, because a frame enters the pipeline only after the frame before it has ended
+(see `DMA flow control`_). Its reads and writes therefore never meet on one address, and their order
+is free. A write burst of any row may be issued before, between or after the reads of any row,
+within the limits of the tracker, ``LA_MAX`` and ``WR_MAX``. The rule of `Reference frame`_ that a
+frame reads each burst before it writes it applies to in-place frames only.
+
+Reads
+-----
+
+A frame with ``MC`` that filters reads only its needed rows, in raster order of bursts, and each
+burst at most once. An uncompressed frame reads of each needed row the bursts b0 = c0 / 128 to
+b1 = c1 / 128 (integer division), which are the bursts that hold a needed column. A burst that lies
+wholly left of column 2 DX or wholly right of column W - 1 + 2 DX is never requested. A burst that
+holds some needed columns is read whole, with its own length as in `Reference frame`_. A compressed
+frame reads every burst of each needed row, because a compressed row can only be decoded from its
+start.
+
+A read of reference row r is requested only when r - 2 DY is at most two rows after the output row
+of the next pixel that the head issues, and only into a free place of the read buffer, which holds
+two rows of uncompressed bursts at the frame's width. In an uncompressed frame the place of burst b
+of row r is freed when the filter has taken the burst's last needed column q = min(128 b + 127, c1),
+which it does for output pixel (q - 2 DX, r - 2 DY). The columns of a burst outside c0 to c1 are
+never taken, so its place does not wait for them. In a compressed frame a place is freed when the
+decoder has taken the burst's last beat, as in `Reference compression (front)`_.
+
+Compressed frames
+-----------------
+
+A compressed frame with ``MC`` reads each needed row whole, with the length and raw start of that
+row in the bank of its read buffer. The decoder rebuilds all W codes of the row at one code per
+clock, as in an in-place frame, and passes on to the head only the codes of columns c0 to c1. It
+drops the other 2 abs(DX) codes of each row, at the start of the row when DX > 0 and at its end when
+DX < 0. These meet the 2 abs(DX) output pixels of the neighbouring output row that have no reference
+position, so the decoder does not fall behind the head.
+
+The length table has two banks of 4,094 entries, bank i for buffer i, because with DY < 0 a frame
+still reads the entries of rows that an in-place frame would already have rewritten. A frame reads
+the entries of the bank of its read buffer and writes those of the bank of its write buffer, so a
+frame with ``MC`` clear reads and writes bank ``BUF``. Each bank keeps its entries as the single
+table of `Reference compression (front)`_ does, through blanking, the stopped state and a core
+reset, until a frame writes them again.
+
+The head's wait for every read burst of a row before the row's first pixel exists for the in-place
+update, so only compressed frames with ``MC`` clear apply it. In a frame with ``MC``, a pixel with a
+reference position waits only for its decoded code. Write room is charged and given back as in any
+compressed frame.
+
+Each row that the frame reads is checked as in `Format errors`_, the dropped codes included. An
+error is found before the head issues the first output pixel whose reference position lies at or
+after the faulty point in raster order of the reference, or before the frame ends when no pixel of
+the frame has its reference position there. The faulty point is column 0 of the faulty row for a
+table entry, the first column of the faulty block for a width field or a row that needs more beats,
+and column 0 of the next row for a row that leaves a beat unused. Because the codes after column c1
+of the last needed row can still be in the decoder when the last output beat leaves, a compressed
+frame with ``MC`` that filters ends only once the decoder has taken the last beat of the last row
+that it reads, or has dropped the rest of the frame's data, in addition to the conditions of
+`DMA flow control`_.
+
+Traffic
+-------
+
+With Nr = r1 - r0 + 1 needed rows, a frame with ``MC`` moves the following bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - frame with ``MC``
+     - bytes read
+     - bytes written
+   * - filters, uncompressed
+     - Nr x 2 x (min(128 (b1 + 1), W) - 128 b0)
+     - 2 x W x H
+   * - filters, compressed
+     - 16 x sum of L(r) for r from r0 to r1, with the lengths in the read bank
+     - 16 x sum of L(r) over the frame's own rows
+   * - ``TNR_EN`` set and does not filter, or an empty window
+     - 0
+     - as above for its format
+   * - ``TNR_EN`` clear
+     - 0
+     - 0
+
+A frame that stops filtering reads at most these figures and keeps writing as in `Filtering and
+reference validity`_. A frame with a zero vector reads the same bytes as the same frame without
+``MC``, and its output and stored codes are those of that frame too. An uncompressed frame skips
+whole bursts outside the window while a compressed frame reads each needed row whole, so a
+compressed frame can read up to two bursts per row more than the same frame uncompressed. At
+W = 3840 and DX = 128, for example, the uncompressed frame reads 28 bursts of each needed row and
+the compressed one up to 30. The bound therefore holds per row, and no needed row is read with
+more than its uncompressed length of W / 8 beats.
+
+Head and demand read
+--------------------
+
+While a frame with ``MC`` filters, an output pixel with a reference position enters the pipeline
+only when its reference burst has returned (uncompressed) or its decoded code is in the queue
+(compressed). A pixel without a reference position never waits for reference data. Every pixel
+waits for write-buffer room as in a frame without ``MC`` of the same format.
+
+In an uncompressed frame the demand read is the burst that holds the reference of the next pixel
+that the head issues, when that pixel has a reference position and the burst is not yet requested.
+In a compressed frame, while the head waits for a decoded code and no demand read is outstanding,
+the oldest read of the frame not yet requested is the demand read. Either may take the tracker
+entry that no look-ahead read or write takes. Every other read is a look-ahead read limited by
+``LA_MAX``, and writes are limited by ``WR_MAX``, as in `Reference DMA (front)`_. The demand read
+obeys the conditions of `Reads`_ like every read.
+
+The output rate of `DMA flow control`_, one pixel per clock at a read latency uniform in 50 to
+1,000 clocks, holds with ``MC`` set at any vector in range, compressed or not.
+
+Validity, errors and resets
+---------------------------
+
+Whether a frame filters is decided as in `Filtering and reference validity`_, whose key includes
+``REF_BASE_B``. ``CTRL.MC`` and ``MC_VEC`` are not part of it and may change at any commit without
+costing a frame. A read error, a write error, a format error and a bad frame act as in the sections
+above. The frame's writes go on to its write buffer, and ``BUF``, which toggled at the frame's
+entry, keeps its value, so the next frame reads the buffer that this frame wrote and ``REF_VALID``
+decides whether it filters.
+
+A core reset clears ``BUF``, also when the cut frame had toggled it, and invalidates the reference.
+Both banks of the length table keep their entries. The first frame after the release does not filter
+and reads nothing. With ``MC`` and ``TNR_EN`` set it writes buffer 1 and sets ``BUF``, and with
+``TNR_EN`` set and ``MC`` clear it writes buffer 0. ``presetn`` alone leaves ``BUF`` as it is, and
+the running frame keeps the vector and buffers that it fixed at its entry. The next commit takes the
+reset values of ``CTRL.MC``, ``MC_VEC`` and ``REF_BASE_B`` (all 0) with the rest of the pending set.
+The Q-channel is unchanged. A request between frames is accepted as in frames without ``MC``, and
+``BUF`` and both banks keep their values while the block is stopped.
+
+Clock gates and sleep
+---------------------
+
+The vector logic (the window, the position test and the head's reference column) runs only in
+frames with ``MC`` and ``TNR_EN`` set. In every other frame none of its registers loads, and the
+vector is held only by the configuration sets. The decoder of a compressed frame whose window is
+empty is never enabled. A bank of the length table is accessed only when a compressed frame with
+``TNR_EN`` set reads or writes its buffer, so a frame with ``MC`` clear leaves the other bank
+asleep, and both banks sleep in blanking like every SRAM.
+
 Registers
 =========
 
@@ -877,7 +1118,7 @@ time. Reset values apply on ``presetn``.
      - CTRL
      - pending
      - [0] ENABLE (0), [1] LINEAR (0), [2] TNR_EN (0), [3] STATS_EN (0), [4] MOTION (0),
-       [5] TRIPLE (0), [6] LFM (0), [7] SPLIT (0), [8] REF_COMP (0)
+       [5] TRIPLE (0), [6] LFM (0), [7] SPLIT (0), [8] REF_COMP (0), [9] MC (0, release 1.4)
    * - 0x008
      - SHADOW
      - RW live
@@ -886,7 +1127,7 @@ time. Reset values apply on ``presetn``.
      - STATUS
      - RO live, core
      - [0] INPUT_ACTIVE, [1] HEAD_ACTIVE, [2] BLANKING, [3] STOPPED, [4] REF_VALID, [5] LINEAR,
-       [6] TRIPLE, [7] SPLIT, see `Status`_
+       [6] TRIPLE, [7] SPLIT, [8] BUF (release 1.4), see `Status`_ and `Buffers`_
    * - 0x010
      - EVENT
      - W1C
@@ -992,10 +1233,18 @@ time. Reset values apply on ``presetn``.
      - DMA_LIMIT
      - pending
      - [3:0] LA_MAX (8), [11:8] WR_MAX (8)
+   * - 0x09C
+     - REF_BASE_B
+     - pending
+     - [31:8] base of buffer 1 (0), [7:0] read as zero (release 1.4)
    * - 0x0A0
      - STATS_ZONE
      - pending
      - [11:0] WIDTH (480), [27:16] HEIGHT (270)
+   * - 0x0A4
+     - MC_VEC
+     - pending
+     - [8:0] DX signed (0), [22:16] DY signed (0), in steps of two pixels (release 1.4)
    * - 0x0B0
      - PWL_NSEG
      - pending
@@ -1108,8 +1357,8 @@ STATUS shows where the block stands in the frame sequence. ``INPUT_ACTIVE`` foll
 input, ``HEAD_ACTIVE`` the frame in the pipeline, and ``BLANKING`` the time between the end of one
 frame and the start of the next. In the table, the start-of-frame beat of a frame is taken in clock
 s, the beat that ends its last legal line (see `Frame completion`_) in clock i, and the frame ends in
-clock e as defined under `Flow control`_ (the clock of the last output beat, or two clocks after the
-last write response if that is later). A bit listed as set from a clock reads 1 in a read whose
+clock e as defined under `Flow control <DMA flow control_>`_ (the clock of the last output beat, or
+two clocks after the last write response if that is later). A bit listed as set from a clock reads 1 in a read whose
 first access clock is that clock or later.
 
 .. list-table::
@@ -1227,8 +1476,8 @@ frame set keeps its value and the frame reuses it.
 
 The commit clamps values: ``RATIO`` below 0x0080 becomes 0x0080 and above 0x8000 becomes 0x8000,
 ``WIDTH`` is limited to 8 to 3840 with bits [2:0] cleared (clearing them is a clamp too), ``HEIGHT`` to 3 to 4094, ``STAGGER`` to
-1 to 32 and then to the clamped ``HEIGHT - 1``. ``REF_BASE`` and ``REF_STRIDE`` enter the
-configuration set as byte values, with their low eight bits zero.
+1 to 32 and then to the clamped ``HEIGHT - 1``. ``REF_BASE``, ``REF_BASE_B`` and ``REF_STRIDE``
+enter the configuration set as byte values, with their low eight bits zero.
 
 A frame committed as a triple frame (``TRIPLE`` 1, ``LINEAR`` 0) is clamped further, after the
 values above. ``RATIO_VS`` below the clamped ``RATIO`` becomes ``RATIO``, and above 0x8000 becomes
@@ -1245,6 +1494,12 @@ and a split dual frame ignores it. ``CLIP2_LO``, ``CLIP2_HI``, ``CLIP2_GAIN``, `
 ``BLACK_VS`` take every value and are never clamped, like ``CLIP_LO``, ``CLIP_HI``, ``CLIP_GAIN`` and
 ``BLACK_LEVEL``. Each clamp raises ``CFG_ERR``. The pending registers read back
 what software wrote.
+
+A frame committed with ``CTRL.MC`` and ``TNR_EN`` set in the front variant (release 1.4) limits
+the DX field of ``MC_VEC`` to -128 to 128 and the DY field to -32 to 32, both read as two's
+complement. Each field is clamped on its own, raises ``CFG_ERR`` and counts as one clamped value,
+so a commit can clamp up to eight values. Every other frame, and every frame of the companion
+variant, ignores ``MC_VEC``, which is then never clamped.
 
 An APB write is part of a commit when it completes in a clock before the commit. A write that
 completes in the clock of the commit is not part of it. It lands in the pending set after the copy,
@@ -1352,7 +1607,7 @@ Counters
    * - 6
      - line-gap errors
      - 14
-     - clamped values (up to six a commit)
+     - clamped values (up to six a commit, eight with ``CTRL.MC``)
    * - 7
      - overflows
      - 15
@@ -1435,8 +1690,8 @@ Errors and recovery
      - BYPASS from the next pixel issued to the end of the frame, no new reads, event. A write
        error also invalidates the reference
    * - ratio, width, height or stagger out of range, in triple frames ``RATIO_VS`` or
-       ``STAGGER_VS``, and in split triple frames ``RATIO_VS`` (split frames never clamp
-       ``STAGGER``)
+       ``STAGGER_VS``, in split triple frames ``RATIO_VS`` (split frames never clamp
+       ``STAGGER``), and in frames with ``CTRL.MC`` and ``TNR_EN`` either field of ``MC_VEC``
      - clamped at commit, ``CFG_ERR``
    * - exposure id 3, except on the start-of-frame line
      - line dropped, order error, frame bad
