@@ -995,6 +995,119 @@ marker was sent, must still raise FRAME_DONE and be counted as done (interface "
 The Q-channel between compressed frames is tested by ``top_front_refcomp_q`` and
 ``top_front_comp_random_q_s1`` above, and this group adds no test of its own.
 
+Motion compensation (planned)
+=============================
+
+These tests are planned for release 1.4 and none of them is written yet, so none is a line of a
+``*.tests`` file or runs in ``make test``. They will run frames of the front variant with
+``CTRL.MC`` set against the bit-exact model, which follows interface "Motion compensation
+(front)". The AXI memory model will count the bytes read from each buffer and written to each and
+compare them with interface "Traffic", flag any access outside the buffer that the frame fixed at
+its entry, and flag a read of a row whose write by the frame before has no response yet. Unless a
+case says otherwise, each case runs uncompressed and compressed, and the scenes are translated by
+the frame's vector from frame to frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case (planned, not yet written)
+     - tests
+   * - a zero vector gives the output, stored codes and bytes read of the same frames with ``MC``
+       clear, and ``MC`` turned on and off between frames costs no frame
+     - ``top_front_mc_zero``
+   * - vectors of each sign of DX and DY and on each axis, with pixels without a reference position
+       on every border
+     - ``top_front_mc_signs``
+   * - DX of -128 and 128 and DY of -32 and 32, and fields beyond the range in each direction:
+       ``CFG_ERR``, counter 14 counting each field, ``MC_VEC`` reading back as written, and no clamp
+       with ``MC`` or ``TNR_EN`` clear
+     - ``top_front_mc_limits``
+   * - a window empty in columns and one empty in rows: no read, every pixel equal to its value with
+       BYPASS, no wait of the head, the reference written and the next frame filtering
+     - ``top_front_mc_no_overlap``
+   * - widths of 3840, 384 and 1000 pixels, with vectors whose window edges cut bursts
+     - ``top_front_mc_width_3840``, ``top_front_mc_width_384``, ``top_front_mc_width_1000``
+   * - throughput target with ``MC`` set at 3840 wide, STAGGER 32, read latency 50 to 1,000 clocks
+       and sink ready 95%, at the four corner vectors and a small one: no ready clock without a pixel
+       inside a row and no input beat lost
+     - ``top_front_mc_throughput``
+   * - denoising at k = 1/4 over 16 frames of a noisy scene translated by a known vector, with that
+       vector set, within the bound of the static scene over the pixels whose 16 frames of history
+       lie inside the frame, and the same scene with ``MC`` clear, whose residual is printed
+     - ``top_front_mc_denoise``
+   * - DY changed from 0 to 10 and the signs of DX and DY flipped between frames while the frame
+       before still drains: output, stored rows and traffic equal to the model, no hang
+     - ``top_front_mc_vector_change``
+   * - 64 rows with DY of 30 and the shortest blanking, in place and with ``MC``: no read of a row
+       before the write of that row by the frame before has its response
+     - ``top_front_mc_entry_order``
+   * - random codes with DX of 128 and -128: the bursts read of each row equal to the model's
+       figure, and no row read or stored above W / 8 beats
+     - ``top_front_mc_raw_rows``
+   * - a read error, a write error, a format error in the dropped codes at the end of the last
+       needed row (raised before the frame ends), and a bad frame, each in a frame with ``MC``:
+       events, counters, the first BYPASS pixel, ``BUF`` toggled and the next frame reading the
+       buffer that was written
+     - ``top_front_mc_errors``
+   * - ``MC`` with ``TNR_EN`` cleared for one frame (``BUF`` kept), a frame with ``ENABLE`` 0, a
+       change of ``REF_BASE_B`` costing one frame, ``SHADOW.HOLD``, and linear, triple and split
+       frames with ``MC``
+     - ``top_front_mc_modes``
+   * - ``STATUS.BUF`` read in the clock in which ``HEAD_ACTIVE`` rises for each frame, with the
+       frame before still draining
+     - ``top_front_mc_status``
+   * - a core reset in mid-frame with ``BUF`` at 1 and bursts outstanding (``BUF`` 0 after it, the
+       next frame not filtering and writing buffer 1), an APB reset while a frame with ``MC``
+       filters, and an access in the first clock after each
+     - ``top_front_mc_reset_core``, ``top_front_mc_reset_apb``
+   * - Q-channel requests between frames with ``MC``: accepted, ``BUF`` and both table banks kept,
+       the next frame filtering
+     - ``top_front_mc_q``
+   * - buffers made to overlap: no hang and every frame ends with FRAME_DONE, while the output
+       values and stored rows are not checked
+     - ``top_front_mc_overlap``
+   * - power: no enable of the vector logic in frames without ``MC`` or ``TNR_EN``, no access of the
+       other table bank in compressed frames with ``MC`` clear, no decoder enable in a frame whose
+       window is empty, and no SRAM access or enable in blanking
+     - ``top_front_mc_power``
+   * - the companion variant with ``CTRL.MC`` set and ``MC_VEC`` out of range: output equal to the
+       same frames with ``MC`` clear, no ``CFG_ERR``, ``STATUS.BUF`` at 0
+     - ``top_comp_mc_ignored``
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point (planned)
+     - observes
+     - test
+   * - ``mc_dx_min``, ``mc_dx_max``, ``mc_dy_min``, ``mc_dy_max``
+     - a frame entering the pipeline with a field of its vector at a limit
+     - ``top_front_mc_limits``
+   * - ``mc_outside_left``, ``mc_outside_right``, ``mc_outside_top``, ``mc_outside_bottom``
+     - a pixel of a filtering frame without a reference position for each reason
+     - ``top_front_mc_signs``
+   * - ``mc_window_empty``
+     - a filtering frame whose window is empty
+     - ``top_front_mc_no_overlap``
+   * - ``mc_buf_to_1``, ``mc_buf_to_0``
+     - ``BUF`` toggling in each direction
+     - ``top_front_mc_zero``
+   * - ``mc_bank_1_read``, ``mc_bank_1_write``
+     - a look-up and a write of an entry of table bank 1
+     - ``top_front_mc_signs``
+   * - ``mc_burst_cut``
+     - an uncompressed read burst that holds needed and unneeded columns
+     - ``top_front_mc_width_1000``
+   * - ``mc_drop_row_start``, ``mc_drop_row_end``
+     - the decoder dropping codes at the start and at the end of a row
+     - ``top_front_mc_signs``
+   * - ``mc_demand_reserved``
+     - a demand read of a frame with ``MC`` granted the last free tracker entry
+     - ``top_front_mc_throughput``
+   * - ``mc_reset_buf_1``
+     - a core reset while ``BUF`` is 1
+     - ``top_front_mc_reset_core``
+
 Cover points
 ============
 
