@@ -151,9 +151,11 @@ endtask
 function automatic void qbad_check_input_end(string what, longint s, longint f);
   int wrong = 0;
   int after = 0;
+  longint cleared = -1;
   foreach (status_samples[n]) begin
     longint c = status_samples[n].clock;
     logic [31:0] expected;
+    if (cleared < 0 && c > s + 3 && !status_samples[n].value[0]) cleared = c;
     if (c < s + 3) expected = STATUS_BLANK;
     else if (c == s + 3) expected = STATUS_INPUT;
     else if (c < f) expected = STATUS_INPUT | STATUS_HEAD;
@@ -168,6 +170,8 @@ function automatic void qbad_check_input_end(string what, longint s, longint f);
   end
   tb_check(wrong == 0 && after >= 5, $sformatf("%s: %0d of %0d STATUS reads wrong, %0d from FRAME_BAD on", what, wrong,
                                                status_samples.size(), after));
+  $display("%s: INPUT_ACTIVE first read 0 in clock %0d, FRAME_BAD in clock %0d, last TLAST beat in clock %0d", what,
+           cleared, f, status_tlast_clocks.size() != 0 ? status_tlast_clocks[$] : -1);
 endfunction
 
 // HEAD_ACTIVE up to the frame's end e and plain blanking (0x04) from e + 1
