@@ -408,6 +408,58 @@ all taken at the ports.
 ``top_*_status_line_gap`` fails on the RTL of release 1.3. ``INPUT_ACTIVE`` stays set after the
 watchdog has made the frame bad, up to the next start of frame, so STATUS reads 0x05 in blanking.
 
+Q-channel after bad frames
+==========================
+
+Each test makes one frame bad by one input fault and checks the Q-channel against the interface
+sections "Q-channel", "Status" and "Bad frames". A good frame of the same configuration runs first,
+and the frame after the fault is exact. The frames are 64 x 12 dual frames at STAGGER 3 (64 x 40 at
+STAGGER 4 for the overflow), with the sink ready 95% of the clocks. The front runs with ``TNR_EN``
+set, so that the bad frame filters until it turns bad and every frame writes its reference, and
+write responses return 1,500 to 2,500 clocks after their bursts. The fault comes late in the frame,
+after the sink has been stopped inside output row 1, so that rows of the bad frame are still in the
+pipeline when its input is over.
+
+The clock in which ``FRAME_BAD`` is raised (f) is taken as two clocks before irq rises, with
+``FRAME_BAD`` the only enabled event. STATUS is read every third clock from before the start of
+frame (s) to 30 clocks after irq rises, and must read 0x04 before s + 3, 0x01 in s + 3, 0x03 up to
+f - 1 and 0x02 from f on (``REF_VALID`` masked). With the sensor idle and ``FRAME_BAD`` raised, a
+request is denied (``qdeny`` high, ``qacceptn`` high, ``Q_DENY`` set, ``qactive`` high before it).
+In the front, a second request after the last output beat with write responses still outstanding is
+denied too. STATUS is then read every third clock until blanking, and must read 0x02 up to the
+frame's end e (the last output beat, or two clocks after the last write response if later) and 0x04
+from e + 1. A request in that blanking is accepted with ``qactive`` low, ``TREADY`` is low and no
+SRAM or AXI access happens for 300 clocks, and the block wakes before the next start of frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - tests
+   * - truncated line: long row 11 ends three beats early
+     - ``top_*_qch_bad_trunc``
+   * - missing ``TLAST`` on the frame's last line (short row 11), so that the discard lasts to the
+       next start of frame
+     - ``top_*_qch_bad_no_tlast``
+   * - order error from a lost line (short row 8) and from a swapped pair (long row 11 sent in the
+       place of short row 8)
+     - ``top_*_qch_bad_order_lost``, ``top_*_qch_bad_order_swap``
+   * - line-gap watchdog: short row 11 lost, ``LINE_GAP_MAX`` at 1.5 line slots
+     - ``top_*_qch_bad_line_gap``
+   * - overflow: the sink stopped inside row 1 until the stagger buffer has no free slot
+     - ``top_*_qch_bad_overflow``
+   * - early start of frame: a frame cut after 20 of its 24 lines. A request between its last line
+       and the next start of frame is denied, with STATUS 0x03 and irq low, and ``INPUT_ACTIVE``
+       reads 1 in every third clock through the next start of frame, after which ``FRAME_BAD`` is
+       raised. The cutting frame is exact, a request in its blanking is accepted, and in the front
+       the frame after the wake-up filters
+     - ``top_*_qch_bad_early_sof``
+
+After each bad frame the fault's own event and counter and ``FRAME_BAD`` are set and no other error
+event. The ``SOF_ERR`` count at the next start of frame is printed and not checked, because the
+specification does not say whether that start of frame is early for a bad frame that never received
+all its lines (a lost line).
+
 Corner cases
 ============
 

@@ -59,6 +59,7 @@ endfunction
 // the fault, late in a 12-row frame at STAGGER 3 so that rows are still in the pipeline
 function automatic void qbad_fault(msa_tnr_frame f, qbad_cause_e cause);
   int index;
+  int gaps[2];
   msa_line_t line;
   case (cause)
     QBAD_TRUNC: begin
@@ -69,7 +70,6 @@ function automatic void qbad_fault(msa_tnr_frame f, qbad_cause_e cause);
     QBAD_ORDER_LOST: f.drop_line(1, 8);
     // long row 11 ahead of short row 8, each in the other's place in time
     QBAD_ORDER_SWAP: begin
-      int gaps[2];
       index = f.find_line(1, 8);
       gaps = '{f.lines[index].gap, f.lines[index+1].gap};
       line = f.lines[index];
