@@ -430,11 +430,66 @@ package msa_tb_pkg;
     function int range(int low, int high);
       return low + int'(next() % unsigned'(high - low + 1));
     endfunction
+
+    // the bounds as $urandom_range takes them, in either order and up to the whole 32 bits
+    function int unsigned urange(int unsigned bound1, int unsigned bound2 = 0);
+      longint unsigned low = (bound1 < bound2) ? bound1 : bound2;
+      longint unsigned high = (bound1 < bound2) ? bound2 : bound1;
+      return int unsigned'(low + longint unsigned'(next()) % (high - low + 1));
+    endfunction
   endclass
 
-  // a draw from the generator, or from the thread's stream when there is none
+  // Every stream of a test is seeded from +test, +seed and the stream's name, so that no stream
+  // depends on the order in which the simulator starts processes. The main stream is "main", and
+  // a process that runs beside it (a model, or a branch of a fork) draws from one of its own.
+  msa_draw streams[string];
+
+  function automatic int unsigned stream_seed(string name);
+    string test = "";
+    int unsigned seed = 1;
+    int unsigned hash = 32'h811C_9DC5;
+    string text;
+    void'($value$plusargs("test=%s", test));
+    void'($value$plusargs("seed=%d", seed));
+    text = $sformatf("%s/%s/%0d", test, name, seed);
+    for (int i = 0; i < text.len(); i++) begin
+      hash = hash ^ int unsigned'(text[i]);
+      hash = hash * 32'h0100_0193;
+    end
+    // murmur3 finalizer, because xorshift states that differ in a few bits start alike
+    hash = hash ^ (hash >> 16);
+    hash = hash * 32'h85EB_CA6B;
+    hash = hash ^ (hash >> 13);
+    hash = hash * 32'hC2B2_AE35;
+    hash = hash ^ (hash >> 16);
+    return hash;
+  endfunction
+
+  function automatic msa_draw stream(string name);
+    if (!streams.exists(name)) begin
+      streams[name] = new(stream_seed(name));
+      if (name == "main") $display("stimulus stream seed %08h", stream_seed(name));
+    end
+    return streams[name];
+  endfunction
+
+  function automatic int unsigned stim_range(int unsigned bound1, int unsigned bound2 = 0);
+    return stream("main").urange(bound1, bound2);
+  endfunction
+
+  function automatic int unsigned stim_word();
+    return stream("main").next();
+  endfunction
+
+  // a value shifted right by a random amount, drawn in that order
+  function automatic int unsigned stim_shifted(int unsigned low, int unsigned high, int shift_low, int shift_high);
+    int unsigned value = stim_range(low, high);
+    return value >> stim_range(shift_low, shift_high);
+  endfunction
+
+  // a draw from the generator, or from the main stream when there is none
   function automatic int draw_range(msa_draw draw, int low, int high);
-    if (draw == null) return $urandom_range(low, high);
+    if (draw == null) return int'(stim_range(low, high));
     return draw.range(low, high);
   endfunction
 
@@ -531,10 +586,10 @@ package msa_tb_pkg;
 
     static function void fill_random(msa_frame f, int high_permille);
       foreach (f.long_px[i]) begin
-        f.long_px[i] = ($urandom_range(0, 999) < high_permille) ? msa_code_t'($urandom_range(3900, 4095)) :
-                                                                  msa_code_t'($urandom_range(0, 4095));
-        f.short_px[i] = msa_code_t'($urandom_range(0, 4095));
-        if (scene_has_vshort(f)) f.vshort_px[i] = msa_code_t'($urandom_range(0, 4095));
+        f.long_px[i] = (stim_range(0, 999) < high_permille) ? msa_code_t'(stim_range(3900, 4095)) :
+                                                                  msa_code_t'(stim_range(0, 4095));
+        f.short_px[i] = msa_code_t'(stim_range(0, 4095));
+        if (scene_has_vshort(f)) f.vshort_px[i] = msa_code_t'(stim_range(0, 4095));
       end
     endfunction
 
@@ -558,14 +613,14 @@ package msa_tb_pkg;
       msa_scene small_pd = new(f.cfg, 2);
       real ratio = ratio_real(f.cfg);
       real ratio_vs = ratio_vs_real(f.cfg);
-      real base = real'($urandom_range(0, 20000));
-      real slope_x = (real'($urandom_range(0, 900000)) - 100000.0) / real'(f.width);
-      real slope_y = (real'($urandom_range(0, 200000)) - 50000.0) / real'(f.height);
-      int bar_x = $urandom_range(0, f.width - 1);
-      int bar_w = $urandom_range(2, 6);
-      real disc_x = real'($urandom_range(0, f.width - 1));
-      real disc_y = real'($urandom_range(0, f.height - 1));
-      real disc_level = ($urandom_range(0, 1) == 1) ? 2.0e6 : 0.0;
+      real base = real'(stim_range(0, 20000));
+      real slope_x = (real'(stim_range(0, 900000)) - 100000.0) / real'(f.width);
+      real slope_y = (real'(stim_range(0, 200000)) - 50000.0) / real'(f.height);
+      int bar_x = stim_range(0, f.width - 1);
+      int bar_w = stim_range(2, 6);
+      real disc_x = real'(stim_range(0, f.width - 1));
+      real disc_y = real'(stim_range(0, f.height - 1));
+      real disc_level = (stim_range(0, 1) == 1) ? 2.0e6 : 0.0;
       for (int row = 0; row < f.height; row++) begin
         for (int col = 0; col < f.width; col++) begin
           int ch = int'(msa_channel(f.cfg.cfa_phase, msa_row_idx_t'(row), msa_col_idx_t'(col)));
@@ -595,7 +650,7 @@ package msa_tb_pkg;
     static function void fill_scene(msa_frame f, msa_scene_e kind);
       case (kind)
         SCENE_RANDOM: fill_random(f, 100);
-        SCENE_NATURAL: fill_natural(f, 1, 1, $urandom_range(0, 3) == 0);
+        SCENE_NATURAL: fill_natural(f, 1, 1, stim_range(0, 3) == 0);
         SCENE_ROW_UNIQUE: fill_row_unique(f);
         SCENE_STATIC: fill_static(f, 60000.0);
         default: begin
@@ -653,38 +708,38 @@ package msa_tb_pkg;
   // configurations
 
   function automatic void random_dec_table(ref msa_cfg_t cfg);
-    int count = $urandom_range(1, 16);
-    int code = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 64) : 0;
-    int value = $urandom_range(0, 256);
+    int count = stim_range(1, 16);
+    int code = (stim_range(0, 3) == 0) ? stim_range(1, 64) : 0;
+    int value = stim_range(0, 256);
     for (int i = 0; i < MSA_PWL_SEGS; i++) begin
-      int shift = $urandom_range(0, 6);
+      int shift = stim_range(0, 6);
       int span;
       cfg.dec[i].start_code = msa_code_t'(code);
       cfg.dec[i].start_value = msa_lin_t'(value > 65535 ? 65535 : value);
       cfg.dec[i].shift = 4'(shift);
-      span = (i + 1 < count) ? $urandom_range(1, (4096 - code) / (count - i)) : 4096 - code;
+      span = (i + 1 < count) ? stim_range(1, (4096 - code) / (count - i)) : 4096 - code;
       if (i >= count) begin
-        cfg.dec[i].start_code = msa_code_t'($urandom_range(0, 4095));
-        cfg.dec[i].start_value = msa_lin_t'($urandom_range(0, 65535));
+        cfg.dec[i].start_code = msa_code_t'(stim_range(0, 4095));
+        cfg.dec[i].start_value = msa_lin_t'(stim_range(0, 65535));
       end
       code = (code + span > 4095) ? 4095 : code + span;
       value = value + (span << shift);
     end
     cfg.dec_nseg = 5'(count);
-    case ($urandom_range(0, 9))
+    case (stim_range(0, 9))
       0: cfg.dec_nseg = 5'd0;
-      1: cfg.dec_nseg = 5'($urandom_range(17, 31));
+      1: cfg.dec_nseg = 5'(stim_range(17, 31));
       default: ;
     endcase
   endfunction
 
   function automatic void random_enc_table(ref msa_cfg_t cfg);
-    int count = $urandom_range(1, 16);
-    longint value = $urandom_range(0, 64);
+    int count = stim_range(1, 16);
+    longint value = stim_range(0, 64);
     int code = 0;
     for (int i = 0; i < MSA_PWL_SEGS; i++) begin
-      int shift = $urandom_range(0, 12);
-      int span = (i + 1 < count) ? $urandom_range(1, (4096 - code) / (count - i)) : 4096 - code;
+      int shift = stim_range(0, 12);
+      int span = (i + 1 < count) ? stim_range(1, (4096 - code) / (count - i)) : 4096 - code;
       cfg.enc[i].start_code = msa_code_t'(code);
       cfg.enc[i].start_value = msa_out_t'(value > 24'hFF_FFFF ? 24'hFF_FFFF : value);
       cfg.enc[i].shift = 5'(shift);
@@ -695,53 +750,53 @@ package msa_tb_pkg;
   endfunction
 
   function automatic logic [15:0] random_ratio();
-    case ($urandom_range(0, 19))
+    case (stim_range(0, 19))
       0: return 16'h0080;
       1: return 16'h8000;
-      2: return 16'($urandom_range(0, 16'h7F));
-      3: return 16'($urandom_range(16'h8001, 16'hFFFF));
-      default: return 16'(int'(128.0 * (2.0 ** (real'($urandom_range(0, 8000)) / 1000.0))));
+      2: return 16'(stim_range(0, 16'h7F));
+      3: return 16'(stim_range(16'h8001, 16'hFFFF));
+      default: return 16'(int'(128.0 * (2.0 ** (real'(stim_range(0, 8000)) / 1000.0))));
     endcase
   endfunction
 
   function automatic msa_cfg_t random_cfg(bit front, int min_width, int max_width, int min_height,
                                           int max_height);
     msa_cfg_t cfg = msa_model_default_cfg();
-    int width = 8 * $urandom_range((min_width + 7) / 8, max_width / 8);
-    int height = $urandom_range(min_height, max_height);
+    int width = 8 * stim_range((min_width + 7) / 8, max_width / 8);
+    int height = stim_range(min_height, max_height);
     int max_stagger = (height - 1 < 32) ? height - 1 : 32;
     int lo;
     int span;
     cfg.enable = 1;
-    cfg.linear_force = ($urandom_range(0, 9) == 0);
+    cfg.linear_force = (stim_range(0, 9) == 0);
     cfg.tnr_en = 0;
-    cfg.stats_en = $urandom_range(0, 1);
-    cfg.motion_en = ($urandom_range(0, 3) != 0);
+    cfg.stats_en = stim_range(0, 1);
+    cfg.motion_en = (stim_range(0, 3) != 0);
     cfg.width = 12'(width);
     cfg.height = 12'(height);
-    cfg.stagger = 6'($urandom_range(1, max_stagger));
+    cfg.stagger = 6'(stim_range(1, max_stagger));
     cfg.line_gap_max = 0;
-    cfg.cfa_pattern = msa_cfa_pattern_e'($urandom_range(0, 1));
-    cfg.cfa_phase = 2'($urandom_range(0, 3));
-    for (int ch = 0; ch < 4; ch++) cfg.black_level[ch] = 16'($urandom_range(0, 400));
+    cfg.cfa_pattern = msa_cfa_pattern_e'(stim_range(0, 1));
+    cfg.cfa_phase = 2'(stim_range(0, 3));
+    for (int ch = 0; ch < 4; ch++) cfg.black_level[ch] = 16'(stim_range(0, 400));
     cfg.ratio = random_ratio();
-    lo = $urandom_range(0, 60000);
-    span = $urandom_range(1, 65535 - lo);
+    lo = stim_range(0, 60000);
+    span = stim_range(1, 65535 - lo);
     cfg.clip_lo = 16'(lo);
     cfg.clip_hi = 16'(lo + span);
-    if ($urandom_range(0, 9) == 0) cfg.clip_hi = 16'($urandom_range(0, lo));
-    cfg.clip_shift = 5'($urandom_range(0, 16));
-    cfg.clip_gain = 16'($urandom_range(1, 65535) >> $urandom_range(0, 15));
+    if (stim_range(0, 9) == 0) cfg.clip_hi = 16'(stim_range(0, lo));
+    cfg.clip_shift = 5'(stim_range(0, 16));
+    cfg.clip_gain = 16'(stim_shifted(1, 65535, 0, 15));
     for (int ch = 0; ch < 4; ch++) begin
-      cfg.mot_a[ch] = 24'($urandom_range(0, 24'hFF_FFFF) >> $urandom_range(0, 20));
-      cfg.mot_b[ch] = $urandom() >> $urandom_range(4, 31);
+      cfg.mot_a[ch] = 24'(stim_shifted(0, 24'hFF_FFFF, 0, 20));
+      cfg.mot_b[ch] = stim_shifted(0, 32'hFFFF_FFFF, 4, 31);
     end
-    cfg.mot_gain.offset = 12'($urandom_range(0, 400) - 200);
-    cfg.mot_gain.gain = 8'($urandom_range(0, 255));
-    cfg.mot_gain.shift = 4'($urandom_range(0, 8));
-    cfg.lean_level = 16'($urandom_range(0, 65535));
-    cfg.zone_width = 12'($urandom_range(1, width));
-    cfg.zone_height = 12'($urandom_range(1, height));
+    cfg.mot_gain.offset = 12'(stim_range(0, 400) - 200);
+    cfg.mot_gain.gain = 8'(stim_range(0, 255));
+    cfg.mot_gain.shift = 4'(stim_range(0, 8));
+    cfg.lean_level = 16'(stim_range(0, 65535));
+    cfg.zone_width = 12'(stim_range(1, width));
+    cfg.zone_height = 12'(stim_range(1, height));
     random_dec_table(cfg);
     if (!front) random_enc_table(cfg);
     return cfg;
@@ -782,30 +837,30 @@ package msa_tb_pkg;
                                                  int max_height);
     msa_cfg_t cfg = random_cfg(front, min_width, max_width, min_height, max_height);
     int ratio = int'(cfg.ratio);
-    cfg.linear_force = ($urandom_range(0, 19) == 0);
+    cfg.linear_force = (stim_range(0, 19) == 0);
     cfg.triple = 1;
-    cfg.lfm = $urandom_range(0, 1);
-    if (cfg.stagger > 24 && $urandom_range(0, 3) != 0) cfg.stagger = 6'($urandom_range(1, 24));
-    case ($urandom_range(0, 9))
+    cfg.lfm = stim_range(0, 1);
+    if (cfg.stagger > 24 && stim_range(0, 3) != 0) cfg.stagger = 6'(stim_range(1, 24));
+    case (stim_range(0, 9))
       0: cfg.stagger_vs = 4'd0;
-      1: cfg.stagger_vs = 4'($urandom_range(9, 15));
-      default: cfg.stagger_vs = 4'($urandom_range(1, 8));
+      1: cfg.stagger_vs = 4'(stim_range(9, 15));
+      default: cfg.stagger_vs = 4'(stim_range(1, 8));
     endcase
-    case ($urandom_range(0, 9))
-      0: cfg.ratio_vs = 16'($urandom_range(0, ratio));
-      1: cfg.ratio_vs = 16'($urandom_range(16'h8000, 16'hFFFF));
+    case (stim_range(0, 9))
+      0: cfg.ratio_vs = 16'(stim_range(0, ratio));
+      1: cfg.ratio_vs = 16'(stim_range(16'h8000, 16'hFFFF));
       2: cfg.ratio_vs = 16'h8000;
       default: begin
         int low = (ratio < 16'h0080) ? 16'h0080 : (ratio > 16'h8000 ? 16'h8000 : ratio);
-        cfg.ratio_vs = 16'($urandom_range(low, (low * 16 > 16'h8000) ? 16'h8000 : low * 16));
+        cfg.ratio_vs = 16'(stim_range(low, (low * 16 > 16'h8000) ? 16'h8000 : low * 16));
       end
     endcase
     for (int ch = 0; ch < 4; ch++) begin
-      cfg.mot2_a[ch] = 24'($urandom_range(0, 24'hFF_FFFF) >> $urandom_range(0, 20));
-      cfg.mot2_b[ch] = $urandom() >> $urandom_range(2, 31);
+      cfg.mot2_a[ch] = 24'(stim_shifted(0, 24'hFF_FFFF, 0, 20));
+      cfg.mot2_b[ch] = stim_shifted(0, 32'hFFFF_FFFF, 2, 31);
     end
-    cfg.lean_level2 = 24'($urandom_range(0, 24'hFF_FFFF) >> $urandom_range(0, 10));
-    cfg.lfm_min = 6'($urandom_range(0, 63) >> $urandom_range(0, 3));
+    cfg.lean_level2 = 24'(stim_shifted(0, 24'hFF_FFFF, 0, 10));
+    cfg.lfm_min = 6'(stim_shifted(0, 63, 0, 3));
     return cfg;
   endfunction
 
@@ -845,19 +900,19 @@ package msa_tb_pkg;
     int span;
     cfg.split = 1;
     cfg.triple = triple;
-    cfg.stagger = 6'($urandom_range(0, 63));
-    cfg.stagger_vs = 4'($urandom_range(0, 15));
+    cfg.stagger = 6'(stim_range(0, 63));
+    cfg.stagger_vs = 4'(stim_range(0, 15));
     for (int ch = 0; ch < 4; ch++) begin
-      cfg.black_s[ch] = 16'($urandom_range(0, 600));
-      cfg.black_vs[ch] = 16'($urandom_range(0, 600));
+      cfg.black_s[ch] = 16'(stim_range(0, 600));
+      cfg.black_vs[ch] = 16'(stim_range(0, 600));
     end
-    lo = $urandom_range(0, 50000);
-    span = $urandom_range(1, 65535 - lo);
+    lo = stim_range(0, 50000);
+    span = stim_range(1, 65535 - lo);
     cfg.clip2_lo = 16'(lo);
     cfg.clip2_hi = 16'(lo + span);
-    if ($urandom_range(0, 9) == 0) cfg.clip2_hi = 16'($urandom_range(0, lo));
-    cfg.clip2_shift = 5'($urandom_range(0, 16));
-    cfg.clip2_gain = 16'($urandom_range(1, 65535) >> $urandom_range(0, 15));
+    if (stim_range(0, 9) == 0) cfg.clip2_hi = 16'(stim_range(0, lo));
+    cfg.clip2_shift = 5'(stim_range(0, 16));
+    cfg.clip2_gain = 16'(stim_shifted(1, 65535, 0, 15));
     return cfg;
   endfunction
 

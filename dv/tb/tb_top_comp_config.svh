@@ -127,7 +127,7 @@ task automatic compcfg_decoy(msa_cfg_t next);
   u_apb.write(MSA_REG_HEIGHT, {20'd0, next.height + 12'd5});
   u_apb.write(MSA_REG_REF_BASE, next.ref_base + 32'h0040_0000);
   u_apb.write(MSA_REG_REF_STRIDE, {8'd0, next.ref_stride[23:8] + 16'd1, 8'd0});
-  repeat ($urandom_range(20, 300)) @(posedge aclk);
+  repeat (stim_range(20, 300)) @(posedge aclk);
 endtask
 
 // Frames back to back. The registers of each next frame are written after the start of frame

@@ -549,7 +549,7 @@ task automatic test_refcomp_format(string kind);
         if (encoded.block_width[blocks/2] >= 0) begin
           fault_row = row;
           fault_block = blocks / 2;
-          fault_value = $urandom_range(17, 31);
+          fault_value = stim_range(17, 31);
         end
       end
       "long": begin

@@ -60,11 +60,11 @@ function automatic int comprand_clip(int code);
 endfunction
 
 function automatic comprand_row_e comprand_draw_row(int flat_weight, int noise_weight);
-  int pick = $urandom_range(0, 99);
+  int pick = stim_range(0, 99);
   if (pick < flat_weight) return COMPRAND_FLAT;
   pick -= flat_weight;
   if (pick < noise_weight) return COMPRAND_NOISE;
-  case ($urandom_range(0, 6))
+  case (stim_range(0, 6))
     0, 1: return COMPRAND_RAMP;
     2, 3: return COMPRAND_GRAIN;
     4, 5: return COMPRAND_SLOPE;
@@ -81,10 +81,11 @@ function automatic void comprand_fill(msa_frame f, int flat_weight, int noise_we
   real ratio_vs = ratio_vs_real(f.cfg);
   for (int row = 0; row < f.height; row++) begin
     comprand_row_e kind = comprand_draw_row(flat_weight, noise_weight);
-    int level = $urandom_range(40, 2400);
-    int slope = $urandom_range(1, 400) * (($urandom_range(0, 1) == 0) ? 1 : -1);
-    int run = $urandom_range(6, 40);
-    int grain = $urandom_range(1, 48);
+    int level = stim_range(40, 2400);
+    int magnitude = stim_range(1, 400);
+    int slope = (stim_range(0, 1) == 0) ? magnitude : -magnitude;
+    int run = stim_range(6, 40);
+    int grain = stim_range(1, 48);
     for (int col = 0; col < f.width; col++) begin
       int i = row * f.width + col;
       int ch = int'(msa_channel(f.cfg.cfa_phase, msa_row_idx_t'(row), msa_col_idx_t'(col)));
@@ -94,20 +95,20 @@ function automatic void comprand_fill(msa_frame f, int flat_weight, int noise_we
         COMPRAND_FLAT: code = level;
         COMPRAND_RAMP: code = comprand_clip(level + (slope * col) / 100);
         COMPRAND_SLOPE: code = comprand_clip(level - col / run);
-        COMPRAND_GRAIN: code = comprand_clip(level + $urandom_range(0, 2 * grain) - grain);
-        COMPRAND_SATURATED: code = 4095 - $urandom_range(0, 3);
-        default: code = $urandom_range(0, 4095);
+        COMPRAND_GRAIN: code = comprand_clip(level + stim_range(0, 2 * grain) - grain);
+        COMPRAND_SATURATED: code = 4095 - stim_range(0, 3);
+        default: code = stim_range(0, 4095);
       endcase
       f.long_px[i] = msa_code_t'(code);
       radiance = real'(scene.lut[ch][code]);
       case (kind)
         COMPRAND_NOISE: begin
-          f.short_px[i] = msa_code_t'($urandom_range(0, 4095));
-          f.vshort_px[i] = msa_code_t'($urandom_range(0, 4095));
+          f.short_px[i] = msa_code_t'(stim_range(0, 4095));
+          f.vshort_px[i] = msa_code_t'(stim_range(0, 4095));
         end
         COMPRAND_SATURATED: begin
-          f.short_px[i] = msa_code_t'($urandom_range(2000, 4095));
-          f.vshort_px[i] = msa_code_t'($urandom_range(500, 2000));
+          f.short_px[i] = msa_code_t'(stim_range(2000, 4095));
+          f.vshort_px[i] = msa_code_t'(stim_range(500, 2000));
         end
         default: begin
           f.short_px[i] = scene.code_for(ch, radiance / ratio);
@@ -122,25 +123,25 @@ endfunction
 function automatic msa_cfg_t comprand_geometry(msa_cfg_t cfg, bit wide_allowed, bit tall, int pick = -1);
   int width;
   int height;
-  if (pick < 0) pick = $urandom_range(0, 11);
+  if (pick < 0) pick = stim_range(0, 11);
   case (pick)
     0: width = 8;
     1: width = 16;
-    2: width = 8 * $urandom_range(3, 19);
+    2: width = 8 * stim_range(3, 19);
     3: width = 136;
-    4: width = 8 * $urandom_range(17, 47);
+    4: width = 8 * stim_range(17, 47);
     5: width = wide_allowed ? 3840 : 1000;
-    6: width = wide_allowed ? 8 * $urandom_range(240, 479) : 8 * $urandom_range(48, 127);
+    6: width = wide_allowed ? 8 * stim_range(240, 479) : 8 * stim_range(48, 127);
     7: width = 1000;
-    default: width = 8 * $urandom_range(2, 95);
+    default: width = 8 * stim_range(2, 95);
   endcase
-  if (width > 1024) height = $urandom_range(3, 4);
-  else if (tall) height = $urandom_range(10, 18);
-  else height = $urandom_range(3, (width > 256) ? 10 : 16);
+  if (width > 1024) height = stim_range(3, 4);
+  else if (tall) height = stim_range(10, 18);
+  else height = stim_range(3, (width > 256) ? 10 : 16);
   cfg.width = 12'(width);
   cfg.height = 12'(height);
-  cfg.stagger = 6'($urandom_range(1, height - 1 < 32 ? height - 1 : 32));
-  cfg.ref_stride = 24'(((2 * width + 255) / 256) * 256 + 256 * $urandom_range(0, 2));
+  cfg.stagger = 6'(stim_range(1, height - 1 < 32 ? height - 1 : 32));
+  cfg.ref_stride = 24'(((2 * width + 255) / 256) * 256 + 256 * stim_range(0, 2));
   return cfg;
 endfunction
 
@@ -149,15 +150,15 @@ function automatic msa_cfg_t comprand_gain(msa_cfg_t cfg, comprand_gain_e gain);
     COMPRAND_FOLLOW: comp_fixed_k(cfg, 256);
     COMPRAND_HOLD: comp_fixed_k(cfg, 0);
     default: begin
-      cfg.k_min = 9'($urandom_range(0, 64));
-      cfg.k_max = 9'($urandom_range(96, 160));
+      cfg.k_min = 9'(stim_range(0, 64));
+      cfg.k_max = 9'(stim_range(96, 160));
     end
   endcase
   return cfg;
 endfunction
 
 function automatic comprand_gain_e comprand_draw_gain(int follow_weight);
-  int pick = $urandom_range(0, 99);
+  int pick = stim_range(0, 99);
   if (pick < follow_weight) return COMPRAND_FOLLOW;
   if (pick < follow_weight + 15) return COMPRAND_HOLD;
   return COMPRAND_BLEND;
@@ -181,18 +182,18 @@ function automatic msa_cfg_t comprand_mode(msa_cfg_t cfg, string mode);
   cfg.black_s = reset.black_s;
   cfg.black_vs = reset.black_vs;
   for (int ch = 0; ch < 4; ch++) cfg.black_level[ch] = 16'd0;
-  cfg.stagger = 6'($urandom_range(1, top));
+  cfg.stagger = 6'(stim_range(1, top));
   case (mode)
     "linear": cfg.linear_force = 1;
     "triple": begin
       msa_cfg_t triple_set;
-      int stagger = $urandom_range(1, top - 1);
+      int stagger = stim_range(1, top - 1);
       int room = top - stagger;
-      int stagger_vs = $urandom_range(1, room < 8 ? room : 8);
-      logic [15:0] ratio_vs = 16'($urandom_range(int'(cfg.ratio), 16'h8000));
+      int stagger_vs = stim_range(1, room < 8 ? room : 8);
+      logic [15:0] ratio_vs = 16'(stim_range(int'(cfg.ratio), 16'h8000));
       triple_set = triple_cfg(int'(cfg.width), int'(cfg.height), stagger, stagger_vs, cfg.ratio, ratio_vs);
       cfg.triple = 1;
-      cfg.lfm = $urandom_range(0, 1);
+      cfg.lfm = stim_range(0, 1);
       cfg.stagger = 6'(stagger);
       cfg.stagger_vs = 4'(stagger_vs);
       cfg.ratio_vs = ratio_vs;
@@ -202,7 +203,7 @@ function automatic msa_cfg_t comprand_mode(msa_cfg_t cfg, string mode);
     "split_dual", "split_triple": begin
       cfg.split = 1;
       cfg.triple = split_set.triple;
-      cfg.lfm = $urandom_range(0, 1);
+      cfg.lfm = stim_range(0, 1);
       cfg.ratio_vs = split_set.ratio_vs;
       cfg.mot2_a = split_set.mot2_a;
       cfg.mot2_b = split_set.mot2_b;
@@ -221,25 +222,25 @@ endfunction
 
 function automatic comprand_timing_t comprand_draw_timing(bit holds);
   comprand_timing_t t;
-  case ($urandom_range(0, 5))
+  case (stim_range(0, 5))
     0: {t.read_min, t.read_max} = {32'd1, 32'd4};
     1: {t.read_min, t.read_max} = {32'd1000, 32'd1000};
     2: {t.read_min, t.read_max} = {32'd1, 32'd2000};
     3: {t.read_min, t.read_max} = {32'd1500, 32'd4000};
     default: {t.read_min, t.read_max} = {32'd50, 32'd1000};
   endcase
-  case ($urandom_range(0, 5))
+  case (stim_range(0, 5))
     0: {t.write_min, t.write_max} = {32'd1, 32'd4};
     1: {t.write_min, t.write_max} = {32'd1000, 32'd1000};
     2: {t.write_min, t.write_max} = {32'd1, 32'd2000};
     3: {t.write_min, t.write_max} = {32'd2000, 32'd5000};
     default: {t.write_min, t.write_max} = {32'd50, 32'd1000};
   endcase
-  t.ready_permille = ($urandom_range(0, 2) == 0) ? 300 : ($urandom_range(0, 1) == 0) ? 900 : 1000;
-  t.beat_permille = ($urandom_range(0, 2) == 0) ? 400 : ($urandom_range(0, 1) == 0) ? 950 : 1000;
-  t.sink_permille = ($urandom_range(0, 2) == 0) ? 1000 : ($urandom_range(0, 1) == 0) ? 950 : 700;
-  t.hold_clocks = (holds && $urandom_range(0, 2) == 0) ? $urandom_range(100, 1500) : 0;
-  t.hold_period = 4 * t.hold_clocks + $urandom_range(0, 4 * t.hold_clocks);
+  t.ready_permille = (stim_range(0, 2) == 0) ? 300 : (stim_range(0, 1) == 0) ? 900 : 1000;
+  t.beat_permille = (stim_range(0, 2) == 0) ? 400 : (stim_range(0, 1) == 0) ? 950 : 1000;
+  t.sink_permille = (stim_range(0, 2) == 0) ? 1000 : (stim_range(0, 1) == 0) ? 950 : 700;
+  t.hold_clocks = (holds && stim_range(0, 2) == 0) ? stim_range(100, 1500) : 0;
+  t.hold_period = 4 * t.hold_clocks + stim_range(0, 4 * t.hold_clocks);
   return t;
 endfunction
 
@@ -331,7 +332,7 @@ task automatic comprand_send(msa_tnr_frame frames[$], bit decoys[$]);
           msa_cfg_t decoy = frames[i+1].pending;
           decoy.ref_comp = !decoy.ref_comp;
           u_apb.write(MSA_REG_CTRL, refcomp_ctrl(decoy));
-          repeat ($urandom_range(1, 200)) @(posedge aclk);
+          repeat (stim_range(1, 200)) @(posedge aclk);
         end
         write_cfg(frames[i+1].pending);
       end
@@ -457,7 +458,7 @@ task automatic comprand_q_stop();
   tb_check(accepted, "quiescence request between compressed frames, with the tracker empty, was denied");
   if (accepted) begin
     tnr_stopped_window();
-    repeat ($urandom_range(0, 2000)) @(posedge aclk);
+    repeat (stim_range(0, 2000)) @(posedge aclk);
   end
   q_exit();
   axi_quiet = 1;
@@ -493,17 +494,17 @@ task automatic test_comprand(string focus);
     end
   join_none
   // the rows test starts narrow and mostly flat, where rows take one beat, and ends at the full width
-  cfg = comprand_geometry(comp_cfg(64, 8, 2), wide, focus == "modes", (focus == "rows") ? $urandom_range(0, 2) : -1);
+  cfg = comprand_geometry(comp_cfg(64, 8, 2), wide, focus == "modes", (focus == "rows") ? stim_range(0, 2) : -1);
 
   for (int g = 0; g < groups; g++) begin
     msa_tnr_frame frames[$];
     bit decoys[$];
     comprand_timing_t t = comprand_draw_timing(focus != "q");
-    int count = (focus == "q") ? $urandom_range(1, 2) : $urandom_range(2, 4);
+    int count = (focus == "q") ? stim_range(1, 2) : stim_range(2, 4);
     bit q_probe = (focus == "q") && (g % 2 == 1);
     int longest = 0;
-    if (focus == "rows" && g == groups - 1) cfg = comprand_geometry(cfg, 1, 0, $urandom_range(5, 6));
-    else if (g > 0 && $urandom_range(0, 2) == 0) cfg = comprand_geometry(cfg, wide, focus == "modes");
+    if (focus == "rows" && g == groups - 1) cfg = comprand_geometry(cfg, 1, 0, stim_range(5, 6));
+    else if (g > 0 && stim_range(0, 2) == 0) cfg = comprand_geometry(cfg, wide, focus == "modes");
     if (q_probe) begin
       t.write_min = 1000;
       t.write_max = 2000;
@@ -515,17 +516,20 @@ task automatic test_comprand(string focus);
       string modes[5] = '{"dual", "triple", "split_dual", "split_triple", "linear"};
       string mode = "dual";
       bit changed;
-      frame_cfg.la_max = 4'($urandom_range(0, 15));
-      frame_cfg.wr_max = 4'($urandom_range(0, 15));
+      frame_cfg.la_max = 4'(stim_range(0, 15));
+      frame_cfg.wr_max = 4'(stim_range(0, 15));
       frame_cfg = comprand_gain(frame_cfg, comprand_draw_gain(focus == "rows" ? 30 : 15));
-      if (focus == "modes") mode = modes[$urandom_range(0, 9) == 0 ? 4 : $urandom_range(0, 3)];
-      else if ($urandom_range(0, 5) == 0) mode = modes[$urandom_range(1, 3)];
+      if (focus == "modes") mode = modes[stim_range(0, 9) == 0 ? 4 : stim_range(0, 3)];
+      else if (stim_range(0, 5) == 0) mode = modes[stim_range(1, 3)];
       frame_cfg = comprand_mode(frame_cfg, mode);
       if (focus == "switch") begin
-        if ($urandom_range(0, 2) == 0) cfg.ref_comp = !cfg.ref_comp;
+        if (stim_range(0, 2) == 0) cfg.ref_comp = !cfg.ref_comp;
         frame_cfg.ref_comp = cfg.ref_comp;
-        frame_cfg.tnr_en = ($urandom_range(0, 9) != 0);
-        if ($urandom_range(0, 19) == 0) frame_cfg.refc[$urandom_range(1, 14)].shift = 5'($urandom_range(2, 14));
+        frame_cfg.tnr_en = (stim_range(0, 9) != 0);
+        if (stim_range(0, 19) == 0) begin
+          int entry = stim_range(1, 14);
+          frame_cfg.refc[entry].shift = 5'(stim_range(2, 14));
+        end
       end
       changed = comprand_have_prev && frame_cfg.ref_comp != comprand_prev.ref_comp;
       f = comprand_frame($sformatf("%s%0d", focus, frame_index), frame_cfg,
@@ -536,7 +540,7 @@ task automatic test_comprand(string focus);
       if (f.filter == FILTER_ALL && last_change == frame_index - 2) settled_changes++;
       if (changed) last_change = frame_index - 1;
       frames.push_back(f);
-      decoys.push_back(focus == "switch" && i > 0 && $urandom_range(0, 2) == 0);
+      decoys.push_back(focus == "switch" && i > 0 && stim_range(0, 2) == 0);
       decoy_count += decoys[i];
     end
 
@@ -550,11 +554,11 @@ task automatic test_comprand(string focus);
       int slot = comprand_slot(frames[i].cfg, t);
       build_lines(frames[i], slot, 4, 0);
       // a short blanking makes the next start of frame commit while this frame still drains
-      frames[i].vblank = ($urandom_range(0, 1) == 0) ? $urandom_range(64, 400) : slot;
+      frames[i].vblank = (stim_range(0, 1) == 0) ? stim_range(64, 400) : slot;
     end
     comprand_group(frames, decoys, t, q_probe);
     q_probes += q_probe;
-    if (focus == "q" || $urandom_range(0, 5) == 0) begin
+    if (focus == "q" || stim_range(0, 5) == 0) begin
       comprand_q_stop();
       q_stops++;
     end
@@ -650,11 +654,11 @@ task automatic test_comprand_commit();
   comprand_valid = 0;
   comprand_have_prev = 0;
   refcomp_stored = null;
-  cfg = comprand_geometry(comp_cfg(64, 8, 2), 0, 0, $urandom_range(0, 4));
+  cfg = comprand_geometry(comp_cfg(64, 8, 2), 0, 0, stim_range(0, 4));
   for (int round = 0; round < rounds; round++) begin
     comprand_timing_t t = comprand_draw_timing(0);
-    bit format = $urandom_range(0, 1);
-    int offset = $urandom_range(0, 2) - 1;
+    bit format = stim_range(0, 1);
+    int offset = stim_range(0, 2) - 1;
     msa_cfg_t off = cfg;
     msa_cfg_t written = cfg;
     msa_cfg_t aimed;
@@ -665,7 +669,7 @@ task automatic test_comprand_commit();
     msa_tnr_frame after;
     longint distance;
     int slot;
-    if (round > 0 && $urandom_range(0, 2) == 0) cfg = comprand_geometry(cfg, 0, 0);
+    if (round > 0 && stim_range(0, 2) == 0) cfg = comprand_geometry(cfg, 0, 0);
     t = comprand_fast_timing(t);
     comprand_apply_timing(t);
     off = cfg;
@@ -720,9 +724,9 @@ endtask
 // the next row, which must take the last entry.
 task automatic test_comprand_demand();
   int frames_count;
-  int width = 8 * $urandom_range(1, 19);
+  int width = 8 * stim_range(1, 19);
   int reserved = 0;
-  msa_cfg_t cfg = comp_cfg(width, 40, $urandom_range(1, 8));
+  msa_cfg_t cfg = comp_cfg(width, 40, stim_range(1, 8));
   msa_tnr_frame frames[$];
   if (!FRONT) begin
     tb_error("reference compression is in the front variant only");

@@ -112,8 +112,8 @@ function automatic msa_full_row full_random_row(msa_full_frame f, int exposure);
   msa_full_row line = new;
   line.code = new[f.width];
   foreach (line.code[col]) begin
-    if (exposure == 0 && $urandom_range(0, 999) < 100) line.code[col] = msa_code_t'($urandom_range(3900, 4095));
-    else line.code[col] = msa_code_t'($urandom_range(0, 4095));
+    if (exposure == 0 && stim_range(0, 999) < 100) line.code[col] = msa_code_t'(stim_range(3900, 4095));
+    else line.code[col] = msa_code_t'(stim_range(0, 4095));
   end
   return line;
 endfunction
@@ -134,7 +134,7 @@ function automatic msa_full_row full_scene_row(msa_scene scene, msa_full_frame f
                1500.0 * $cos(0.011 * row);
     real dx = real'(col % 960) - 480.0;
     real dy = real'(row % 270) - 135.0;
-    real noise = (real'($urandom_range(0, 65535)) / 32768.0 - 1.0) * 1.7320508;
+    real noise = (real'(stim_range(0, 65535)) / 32768.0 - 1.0) * 1.7320508;
     if (dx * dx + dy * dy <= 400.0) rad = 150000.0;
     if (col >= bar + shift && col < bar + shift + 6) rad += 30000.0;
 
@@ -170,7 +170,7 @@ function automatic msa_full_row full_split_row(msa_scene scenes[3], msa_full_fra
                1500.0 * $cos(0.011 * row);
     real dx = real'(col % 960) - 480.0;
     real dy = real'(row % 270) - 135.0;
-    real noise = (real'($urandom_range(0, 65535)) / 32768.0 - 1.0) * 1.7320508;
+    real noise = (real'(stim_range(0, 65535)) / 32768.0 - 1.0) * 1.7320508;
     if (dx * dx + dy * dy <= 400.0) rad = 150000.0;
     if (col >= bar && col < bar + 6) rad += 30000.0;
     if (full_in_disc(row, col, 200, 20, 12)) rad = 2.0e6;

@@ -203,7 +203,7 @@ endtask
 task automatic regs_expect_error(bit write, int addr, string step);
   logic [31:0] data;
   bit slverr;
-  u_apb.transfer(write, 13'(addr), $urandom(), 4'hF, data, slverr);
+  u_apb.transfer(write, 13'(addr), stim_word(), 4'hF, data, slverr);
   tb_check(slverr, $sformatf("%s: %s of %04h ended without PSLVERR", step, write ? "write" : "read", addr));
   if (!write)
     tb_check(data === 32'h0, $sformatf("%s: read of %04h with PSLVERR returned %08h", step, addr, data));
@@ -498,7 +498,7 @@ task automatic test_regs_access();
   // random, all ones and all zeros through every register but ECC_INJECT
   for (int pass = 0; pass < 4; pass++) begin
     foreach (regs_map[i]) begin
-      logic [31:0] value = (pass == 1) ? 32'hFFFF_FFFF : (pass == 2) ? 32'h0 : $urandom();
+      logic [31:0] value = (pass == 1) ? 32'hFFFF_FFFF : (pass == 2) ? 32'h0 : stim_word();
       if (regs_map[i].kind == KIND_W1S) continue;
       regs_write(regs_map[i].addr, value);
     end
@@ -520,7 +520,7 @@ task automatic test_regs_access();
   foreach (regs_map[i]) begin
     if (!regs_writable(regs_map[i].kind)) continue;
     foreach (strobes[s]) begin
-      regs_write(regs_map[i].addr, $urandom(), strobes[s]);
+      regs_write(regs_map[i].addr, stim_word(), strobes[s]);
       regs_check(regs_map[i].addr, $sformatf("PSTRB %b", strobes[s]));
     end
   end
@@ -578,10 +578,10 @@ task automatic test_regs_decode();
   regs_check_all("after misaligned writes");
 
   // the statistics window takes no writes
-  foreach (regs_map[i]) if (regs_writable(regs_map[i].kind)) regs_write(regs_map[i].addr, $urandom());
+  foreach (regs_map[i]) if (regs_writable(regs_map[i].kind)) regs_write(regs_map[i].addr, stim_word());
   foreach (window_words[n]) regs_expect_error(1, window_words[n], "statistics window write");
   for (int n = 0; n < 16; n++)
-    regs_expect_error(1, REGS_WINDOW + 4 * $urandom_range(0, 'h3FF), "statistics window write");
+    regs_expect_error(1, REGS_WINDOW + 4 * stim_range(0, 'h3FF), "statistics window write");
   regs_check_all("after statistics window writes");
 endtask
 

@@ -68,52 +68,52 @@ function automatic msa_cfg_t stress_cfg();
   int width;
   int height;
   int top;
-  case ($urandom_range(0, 11))
+  case (stim_range(0, 11))
     0, 1: width = 8;
     2: width = 3840;
     3: width = 16;
-    default: width = 8 * $urandom_range(3, 32);
+    default: width = 8 * stim_range(3, 32);
   endcase
-  if (width == 3840) height = $urandom_range(3, 6);
-  else if (width <= 16) height = $urandom_range(3, 60);
-  else height = $urandom_range(3, 36);
+  if (width == 3840) height = stim_range(3, 6);
+  else if (width <= 16) height = stim_range(3, 60);
+  else height = stim_range(3, 36);
   cfg = random_cfg(FRONT, width, width, height, height);
   top = (height - 1 < 32) ? height - 1 : 32;
-  case ($urandom_range(0, 5))
+  case (stim_range(0, 5))
     0: cfg.stagger = 6'(top);
     1: cfg.stagger = 6'd1;
     default: ;
   endcase
-  if ($urandom_range(0, 7) == 0) cfg.stagger = 6'($urandom_range(33, 63));
+  if (stim_range(0, 7) == 0) cfg.stagger = 6'(stim_range(33, 63));
   return cfg;
 endfunction
 
 function automatic stress_plan stress_draw_plan(int index, bit allow_q);
   stress_plan plan = new();
-  int pick = $urandom_range(0, 99);
+  int pick = stim_range(0, 99);
   if (pick < 45) plan.fault = STRESS_CLEAN;
-  else plan.fault = stress_fault_e'($urandom_range(1, 11));
-  pick = $urandom_range(0, 99);
+  else plan.fault = stress_fault_e'(stim_range(1, 11));
+  pick = stim_range(0, 99);
   if (pick < 55) plan.sink = STRESS_SINK_STEADY;
   else if (pick < 72) plan.sink = STRESS_SINK_BURSTY;
   else if (pick < 84) plan.sink = STRESS_SINK_SHORT_STALL;
   else if (pick < 93) plan.sink = STRESS_SINK_MEDIUM_STALL;
   else plan.sink = STRESS_SINK_OVERFLOW;
-  case ($urandom_range(0, 3))
+  case (stim_range(0, 3))
     0: plan.permille = 1000;
     1: plan.permille = 900;
     2: plan.permille = 600;
     default: plan.permille = 350;
   endcase
   if (plan.sink != STRESS_SINK_STEADY) plan.permille = 1000;
-  plan.q_before = allow_q && index != 0 && $urandom_range(0, 5) == 0;
-  plan.q_during = allow_q && $urandom_range(0, 5) == 0;
-  plan.aimed = index != 0 && $urandom_range(0, 4) == 0;
-  plan.aimed_offset = $urandom_range(0, 2) - 1;
-  plan.hold = index != 0 && !plan.aimed && $urandom_range(0, 7) == 0;
+  plan.q_before = allow_q && index != 0 && stim_range(0, 5) == 0;
+  plan.q_during = allow_q && stim_range(0, 5) == 0;
+  plan.aimed = index != 0 && stim_range(0, 4) == 0;
+  plan.aimed_offset = stim_range(0, 2) - 1;
+  plan.hold = index != 0 && !plan.aimed && stim_range(0, 7) == 0;
   // single-bit errors are corrected, so the frames still match the model
-  if ($urandom_range(0, 4) == 0) plan.inject = ($urandom_range(0, 1) == 0) ? 32'h1 : 32'h4;
-  case ($urandom_range(0, 4))
+  if (stim_range(0, 4) == 0) plan.inject = (stim_range(0, 1) == 0) ? 32'h1 : 32'h4;
+  case (stim_range(0, 4))
     4: plan.aimed_addr = MSA_REG_CTRL;
     0: begin
       plan.aimed_addr = MSA_REG_RATIO;
@@ -121,15 +121,16 @@ function automatic stress_plan stress_draw_plan(int index, bit allow_q);
     end
     1: begin
       plan.aimed_addr = MSA_REG_BLACK_LEVEL01;
-      plan.aimed_data = {16'($urandom_range(0, 2000)), 16'($urandom_range(0, 2000))};
+      plan.aimed_data = 32'(stim_range(0, 2000)) << 16;
+      plan.aimed_data |= 32'(stim_range(0, 2000));
     end
     2: begin
       plan.aimed_addr = MSA_REG_CLIP_LO;
-      plan.aimed_data = 32'($urandom_range(0, 65535));
+      plan.aimed_data = 32'(stim_range(0, 65535));
     end
     default: begin
       plan.aimed_addr = MSA_REG_DEC_SEG0 + 13'h4;
-      plan.aimed_data = 32'($urandom_range(0, 4000));
+      plan.aimed_data = 32'(stim_range(0, 4000));
     end
   endcase
   return plan;
@@ -138,7 +139,7 @@ endfunction
 // a line for a length fault, long in forced linear mode where short lines are not checked
 function automatic int stress_fault_line(msa_frame f);
   int index;
-  do index = $urandom_range(0, f.lines.size() - 1);
+  do index = stim_range(0, f.lines.size() - 1);
   while (f.cfg.linear_force && f.lines[index].short_exp && index != 0);
   return index;
 endfunction
@@ -147,7 +148,7 @@ endfunction
 function automatic int stress_cut_line(msa_frame f);
   int last = f.lines.size() - 1;
   if (f.cfg.linear_force) while (last > 1 && f.lines[last].short_exp) last--;
-  return $urandom_range(1, last);
+  return stim_range(1, last);
 endfunction
 
 // the frame of a plan, its lines changed by the fault, with the outcome the specification gives
@@ -158,21 +159,21 @@ function automatic msa_frame stress_frame(string name, msa_cfg_t pending, stress
   int beats;
   msa_line_t line;
   f = new(name, pending);
-  fill_scene(f, msa_scene_e'($urandom_range(0, 4)));
+  fill_scene(f, msa_scene_e'(stim_range(0, 4)));
   slot = stress_slot(f.width, plan);
   beats = f.width / 4;
   build_lines(f, slot, 4, plan.fault == STRESS_SINGLE_EXPOSURE);
-  f.vblank = ($urandom_range(0, 1) == 0) ? $urandom_range(8, 64) : $urandom_range(slot, 3 * slot);
+  f.vblank = (stim_range(0, 1) == 0) ? stim_range(8, 64) : stim_range(slot, 3 * slot);
   f.expect_kind = f.cfg.enable ? EXPECT_GOOD : EXPECT_NONE;
   case (plan.fault)
     STRESS_TRUNC: begin
       index = stress_fault_line(f);
-      f.lines[index].beats = $urandom_range(1, beats - 1);
+      f.lines[index].beats = stim_range(1, beats - 1);
       f.expect_kind = EXPECT_BAD;
     end
     STRESS_OVERLONG: begin
       index = stress_fault_line(f);
-      f.lines[index].beats += $urandom_range(1, 4);
+      f.lines[index].beats += stim_range(1, 4);
       f.expect_kind = EXPECT_BAD;
     end
     STRESS_NO_TLAST: begin
@@ -181,7 +182,7 @@ function automatic msa_frame stress_frame(string name, msa_cfg_t pending, stress
       f.expect_kind = EXPECT_BAD;
     end
     STRESS_DROP_LONG: begin
-      index = $urandom_range(1, f.height - 1);
+      index = stim_range(1, f.height - 1);
       f.drop_line(0, index);
       // With short lines ignored nothing shows the gap before the frame ends, so the long lines
       // after it stand one row higher.
@@ -192,7 +193,7 @@ function automatic msa_frame stress_frame(string name, msa_cfg_t pending, stress
     STRESS_DROP_SHORT: begin
       // Forced linear mode discards short lines without error. A line lost in the short-only
       // tail leaves a legal prefix, so the short lines after it stand one row higher.
-      index = $urandom_range(0, f.height - 1);
+      index = stim_range(0, f.height - 1);
       f.drop_line(1, index);
       if (index == 0) f.linear = 1;
       if (!f.cfg.linear_force && index >= f.height - int'(f.cfg.stagger))
@@ -201,7 +202,7 @@ function automatic msa_frame stress_frame(string name, msa_cfg_t pending, stress
     end
     STRESS_SWAP: begin
       // every exchange of a long and a short neighbour breaks the order
-      do index = $urandom_range(1, f.lines.size() - 2);
+      do index = stim_range(1, f.lines.size() - 2);
       while (f.lines[index].short_exp == f.lines[index+1].short_exp);
       line = f.lines[index];
       // long row S ahead of short row 0 enters linear mode until the short line breaks it
@@ -214,21 +215,21 @@ function automatic msa_frame stress_frame(string name, msa_cfg_t pending, stress
     end
     STRESS_EXTRA_ROW: begin
       line = f.lines[f.lines.size()-1];
-      line.short_exp = $urandom_range(0, 1);
-      line.gap = $urandom_range(4, slot);
+      line.short_exp = stim_range(0, 1);
+      line.gap = stim_range(4, slot);
       f.lines.push_back(line);
       f.expect_kind = EXPECT_GOOD_OR_BAD;
     end
     STRESS_EARLY_SOF: begin
       index = stress_cut_line(f);
       while (f.lines.size() > index) void'(f.lines.pop_back());
-      f.vblank = $urandom_range(0, 30);
+      f.vblank = stim_range(0, 30);
       f.expect_kind = EXPECT_BAD;
     end
     STRESS_SOF_MID_LINE: begin
       index = stress_cut_line(f);
       while (f.lines.size() > index) void'(f.lines.pop_back());
-      f.lines[index-1].beats = (beats > 2) ? $urandom_range(1, beats - 1) : 1;
+      f.lines[index-1].beats = (beats > 2) ? stim_range(1, beats - 1) : 1;
       f.lines[index-1].tlast = 0;
       f.vblank = 0;
       f.expect_kind = EXPECT_BAD;
@@ -251,12 +252,12 @@ endfunction
 task automatic stress_apb_reads(int count);
   for (int n = 0; n < count; n++) begin
     logic [31:0] data;
-    case ($urandom_range(0, 4))
+    case (stim_range(0, 4))
       0: u_apb.read_expect(MSA_REG_ID, FRONT ? MSA_ID_FRONT : MSA_ID_COMPANION);
       1: u_apb.read(MSA_REG_STATUS, data);
       2: u_apb.read(MSA_REG_EVENT, data);
       3: u_apb.read(MSA_REG_IRQ_STATUS, data);
-      default: u_apb.read(MSA_REG_CNT0 + 13'(4 * $urandom_range(0, MSA_NUM_COUNTERS - 1)), data);
+      default: u_apb.read(MSA_REG_CNT0 + 13'(4 * stim_range(0, MSA_NUM_COUNTERS - 1)), data);
     endcase
   end
 endtask
@@ -267,9 +268,9 @@ task automatic stress_sink(stress_plan plan, int unsigned first_line, int slot, 
   case (plan.sink)
     STRESS_SINK_BURSTY: begin
       while (sending_frame) begin
-        repeat ($urandom_range(20, 200)) if (sending_frame) @(posedge aclk);
+        repeat (stream("sink stalls").urange(20, 200)) if (sending_frame) @(posedge aclk);
         sink_stall = 1;
-        repeat ($urandom_range(1, 40)) @(posedge aclk);
+        repeat (stream("sink stalls").urange(1, 40)) @(posedge aclk);
         sink_stall = 0;
       end
     end
@@ -324,20 +325,20 @@ task automatic test_stress_stream();
     stress_plan plan = stress_draw_plan(i, 1);
     msa_cfg_t cfg = stress_cfg();
     int top;
-    if ($urandom_range(0, 9) == 0) cfg.enable = 0;
+    if (stim_range(0, 9) == 0) cfg.enable = 0;
     if (plan.sink == STRESS_SINK_OVERFLOW) begin
       // Far more long lines arrive while the sink is stalled than the stagger buffer, the line
       // buffers and the output FIFO hold together.
-      cfg.width = 12'(8 * $urandom_range(8, 16));
-      cfg.height = 12'($urandom_range(64, 80));
+      cfg.width = 12'(8 * stim_range(8, 16));
+      cfg.height = 12'(stim_range(64, 80));
       cfg.enable = 1;
       plan.fault = STRESS_CLEAN;
     end
-    if (plan.sink == STRESS_SINK_SHORT_STALL && cfg.stagger > 24) cfg.stagger = 6'($urandom_range(1, 24));
+    if (plan.sink == STRESS_SINK_SHORT_STALL && cfg.stagger > 24) cfg.stagger = 6'(stim_range(1, 24));
     if (plan.fault == STRESS_SWAP && cfg.height < 3) plan.fault = STRESS_CLEAN;
     top = (int'(cfg.height) - 1 < 32) ? int'(cfg.height) - 1 : 32;
     if (plan.fault == STRESS_SINGLE_EXPOSURE && cfg.stagger > top) cfg.stagger = 6'(top);
-    if (plan.fault == STRESS_DROP_SHORT && $urandom_range(0, 1) == 0) begin
+    if (plan.fault == STRESS_DROP_SHORT && stim_range(0, 1) == 0) begin
       // a lost line of the short-only tail leaves a legal prefix that only the watchdog sees
       bit clamped;
       msa_cfg_t probe = msa_model_commit(cfg, clamped);
@@ -361,7 +362,7 @@ task automatic test_stress_stream();
       plan.fault = STRESS_CLEAN;
       plan.sink = STRESS_SINK_STEADY;
       plan.q_during = 0;
-      flip = $urandom_range(0, 2) == 0 ? 0 : $urandom_range(0, 1) == 0 ? 1 : 4;
+      flip = stim_range(0, 2) == 0 ? 0 : stim_range(0, 1) == 0 ? 1 : 4;
       ctrl[flip] = ~ctrl[flip];
       plan.aimed_data = 32'(ctrl);
     end
@@ -369,16 +370,16 @@ task automatic test_stress_stream();
       plan.without_aim = cfg;
       plan.with_aim = msa_model_reg_write(cfg, plan.aimed_addr, plan.aimed_data);
     end
-    plan.stall_clocks = (plan.sink == STRESS_SINK_SHORT_STALL) ? $urandom_range(1, 2 * stress_slot(int'(cfg.width), plan))
-                        : $urandom_range(3 * stress_slot(int'(cfg.width), plan), 12 * stress_slot(int'(cfg.width), plan));
+    plan.stall_clocks = (plan.sink == STRESS_SINK_SHORT_STALL) ? stim_range(1, 2 * stress_slot(int'(cfg.width), plan))
+                        : stim_range(3 * stress_slot(int'(cfg.width), plan), 12 * stress_slot(int'(cfg.width), plan));
     plans.push_back(plan);
     pendings.push_back(cfg);
   end
   foreach (plans[i]) begin
     // under SHADOW.HOLD the frame reuses the frame set of the one before
     msa_frame f = stress_frame($sformatf("stress%0d", i), plans[i].hold ? frames[i-1].pending : pendings[i], plans[i]);
-    plans[i].stall_line = $urandom_range(0, f.lines.size() - 1);
-    plans[i].q_line = $urandom_range(1, f.lines.size());
+    plans[i].stall_line = stim_range(0, f.lines.size() - 1);
+    plans[i].q_line = stim_range(1, f.lines.size());
     if (plans[i].q_line >= f.lines.size() || !f.cfg.enable) plans[i].q_during = 0;
     if (i > 0 && plans[i-1].fault == STRESS_SOF_MID_LINE) f.lines[0].gap = 0;
     if (plans[i].aimed) f.lines[0].gap = 0;
@@ -434,7 +435,7 @@ task automatic test_stress_stream();
       q_request(accepted);
       tb_check(accepted, $sformatf("quiescence request before %s, with the output drained, was denied", f.name));
       if (accepted) begin
-        repeat ($urandom_range(10, 400)) @(posedge aclk);
+        repeat (stim_range(10, 400)) @(posedge aclk);
         tb_check(s_tready === 1'b0, "TREADY high while stopped");
       end
       q_exit();
@@ -500,7 +501,7 @@ task automatic test_stress_stream();
             written = plans[i+1].aimed ? plans[i+1].without_aim : pendings[i+1];
             if (plans[i+1].hold) u_apb.write(MSA_REG_SHADOW, 32'h1);
           end
-          stress_apb_reads($urandom_range(0, 3));
+          stress_apb_reads(stim_range(0, 3));
         end
         stress_sink(plan, first_line, stress_slot(f.width, plan), sending_frame);
         if (plan.q_during) stress_q_during(plan, first_line, sending_frame);
@@ -553,7 +554,7 @@ task automatic test_stress_reset();
   if (!$value$plusargs("rounds=%d", rounds)) rounds = 6;
   sensor_gap_permille = 20;
   for (int n = 0; n < rounds; n++) begin
-    bit core = $urandom_range(0, 1);
+    bit core = stim_range(0, 1);
     stress_plan plan = new();
     msa_cfg_t cfg = stress_cfg();
     msa_frame earlier;
@@ -561,18 +562,18 @@ task automatic test_stress_reset();
     msa_frame after;
     int trigger_line;
     int trigger_delay;
-    int hold = $urandom_range(4, 20);
+    int hold = stim_range(4, 20);
     int unsigned first_line;
-    if (cfg.width > 512) cfg.width = 12'(8 * $urandom_range(1, 64));
+    if (cfg.width > 512) cfg.width = 12'(8 * stim_range(1, 64));
     cfg.enable = 1;
-    plan.permille = ($urandom_range(0, 1) == 0) ? 1000 : 700;
+    plan.permille = (stim_range(0, 1) == 0) ? 1000 : 700;
     earlier = stress_frame($sformatf("reset%0d_before", n), cfg, plan);
     // the frame before is out before the reset can reach it
     earlier.vblank = (int'(earlier.cfg.stagger) + 3) * ((earlier.width * 1000) / int'(plan.permille) + 40) + 600;
     hit = stress_frame($sformatf("reset%0d_%s", n, core ? "core" : "apb"), cfg, plan);
     after = stress_frame($sformatf("reset%0d_after", n), stress_cfg(), plan);
-    trigger_line = $urandom_range(0, hit.lines.size() - 1);
-    trigger_delay = $urandom_range(0, stress_slot(hit.width, plan));
+    trigger_line = stim_range(0, hit.lines.size() - 1);
+    trigger_delay = stim_range(0, stress_slot(hit.width, plan));
     hit.expect_kind = core ? EXPECT_CUT : EXPECT_GOOD;
     sink_ready_permille = plan.permille;
 
@@ -625,12 +626,12 @@ task automatic test_stress_reset();
     end
 
     // quiescence after a core reset, then the next frame on a fresh configuration
-    if (core && $urandom_range(0, 1) == 0) begin
+    if (core && stim_range(0, 1) == 0) begin
       bit accepted;
       drain(0, 8 * 512 + 3000);
       q_request(accepted);
       tb_check(accepted, $sformatf("quiescence request after %s was denied", hit.name));
-      repeat ($urandom_range(10, 200)) @(posedge aclk);
+      repeat (stim_range(10, 200)) @(posedge aclk);
       q_exit();
     end
     stress_write_changes(written, after.pending);
@@ -694,21 +695,21 @@ function automatic msa_cfg_t stress_tnr_geometry(msa_cfg_t cfg);
   int width;
   int height;
   int top;
-  case ($urandom_range(0, 11))
+  case (stim_range(0, 11))
     0: width = 8;
     1: width = 120;
     2: width = 128;
     3: width = 136;
     4: width = 3840;
     5: width = 16;
-    default: width = 8 * $urandom_range(3, 48);
+    default: width = 8 * stim_range(3, 48);
   endcase
-  height = (width == 3840) ? 3 : $urandom_range(3, 20);
+  height = (width == 3840) ? 3 : stim_range(3, 20);
   top = (height - 1 < 32) ? height - 1 : 32;
   cfg.width = 12'(width);
   cfg.height = 12'(height);
-  cfg.stagger = 6'($urandom_range(1, top));
-  cfg.ref_stride = 24'(((2 * width + 255) / 256) * 256 + 256 * $urandom_range(0, 3));
+  cfg.stagger = 6'(stim_range(1, top));
+  cfg.ref_stride = 24'(((2 * width + 255) / 256) * 256 + 256 * stim_range(0, 3));
   return cfg;
 endfunction
 
@@ -735,8 +736,8 @@ task automatic test_stress_tnr();
     msa_cfg_t frame_cfg;
     msa_tnr_frame f;
     msa_model_ref_state_t probe = tnr_state;
-    stress_mem_e mode = stress_mem_e'($urandom_range(0, 5));
-    int unsigned permille = ($urandom_range(0, 2) == 0) ? 1000 : ($urandom_range(0, 1) == 0) ? 950 : 700;
+    stress_mem_e mode = stress_mem_e'(stim_range(0, 5));
+    int unsigned permille = (stim_range(0, 2) == 0) ? 1000 : (stim_range(0, 1) == 0) ? 950 : 700;
     int read_min;
     int read_max;
     int write_min;
@@ -749,27 +750,30 @@ task automatic test_stress_tnr();
     int unsigned first_line;
 
     // changes of the reference key, and of fields outside it
-    case ($urandom_range(0, 11))
+    case (stim_range(0, 11))
       0, 1: cfg = stress_tnr_geometry(cfg);
       2: cfg.ref_stride = cfg.ref_stride + 24'h100;
-      3: cfg.ref_base = 32'h0200_0000 + 32'(256 * $urandom_range(0, 4095));
-      4: cfg.refc[$urandom_range(0, 14)].shift = 5'($urandom_range(2, 14));
+      3: cfg.ref_base = 32'h0200_0000 + 32'(256 * stim_range(0, 4095));
+      4: begin
+        int entry = stim_range(0, 14);
+        cfg.refc[entry].shift = 5'(stim_range(2, 14));
+      end
       default: ;
     endcase
-    if (cfg.width == 3840 && i > 0 && $urandom_range(0, 1) == 0) cfg = stress_tnr_geometry(cfg);
-    cfg.la_max = 4'($urandom_range(0, 15));
-    cfg.wr_max = 4'($urandom_range(0, 15));
-    cfg.k_min = 9'($urandom_range(0, 192));
+    if (cfg.width == 3840 && i > 0 && stim_range(0, 1) == 0) cfg = stress_tnr_geometry(cfg);
+    cfg.la_max = 4'(stim_range(0, 15));
+    cfg.wr_max = 4'(stim_range(0, 15));
+    cfg.k_min = 9'(stim_range(0, 192));
     // a K_MAX below 256 keeps every filtered pixel away from the bypass value
-    cfg.k_max = ($urandom_range(0, 2) == 0) ? 9'd256 : 9'($urandom_range(1, 255));
-    if (cfg.k_max == 9'd256) cfg.k_min = 9'($urandom_range(0, 64));
-    cfg.tnr_gain.gain = 8'($urandom_range(8, 32));
+    cfg.k_max = (stim_range(0, 2) == 0) ? 9'd256 : 9'(stim_range(1, 255));
+    if (cfg.k_max == 9'd256) cfg.k_min = 9'(stim_range(0, 64));
+    cfg.tnr_gain.gain = 8'(stim_range(8, 32));
     cfg.ratio = random_ratio();
-    cfg.stagger = 6'($urandom_range(1, (int'(cfg.height) - 1 < 32) ? int'(cfg.height) - 1 : 32));
+    cfg.stagger = 6'(stim_range(1, (int'(cfg.height) - 1 < 32) ? int'(cfg.height) - 1 : 32));
     frame_cfg = cfg;
-    frame_cfg.tnr_en = ($urandom_range(0, 7) != 0);
-    frame_cfg.enable = ($urandom_range(0, 11) != 0);
-    frame_cfg.linear_force = ($urandom_range(0, 9) == 0);
+    frame_cfg.tnr_en = (stim_range(0, 7) != 0);
+    frame_cfg.enable = (stim_range(0, 11) != 0);
+    frame_cfg.linear_force = (stim_range(0, 9) == 0);
 
     // what the frame should do, from the model's state
     f = new($sformatf("stress_tnr%0d", i), frame_cfg);
@@ -780,36 +784,36 @@ task automatic test_stress_tnr();
       mode = STRESS_MEM_FAST;
       slot = stress_tnr_slot(f.cfg, mode, permille, filters);
     end
-    tnr_fill(f, scenes[$urandom_range(0, 2)], i);
+    tnr_fill(f, scenes[stim_range(0, 2)], i);
     build_lines(f, slot, 4, 0);
     f.vblank = slot;
     f.filter = filters ? FILTER_ALL : FILTER_NONE;
     if (!f.cfg.enable) f.expect_kind = EXPECT_NONE;
-    if (f.cfg.enable && $urandom_range(0, 6) == 0) begin
+    if (f.cfg.enable && stim_range(0, 6) == 0) begin
       int index;
       do index = stress_fault_line(f);
       while (index == 0);
-      f.lines[index].beats = $urandom_range(1, f.width / 4 - 1 > 1 ? f.width / 4 - 1 : 1);
+      f.lines[index].beats = stim_range(1, f.width / 4 - 1 > 1 ? f.width / 4 - 1 : 1);
       f.expect_kind = EXPECT_BAD;
       bad = 1;
       if (filters) f.filter = FILTER_UNTIL_BYPASS;
     end else if (f.ref_frame != null) begin
-      if (filters && $urandom_range(0, 3) == 0) begin
-        f.ref_frame.read_error_row = $urandom_range(0, f.height - 1);
-        f.ref_frame.read_error_burst = $urandom_range(0, f.ref_frame.bursts - 1);
+      if (filters && stim_range(0, 3) == 0) begin
+        f.ref_frame.read_error_row = stim_range(0, f.height - 1);
+        f.ref_frame.read_error_burst = stim_range(0, f.ref_frame.bursts - 1);
         f.filter = FILTER_UNTIL_BYPASS;
         read_errors++;
-      end else if ($urandom_range(0, 4) == 0) begin
-        f.ref_frame.write_error_row = $urandom_range(0, f.height - 1);
-        f.ref_frame.write_error_burst = $urandom_range(0, f.ref_frame.bursts - 1);
+      end else if (stim_range(0, 4) == 0) begin
+        f.ref_frame.write_error_row = stim_range(0, f.height - 1);
+        f.ref_frame.write_error_burst = stim_range(0, f.ref_frame.bursts - 1);
         if (filters) f.filter = FILTER_UNTIL_BYPASS;
         write_errors++;
       end
-      f.ref_frame.error_resp = ($urandom_range(0, 1) == 0) ? 2'b10 : 2'b11;
+      f.ref_frame.error_resp = (stim_range(0, 1) == 0) ? 2'b10 : 2'b11;
     end
     filtering += filters;
     core_reset = i > 0 && f.cfg.enable && f.expect_kind == EXPECT_GOOD && f.filter != FILTER_UNTIL_BYPASS &&
-                 f.ref_frame != null && f.ref_frame.write_error_row < 0 && $urandom_range(0, 7) == 0;
+                 f.ref_frame != null && f.ref_frame.write_error_row < 0 && stim_range(0, 7) == 0;
     if (core_reset) begin
       f.expect_kind = EXPECT_CUT;
       f.cut = 1;
@@ -818,8 +822,8 @@ task automatic test_stress_tnr();
 
     stress_mem_latency(mode, read_min, read_max, write_min, write_max);
     u_mem.set_latency(read_min, read_max, write_min, write_max);
-    u_mem.ready_permille = ($urandom_range(0, 2) == 0) ? 300 : 900;
-    u_mem.beat_permille = ($urandom_range(0, 2) == 0) ? 400 : 950;
+    u_mem.ready_permille = (stim_range(0, 2) == 0) ? 300 : 900;
+    u_mem.beat_permille = (stim_range(0, 2) == 0) ? 400 : 950;
     sink_ready_permille = permille;
     $display("%s: %0dx%0d stagger %0d, TNR_EN %0d ENABLE %0d linear %0d, stride %0h base %0h, LA_MAX %0d WR_MAX %0d, K %0d to %0d, memory %s, sink %0d, %s%s%s%s",
              f.name, f.width, f.height, f.cfg.stagger, f.cfg.tnr_en, f.cfg.enable, f.cfg.linear_force,
@@ -836,8 +840,8 @@ task automatic test_stress_tnr();
     axi_forbidden = !(f.cfg.enable && f.cfg.tnr_en);
     first_line = u_sensor.lines_sent;
     if (core_reset) begin
-      int trigger_line = $urandom_range(0, f.lines.size() - 1);
-      int trigger_delay = $urandom_range(0, slot);
+      int trigger_line = stim_range(0, f.lines.size() - 1);
+      int trigger_delay = stim_range(0, slot);
       fork
         u_sensor.send_frame_then_blank(f);
         begin
@@ -846,14 +850,14 @@ task automatic test_stress_tnr();
           $display("%s: core reset at line %0d, cycle %0d, %0d pixels out, %0d bursts outstanding", f.name,
                    trigger_line, cycle, out_frame_beats, axi_outstanding);
           aresetn <= 1'b0;
-          repeat ($urandom_range(4, 12)) @(posedge aclk);
+          repeat (stim_range(4, 12)) @(posedge aclk);
           aresetn <= 1'b1;
         end
       join
-    end else if (f.cfg.enable && $urandom_range(0, 4) == 0) begin
+    end else if (f.cfg.enable && stim_range(0, 4) == 0) begin
       stress_plan plan = new();
       bit sending_frame = 1;
-      plan.q_line = $urandom_range(1, f.lines.size() - 1);
+      plan.q_line = stim_range(1, f.lines.size() - 1);
       fork
         begin
           u_sensor.send_frame_then_blank(f);
@@ -917,7 +921,7 @@ task automatic test_stress_tnr();
     tnr_finish(f);
 
     // quiescence between frames, with the tracker empty
-    if ($urandom_range(0, 4) == 0) begin
+    if (stim_range(0, 4) == 0) begin
       bit accepted;
       q_request(accepted);
       tb_check(accepted, $sformatf("quiescence request after %s, with the tracker empty, was denied", f.name));
@@ -1006,10 +1010,10 @@ task automatic test_stress_q_reset();
     // QACCEPTn and TREADY stay low for as long as QREQn stays low, through the reset
     fork
       begin
-        repeat ($urandom_range(5, 50)) @(posedge aclk);
+        repeat (stim_range(5, 50)) @(posedge aclk);
         if (core) aresetn <= 1'b0;
         else presetn <= 1'b0;
-        repeat ($urandom_range(4, 12)) @(posedge aclk);
+        repeat (stim_range(4, 12)) @(posedge aclk);
         if (core) aresetn <= 1'b1;
         else presetn <= 1'b1;
         repeat (40) @(posedge aclk);
@@ -1135,7 +1139,7 @@ task automatic test_stress_q_edges();
         q_request(accepted);
         tb_check(!accepted, $sformatf("quiescence request %0d during a frame was accepted", k));
         q_exit();
-        repeat ($urandom_range(0, 40)) @(posedge aclk);
+        repeat (stim_range(0, 40)) @(posedge aclk);
       end
     end
   join
@@ -1197,7 +1201,7 @@ task automatic test_stress_gap_edge();
     cfg.line_gap_max = 20'(limit);
     f = make_frame($sformatf("gap_%0d", limit + extra), cfg, SCENE_NATURAL);
     build_lines(f, 0, normal - 2, 0);
-    index = $urandom_range(4, f.lines.size() - 2);
+    index = stim_range(4, f.lines.size() - 2);
     // a line of two beats, so the start-to-start time is the idle gap plus two
     f.lines[index].gap = limit + extra - 2;
     f.vblank = 400;

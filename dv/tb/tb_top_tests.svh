@@ -38,12 +38,12 @@ task automatic test_random();
   sink_ready_permille = 950;
   for (int n = 0; n < configs; n++) begin
     msa_cfg_t cfg = random_cfg(FRONT, 16, 256, 6, 40);
-    int scenes = $urandom_range(1, 2);
+    int scenes = stim_range(1, 2);
     for (int k = 0; k < scenes; k++) begin
       msa_frame f;
-      msa_scene_e kind = msa_scene_e'($urandom_range(0, 4));
+      msa_scene_e kind = msa_scene_e'(stim_range(0, 4));
       f = make_frame($sformatf("random%0d_%0d", n, k), cfg, kind);
-      if ($urandom_range(0, 3) == 0) f.vblank = $urandom_range(2, 40);
+      if (stim_range(0, 3) == 0) f.vblank = stim_range(2, 40);
       any_cfg_err |= f.cfg_err;
       $display("%s: %0dx%0d stagger %0d ratio %04h linear %0d motion %0d scene %s cfg_err %0d", f.name, f.width,
                f.height, f.cfg.stagger, f.cfg.ratio, f.cfg.linear_force, f.cfg.motion_en, kind.name(), f.cfg_err);
@@ -1554,18 +1554,18 @@ task automatic test_triple_random();
   sink_ready_permille = 950;
   for (int n = 0; n < configs; n++) begin
     msa_cfg_t cfg = random_triple_cfg(FRONT, 16, 192, 6, 40);
-    int scenes = $urandom_range(1, 2);
-    if ($urandom_range(0, 5) == 0) cfg.triple = 0;
+    int scenes = stim_range(1, 2);
+    if (stim_range(0, 5) == 0) cfg.triple = 0;
     for (int k = 0; k < scenes; k++) begin
       msa_frame f;
-      msa_scene_e kind = msa_scene_e'($urandom_range(0, 4));
+      msa_scene_e kind = msa_scene_e'(stim_range(0, 4));
       f = make_frame($sformatf("triple_random%0d_%0d", n, k), cfg, kind);
-      if (cfg.lfm) add_flicker(f, $urandom_range(1, 4));
-      if (!f.triple && $urandom_range(0, 1) == 0) begin
+      if (cfg.lfm) add_flicker(f, stim_range(1, 4));
+      if (!f.triple && stim_range(0, 1) == 0) begin
         f.send_vshort = 1;
         build_lines(f, slot_for(f.width), 4, 0);
       end
-      if ($urandom_range(0, 3) == 0) f.vblank = $urandom_range(2, 40);
+      if (stim_range(0, 3) == 0) f.vblank = stim_range(2, 40);
       void'(f.follow_order());
       tb_check(f.expect_kind == EXPECT_GOOD, $sformatf("%s: the sensor's line order is not legal", f.name));
       any_cfg_err |= f.cfg_err;
