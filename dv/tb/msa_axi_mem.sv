@@ -465,6 +465,14 @@ module msa_axi_mem (
     if (write && axi_writes_outstanding != 0) axi_writes_outstanding--;
   endfunction
 
+  // latencies, ready and response order from a stream of the memory's own
+  msa_draw responses;
+
+  function automatic int unsigned response_range(int unsigned low, int unsigned high);
+    if (responses == null) responses = stream("memory");
+    return responses.urange(low, high);
+  endfunction
+
   function automatic void accept_read(msa_axi_ax_t ax);
     burst_t burst;
     int index;
@@ -472,7 +480,7 @@ module msa_axi_mem (
     burst.id = ax.id;
     burst.addr = ax.addr;
     burst.len = int'(ax.len);
-    burst.due = cycle + longint'($urandom_range(read_latency_min, read_latency_max));
+    burst.due = cycle + longint'(response_range(read_latency_min, read_latency_max));
     burst.frame = frame_of(0, ax.addr);
     burst.row = -1;
     burst.burst = -1;
@@ -566,7 +574,7 @@ module msa_axi_mem (
     aw_q[0].data.push_back(beat.data);
     if (w_beat == burst.len) begin
       burst = aw_q.pop_front();
-      burst.due = cycle + longint'($urandom_range(write_latency_min, write_latency_max));
+      burst.due = cycle + longint'(response_range(write_latency_min, write_latency_max));
       b_q[burst.id].push_back(burst);
       w_beat = 0;
     end else w_beat++;
@@ -616,7 +624,7 @@ module msa_axi_mem (
         accept_read(req.ar);
         ar_waiting = 0;
       end else ar_waiting = req.ar_valid;
-      next.ar_ready = $urandom_range(0, 999) < ready_permille;
+      next.ar_ready = response_range(0, 999) < ready_permille;
 
       // read data, whole bursts, in any order between ids
       if (r_busy && rsp.r_valid && req.r_ready) begin
@@ -652,7 +660,7 @@ module msa_axi_mem (
         for (int id = 0; id < 16; id++)
           if (read_q[id].size() != 0 && read_q[id][0].due <= cycle) ready_ids.push_back(id);
         if (ready_ids.size() != 0) begin
-          r_id = ready_ids[$urandom_range(0, ready_ids.size() - 1)];
+          r_id = ready_ids[response_range(0, ready_ids.size() - 1)];
           r_beat = 0;
           r_busy = 1;
         end
@@ -660,7 +668,7 @@ module msa_axi_mem (
       // a beat on offer stays until it is taken
       if (r_busy && (!rsp.r_valid || req.r_ready)) begin
         automatic burst_t burst = read_q[r_id][0];
-        next.r_valid = $urandom_range(0, 999) < beat_permille;
+        next.r_valid = response_range(0, 999) < beat_permille;
         next.r.id = burst.id;
         next.r.data = burst.error ? {4{32'hDEAD_BEEF}} : peek_word(longint'(burst.addr) + 16 * r_beat);
         next.r.resp = burst.error ? ((burst.frame >= 0) ? frames[burst.frame].error_resp : 2'b10) : 2'b00;
@@ -674,7 +682,7 @@ module msa_axi_mem (
         accept_write(req.aw);
         aw_waiting = 0;
       end else aw_waiting = req.aw_valid;
-      next.aw_ready = ($urandom_range(0, 999) < ready_permille) && !hold_writes;
+      next.aw_ready = (response_range(0, 999) < ready_permille) && !hold_writes;
       if (req.w_valid && rsp.w_ready) begin
         automatic wbeat_t beat;
         beat.data = req.w.data;
@@ -683,7 +691,7 @@ module msa_axi_mem (
         beat.cycle = cycle;
         w_q.push_back(beat);
       end
-      next.w_ready = ($urandom_range(0, 999) < ready_permille) && !hold_writes;
+      next.w_ready = (response_range(0, 999) < ready_permille) && !hold_writes;
       while (aw_q.size() != 0 && w_q.size() != 0) take_wbeat(w_q.pop_front());
       if (w_q.size() > 64) begin
         violation($sformatf("AXI: %0d W beats without a write address", w_q.size()));
@@ -713,7 +721,7 @@ module msa_axi_mem (
         for (int id = 0; id < 16; id++)
           if (b_q[id].size() != 0 && b_q[id][0].due <= cycle) ready_ids.push_back(id);
         if (ready_ids.size() != 0) begin
-          b_id = ready_ids[$urandom_range(0, ready_ids.size() - 1)];
+          b_id = ready_ids[response_range(0, ready_ids.size() - 1)];
           b_busy = 1;
         end
       end

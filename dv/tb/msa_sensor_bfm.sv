@@ -28,6 +28,14 @@ module msa_sensor_bfm (
     end
   end
 
+  // padding codes and input gaps from a stream of the sensor's own
+  msa_draw draw;
+
+  function automatic int unsigned sensor_range(int unsigned low, int unsigned high);
+    if (draw == null) draw = stream("sensor");
+    return draw.urange(low, high);
+  endfunction
+
   function automatic logic [47:0] beat_data(msa_frame f, msa_line_t line, int beat);
     logic [47:0] data;
     for (int i = 0; i < 4; i++) begin
@@ -37,7 +45,7 @@ module msa_sensor_bfm (
       if (col < f.width && line.row >= 0 && line.row < f.height && exposure != 3)
         code = (exposure == 2) ? f.vshort_px[line.row*f.width+col] :
                (exposure == 1) ? f.short_px[line.row*f.width+col] : f.long_px[line.row*f.width+col];
-      else code = msa_code_t'($urandom_range(0, 4095));
+      else code = msa_code_t'(sensor_range(0, 4095));
       data[12*i+:12] = code;
     end
     return data;
@@ -55,7 +63,7 @@ module msa_sensor_bfm (
   task automatic send_line(msa_frame f, msa_line_t line);
     idle(line.gap);
     for (int beat = 0; beat < line.beats; beat++) begin
-      while (sensor_gap_permille != 0 && $urandom_range(0, 999) < sensor_gap_permille) idle(1);
+      while (sensor_gap_permille != 0 && sensor_range(0, 999) < sensor_gap_permille) idle(1);
       @(posedge clk);
       if (beat == 0) begin
         line_start_cycle = cycle;

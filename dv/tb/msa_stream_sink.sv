@@ -18,6 +18,8 @@ module msa_stream_sink #(
   longint unsigned accepted;
   longint unsigned last_accept_cycle;
 
+  msa_draw ready_draw;
+
   initial tready = 1'b0;
 
   always @(posedge clk) begin
@@ -56,7 +58,8 @@ module msa_stream_sink #(
       row_ready = 0;
       row_bubbles = 0;
     end
-    tready <= rst_n && !sink_stall && ($urandom_range(0, 999) < sink_ready_permille);
+    if (ready_draw == null) ready_draw = stream("sink");
+    tready <= rst_n && !sink_stall && (ready_draw.urange(0, 999) < sink_ready_permille);
   end
 
   // output held while not accepted
