@@ -435,7 +435,7 @@ package msa_tb_pkg;
     function int unsigned urange(int unsigned bound1, int unsigned bound2 = 0);
       longint unsigned low = (bound1 < bound2) ? bound1 : bound2;
       longint unsigned high = (bound1 < bound2) ? bound2 : bound1;
-      return int unsigned'(low + longint unsigned'(next()) % (high - low + 1));
+      return 32'(low + 64'(next()) % (high - low + 1));
     endfunction
   endclass
 
@@ -453,7 +453,7 @@ package msa_tb_pkg;
     void'($value$plusargs("seed=%d", seed));
     text = $sformatf("%s/%s/%0d", test, name, seed);
     for (int i = 0; i < text.len(); i++) begin
-      hash = hash ^ int unsigned'(text[i]);
+      hash = hash ^ {24'd0, text[i]};
       hash = hash * 32'h0100_0193;
     end
     // murmur3 finalizer, because xorshift states that differ in a few bits start alike
