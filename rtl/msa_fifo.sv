@@ -8,6 +8,7 @@ module msa_fifo #(
     /* verilator lint_off SYNCASYNCNET */
     input  logic               rst_n,
     /* verilator lint_on SYNCASYNCNET */
+    input  logic               flush,
     input  logic               push,
     input  logic [  WIDTH-1:0] wdata,
     input  logic               pop,
@@ -25,8 +26,11 @@ module msa_fifo #(
   logic [COUNT_W-1:0] count_q;
 
   // occupancy
+  // A flush empties the queue in one clock, and a push or a pop in that clock is dropped.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      count_q <= '0;
+    end else if (flush) begin
       count_q <= '0;
     end else if (push != pop) begin
       count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
@@ -42,11 +46,13 @@ module msa_fifo #(
     logic [PTR_W-1:0] read_ptr;
 
     always_ff @(posedge clk) begin
-      if (push) mem[write_ptr] <= wdata;
+      if (push && !flush) mem[write_ptr] <= wdata;
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        write_ptr <= '0;
+      end else if (flush) begin
         write_ptr <= '0;
       end else if (push) begin
         write_ptr <= (write_ptr == LAST) ? '0 : write_ptr + 1'b1;
@@ -55,6 +61,8 @@ module msa_fifo #(
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        read_ptr <= '0;
+      end else if (flush) begin
         read_ptr <= '0;
       end else if (pop) begin
         read_ptr <= (read_ptr == LAST) ? '0 : read_ptr + 1'b1;
@@ -96,9 +104,9 @@ module msa_fifo #(
     // issue
     assign head_after_pop = head_count - {1'b0, pop};
     assign head_fill = head_after_pop + {1'b0, read_pending};
-    assign bypass = push & (ram_count == '0) & (head_fill < 2'(HEAD_DEPTH));
-    assign ram_write = push & ~bypass;
-    assign ram_read = (ram_count != '0) & (head_fill < 2'(HEAD_DEPTH));
+    assign bypass = ~flush & push & (ram_count == '0) & (head_fill < 2'(HEAD_DEPTH));
+    assign ram_write = ~flush & push & ~bypass;
+    assign ram_read = ~flush & (ram_count != '0) & (head_fill < 2'(HEAD_DEPTH));
 
     msa_ram_1r1w #(
         .WIDTH(WIDTH),
@@ -117,6 +125,8 @@ module msa_fifo #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ram_write_ptr <= '0;
+      end else if (flush) begin
+        ram_write_ptr <= '0;
       end else if (ram_write) begin
         ram_write_ptr <= (ram_write_ptr == LAST) ? '0 : ram_write_ptr + 1'b1;
       end
@@ -125,6 +135,8 @@ module msa_fifo #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ram_read_ptr <= '0;
+      end else if (flush) begin
+        ram_read_ptr <= '0;
       end else if (ram_read) begin
         ram_read_ptr <= (ram_read_ptr == LAST) ? '0 : ram_read_ptr + 1'b1;
       end
@@ -132,6 +144,8 @@ module msa_fifo #(
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        ram_count <= '0;
+      end else if (flush) begin
         ram_count <= '0;
       end else if (ram_write != ram_read) begin
         ram_count <= ram_write ? ram_count + 1'b1 : ram_count - 1'b1;
@@ -146,6 +160,8 @@ module msa_fifo #(
     // head pair: the word read last clock lands first, then a bypassed push behind it
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        head_count <= '0;
+      end else if (flush) begin
         head_count <= '0;
       end else if (pop || read_pending || bypass) begin
         head_count <= head_fill + {1'b0, bypass};
@@ -202,7 +218,11 @@ module msa_fifo #(
   else $error("%m: count beyond depth");
 
   a_known_controls :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push, pop}))
-  else $error("%m: unknown push or pop");
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({flush, push, pop}))
+  else $error("%m: unknown flush, push or pop");
+
+  a_flush_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> empty && count_q == '0)
+  else $error("%m: not empty after a flush");
 
 endmodule

@@ -58,6 +58,7 @@ module msa_out_stage
   ) u_fifo (
       .clk  (clk),
       .rst_n(rst_n),
+      .flush(1'b0),
       .push (in_valid),
       .wdata(push_entry),
       .pop  (pop),

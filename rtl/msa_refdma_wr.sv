@@ -263,6 +263,7 @@ module msa_refdma_wr
   ) u_bursts (
       .clk  (clk),
       .rst_n(rst_n),
+      .flush(1'b0),
       .push (packed_burst_done),
       .wdata({enc_beat_row_end, burst_fill_q}),
       .pop  (burst_grant),
@@ -459,6 +460,7 @@ module msa_refdma_wr
   ) u_skid (
       .clk  (clk),
       .rst_n(rst_n),
+      .flush(1'b0),
       .push (skid_push),
       .wdata({send_pend_last_q, ram_rdata}),
       .pop  (skid_pop),

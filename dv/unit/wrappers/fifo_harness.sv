@@ -11,10 +11,12 @@ module fifo_harness #(
     output int   pops_checked,
     output int   fulls_seen,
     output int   resets_done,
+    output int   flushes_done,
     output logic done
 );
 
   logic               rst_n;
+  logic               flush;
   logic               push;
   logic [  WIDTH-1:0] wdata;
   logic               pop;
@@ -29,6 +31,7 @@ module fifo_harness #(
   ) dut (
       .clk  (clk),
       .rst_n(rst_n),
+      .flush(flush),
       .push (push),
       .wdata(wdata),
       .pop  (pop),
@@ -77,8 +80,10 @@ module fifo_harness #(
     pops_checked = 0;
     fulls_seen = 0;
     resets_done = 0;
+    flushes_done = 0;
     done = 1'b0;
     rst_n = 1'b0;
+    flush = 1'b0;
     push = 1'b0;
     pop = 1'b0;
     wdata = '0;
@@ -128,16 +133,24 @@ module fifo_harness #(
       push  = !full && $urandom_range(1, 100) <= push_weight;
       pop   = !empty && $urandom_range(1, 100) <= pop_weight;
       wdata = push ? random_word() : 'x;
-      if (pop) begin
-        pops_checked++;
-        void'(model.pop_front());
+      // a flush drops the push and the pop of its own clock
+      flush = $urandom_range(0, 399) == 0;
+      if (flush) begin
+        model.delete();
+        flushes_done++;
+      end else begin
+        if (pop) begin
+          pops_checked++;
+          void'(model.pop_front());
+        end
+        if (push) model.push_back(wdata);
       end
-      if (push) model.push_back(wdata);
       @(negedge clk);
     end
 
-    push = 1'b0;
-    pop  = 1'b0;
+    flush = 1'b0;
+    push  = 1'b0;
+    pop   = 1'b0;
     check_state();
 
     // drain

@@ -9,6 +9,7 @@ module tb_fifo;
   int   pops_checked[HARNESSES];
   int   fulls_seen  [HARNESSES];
   int   resets_done [HARNESSES];
+  int   flushes_done[HARNESSES];
   logic done        [HARNESSES];
 
   initial begin
@@ -37,6 +38,7 @@ module tb_fifo;
       .pops_checked(pops_checked[0]),
       .fulls_seen  (fulls_seen[0]),
       .resets_done (resets_done[0]),
+      .flushes_done(flushes_done[0]),
       .done        (done[0])
   );
 
@@ -53,6 +55,7 @@ module tb_fifo;
       .pops_checked(pops_checked[1]),
       .fulls_seen  (fulls_seen[1]),
       .resets_done (resets_done[1]),
+      .flushes_done(flushes_done[1]),
       .done        (done[1])
   );
 
@@ -69,6 +72,7 @@ module tb_fifo;
       .pops_checked(pops_checked[2]),
       .fulls_seen  (fulls_seen[2]),
       .resets_done (resets_done[2]),
+      .flushes_done(flushes_done[2]),
       .done        (done[2])
   );
 
@@ -80,10 +84,13 @@ module tb_fifo;
     total_errors = h_ram.dut.USE_FLOPS ? 1 : 0;
     all_checked  = 1'b1;
     for (int index = 0; index < HARNESSES; index++) begin
-      $display("harness %0d: %0d pops checked, %0d clocks full, %0d resets, %0d errors", index,
-               pops_checked[index], fulls_seen[index], resets_done[index], errors[index]);
+      $display(
+          "harness %0d: %0d pops checked, %0d clocks full, %0d resets, %0d flushes, %0d errors",
+          index, pops_checked[index], fulls_seen[index], resets_done[index], flushes_done[index],
+          errors[index]);
       total_errors += errors[index];
-      if (pops_checked[index] == 0 || fulls_seen[index] == 0 || resets_done[index] == 0) begin
+      if (pops_checked[index] == 0 || fulls_seen[index] == 0 || resets_done[index] == 0 ||
+          flushes_done[index] == 0) begin
         all_checked = 1'b0;
       end
     end
