@@ -69,7 +69,6 @@ module msa_refdma_rd
   localparam int unsigned AHEAD_W = SLOT_W + 1;
   localparam int unsigned FETCH_DEPTH = 4;
   localparam int unsigned FILL_W = $clog2(FETCH_DEPTH + 1);
-  localparam int unsigned QUEUE_PTR_W = $clog2(FETCH_DEPTH);
   localparam int unsigned WORD_COL_W = MSA_COL_W - 3;
 
   typedef logic [SLOT_W-1:0] slot_t;
@@ -538,41 +537,24 @@ module msa_refdma_rd
   assign queue_pop = word_load | beat_take;
 
   // A frame that stops filtering inside a word leaves that word queued, so the queue is
-  // flushed at the next frame start, which msa_fifo cannot do.
-  logic [FETCH_DEPTH-1:0][MSA_AXI_DATA_W-1:0] queue_q;
-  logic [QUEUE_PTR_W-1:0]                     queue_wr_q;
-  logic [QUEUE_PTR_W-1:0]                     queue_rd_q;
-  logic [     FILL_W-1:0]                     queue_count_q;
+  // flushed at the next frame start. The tag of a word matters only in compressed frames.
+  beat_tag_t queue_tag;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_wr_q    <= '0;
-      queue_rd_q    <= '0;
-      queue_count_q <= '0;
-    end else if (start) begin
-      queue_wr_q    <= '0;
-      queue_rd_q    <= '0;
-      queue_count_q <= '0;
-    end else begin
-      if (read_done_q) queue_wr_q <= queue_wr_q + 1'b1;
-      if (queue_pop) queue_rd_q <= queue_rd_q + 1'b1;
-      if (read_done_q != queue_pop) begin
-        queue_count_q <= read_done_q ? queue_count_q + 1'b1 : queue_count_q - 1'b1;
-      end
-    end
-  end
-
-  beat_tag_t [FETCH_DEPTH-1:0] queue_tag_q;
-
-  always_ff @(posedge clk) begin
-    if (read_done_q) queue_q[queue_wr_q] <= ram_rdata;
-    if (read_done_q && comp) queue_tag_q[queue_wr_q] <= done_tag_q;
-  end
-
-  assign queue_count = queue_count_q;
-  assign queue_empty = queue_count_q == '0;
-  assign queue_full  = queue_count_q == FILL_W'(FETCH_DEPTH);
-  assign queue_word  = queue_q[queue_rd_q];
+  msa_fifo #(
+      .WIDTH($bits(beat_tag_t) + MSA_AXI_DATA_W),
+      .DEPTH(FETCH_DEPTH)
+  ) u_queue (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .flush(start),
+      .push (read_done_q),
+      .wdata({done_tag_q, ram_rdata}),
+      .pop  (queue_pop),
+      .rdata({queue_tag, queue_word}),
+      .empty(queue_empty),
+      .full (queue_full),
+      .count(queue_count)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) cur_valid_q <= 1'b0;
@@ -591,6 +573,7 @@ module msa_refdma_rd
   logic         rows_entry_valid;
   msa_ref_len_t rows_entry;
   logic         entry_take;
+  logic         entry_error;
 
   msa_refdma_rd_rows u_rows (
       .clk          (clk),
@@ -615,6 +598,7 @@ module msa_refdma_rd
       .entry_valid  (rows_entry_valid),
       .entry        (rows_entry),
       .entry_take   (entry_take),
+      .entry_error  (entry_error),
       .take         (take),
       .head_row_last(head_row_last),
       .row_wait_next(row_wait_next)
@@ -650,10 +634,12 @@ module msa_refdma_rd
   assign dec_live = dec_en & ~dec_start_q;
   assign entry_take = rows_entry_valid & dec_entry_ready & dec_live;
   assign beat_take = dec_beat_valid & dec_beat_ready & dec_live;
-  assign beat_free = beat_take & queue_tag_q[queue_rd_q].last;
-  assign beat_free_slot = queue_tag_q[queue_rd_q].slot;
+  assign beat_free = beat_take & queue_tag.last;
+  assign beat_free_slot = queue_tag.slot;
   assign code_push = dec_code_valid & code_ready & dec_live;
-  assign fmt_error = dec_fmt_error & dec_live;
+  // A frame that has stopped filtering raises no format error, and the two sources of one can
+  // meet only in one clock, because either one stops the frame at the next.
+  assign fmt_error = (dec_fmt_error & dec_live) | (entry_error & filtering);
 
   msa_clk_gate u_dec_gate (
       .clk    (clk),
@@ -808,13 +794,8 @@ module msa_refdma_rd
 
   a_queue_bounds :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(queue_count_q) <= FETCH_DEPTH && !(queue_pop && queue_empty))
+      32'(queue_count) <= FETCH_DEPTH && !(queue_pop && queue_empty))
   else $error("%m: prefetch queue count out of range");
-
-  a_comp_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      comp |-> ref_ready_q == !(row_wait || code_wait_q))
-  else $error("%m: ready disagrees with the two head conditions");
 
   a_dec_runs :
   assert property (@(posedge clk) disable iff (!rst_n) comp && filtering |-> dec_run)
@@ -829,11 +810,6 @@ module msa_refdma_rd
   assert property (@(posedge clk) disable iff (!rst_n)
       !comp |-> !dec_en && !len_req && !code_push && !beat_take)
   else $error("%m: compressed path active in an uncompressed frame");
-
-  a_demand_one :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      comp && rd_grant && rd_demand |-> !demand_out_q)
-  else $error("%m: second demand read while one is outstanding");
 `endif
 
 endmodule

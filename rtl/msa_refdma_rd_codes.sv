@@ -3,8 +3,8 @@ module msa_refdma_rd_codes
 #(
     parameter  int unsigned DEPTH     = 64,
     parameter  int unsigned CLAIM_MAX = DEPTH - 16,
-    localparam int unsigned PTR_W     = $clog2(DEPTH),
-    localparam int unsigned COUNT_W   = $clog2(DEPTH + 2)
+    localparam int unsigned COUNT_W   = $clog2(DEPTH + 2),
+    localparam int unsigned RING_W    = $clog2(DEPTH + 1)
 ) (
     input  logic                      clk,
     // lint_off: the assertions read the reset in disable iff
@@ -29,45 +29,45 @@ module msa_refdma_rd_codes
 
   // The oldest code waits in a register of its own, so that the filter reads it from a flop. The
   // queue is flushed at frame start because a frame that stops filtering leaves codes behind.
-  code_t              ring_q       [DEPTH];
-  logic   [PTR_W-1:0] ring_write_q;
-  logic   [PTR_W-1:0] ring_read_q;
-  count_t             ring_count_q;
+  logic  [RING_W-1:0] ring_count;
+  logic               ring_empty;
+  logic               ring_full;
+  code_t              ring_code;
   logic               head_valid_q;
   code_t              head_code_q;
   logic               head_load;
   logic               ring_out;
   logic               ring_in;
 
-  assign ready     = ring_count_q < count_t'(DEPTH);
+  assign ready     = ~ring_full;
   assign head_load = ~head_valid_q | pop;
-  assign ring_out  = head_load & (ring_count_q != '0);
-  assign ring_in   = push & ~(head_load & (ring_count_q == '0));
+  assign ring_out  = head_load & ~ring_empty;
+  assign ring_in   = push & ~(head_load & ring_empty);
+
+  msa_fifo #(
+      .WIDTH(MSA_REF_CODE_W),
+      .DEPTH(DEPTH)
+  ) u_ring (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .flush(start),
+      .push (ring_in),
+      .wdata(push_code),
+      .pop  (ring_out),
+      .rdata(ring_code),
+      .empty(ring_empty),
+      .full (ring_full),
+      .count(ring_count)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_write_q <= '0;
-      ring_read_q  <= '0;
-      ring_count_q <= '0;
-      head_valid_q <= 1'b0;
-    end else if (start) begin
-      ring_write_q <= '0;
-      ring_read_q  <= '0;
-      ring_count_q <= '0;
-      head_valid_q <= 1'b0;
-    end else begin
-      if (ring_in) ring_write_q <= ring_write_q + 1'b1;
-      if (ring_out) ring_read_q <= ring_read_q + 1'b1;
-      if (ring_in != ring_out) begin
-        ring_count_q <= ring_in ? ring_count_q + 1'b1 : ring_count_q - 1'b1;
-      end
-      if (head_load) head_valid_q <= ring_out | push;
-    end
+    if (!rst_n) head_valid_q <= 1'b0;
+    else if (start) head_valid_q <= 1'b0;
+    else if (head_load) head_valid_q <= ring_out | push;
   end
 
   always_ff @(posedge clk) begin
-    if (ring_in) ring_q[ring_write_q] <= push_code;
-    if (ring_out) head_code_q <= ring_q[ring_read_q];
+    if (ring_out) head_code_q <= ring_code;
     else if (head_load && push) head_code_q <= push_code;
   end
 
@@ -94,7 +94,7 @@ module msa_refdma_rd_codes
   // assertions
 `ifndef SYNTHESIS
   count_t held;
-  assign held = ring_count_q + count_t'(head_valid_q);
+  assign held = count_t'(ring_count) + count_t'(head_valid_q);
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({start, push, claim, pop}))
@@ -122,7 +122,7 @@ module msa_refdma_rd_codes
   else $error("%m: %0d codes claimed and not yet read", held - unclaimed_q);
 
   a_head_first :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_count_q != '0 |-> head_valid_q)
+  assert property (@(posedge clk) disable iff (!rst_n) !ring_empty |-> head_valid_q)
   else $error("%m: queued codes behind an empty head");
 `endif
 

@@ -33,13 +33,13 @@ module msa_refdma_rd_rows
     output logic                         entry_valid,
     output msa_ref_len_t                 entry,
     input  logic                         entry_take,
+    output logic                         entry_error,
     // head
     input  logic                         take,
     input  logic                         head_row_last,
     output logic                         row_wait_next
 );
 
-  localparam int unsigned ENTRY_PTR_W = $clog2(ENTRY_DEPTH);
   localparam int unsigned ENTRY_COUNT_W = $clog2(ENTRY_DEPTH + 1);
   localparam int unsigned ROWS = 4;
   localparam int unsigned PENDING_W = 6;
@@ -50,40 +50,48 @@ module msa_refdma_rd_rows
 
   // table look-up of the pointer's row
   // The look-up waits for room among the decoder's entries, and the row's reads wait for its entry.
+  // A bad entry is a format error at once. It holds the row's reads and never reaches the decoder.
   logic                     len_req_q;
   logic [    MSA_ROW_W-1:0] len_row_q;
   logic                     len_back_q;
   logic                     len_valid_q;
   logic                     len_bad_q;
+  logic                     entry_bad;
+  logic                     entry_error_q;
   logic [              4:0] last_bcol_q;
   logic [              3:0] last_len_q;
-  logic [ENTRY_COUNT_W-1:0] entry_count_q;
+  logic [ENTRY_COUNT_W-1:0] entry_count;
   logic                     look;
   logic                     row_advance;
   logic [      BEATS_W-1:0] beats_less1;
 
   assign row_advance = comp & rd_grant & rd_row_end;
   assign look = comp & filtering & ~start & ~rd_done & ~len_req_q & ~len_back_q & ~len_valid_q &
-      (32'(entry_count_q) + 32'(len_req_q) + 32'(len_back_q) < ENTRY_DEPTH);
+      (32'(entry_count) + 32'(len_req_q) + 32'(len_back_q) < ENTRY_DEPTH);
   assign beats_less1 = len_entry.beats - 1'b1;
+  assign entry_bad = len_entry.beats == '0 || len_entry.beats > blocks ||
+      len_entry.raw_start > blocks;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      len_req_q   <= 1'b0;
-      len_back_q  <= 1'b0;
-      len_valid_q <= 1'b0;
-      len_bad_q   <= 1'b0;
+      len_req_q     <= 1'b0;
+      len_back_q    <= 1'b0;
+      len_valid_q   <= 1'b0;
+      len_bad_q     <= 1'b0;
+      entry_error_q <= 1'b0;
     end else if (start) begin
-      len_req_q   <= 1'b0;
-      len_back_q  <= 1'b0;
-      len_valid_q <= 1'b0;
-      len_bad_q   <= 1'b0;
+      len_req_q     <= 1'b0;
+      len_back_q    <= 1'b0;
+      len_valid_q   <= 1'b0;
+      len_bad_q     <= 1'b0;
+      entry_error_q <= 1'b0;
     end else begin
-      len_req_q  <= look;
-      len_back_q <= len_req_q;
+      len_req_q     <= look;
+      len_back_q    <= len_req_q;
+      entry_error_q <= len_back_q & entry_bad;
       if (len_back_q) begin
         len_valid_q <= 1'b1;
-        len_bad_q   <= len_entry.beats == '0 || len_entry.beats > blocks;
+        len_bad_q   <= entry_bad;
       end else if (row_advance) begin
         len_valid_q <= 1'b0;
       end
@@ -98,40 +106,35 @@ module msa_refdma_rd_rows
     end
   end
 
-  assign len_req   = len_req_q;
-  assign len_row   = len_row_q;
-  assign last_bcol = last_bcol_q;
-  assign last_len  = last_len_q;
+  assign len_req     = len_req_q;
+  assign entry_error = entry_error_q;
+  assign len_row     = len_row_q;
+  assign last_bcol   = last_bcol_q;
+  assign last_len    = last_len_q;
 
   // entries waiting for the decoder, in row order
-  msa_ref_len_t                   entry_q       [ENTRY_DEPTH];
-  logic         [ENTRY_PTR_W-1:0] entry_write_q;
-  logic         [ENTRY_PTR_W-1:0] entry_read_q;
+  logic entry_empty;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_write_q <= '0;
-      entry_read_q  <= '0;
-      entry_count_q <= '0;
-    end else if (start) begin
-      entry_write_q <= '0;
-      entry_read_q  <= '0;
-      entry_count_q <= '0;
-    end else begin
-      if (len_back_q) entry_write_q <= entry_write_q + 1'b1;
-      if (entry_take) entry_read_q <= entry_read_q + 1'b1;
-      if (len_back_q != entry_take) begin
-        entry_count_q <= len_back_q ? entry_count_q + 1'b1 : entry_count_q - 1'b1;
-      end
-    end
-  end
+  msa_fifo #(
+      .WIDTH(MSA_REF_LEN_W),
+      .DEPTH(ENTRY_DEPTH)
+  ) u_entries (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .flush(start),
+      .push (len_back_q & ~entry_bad),
+      .wdata(len_entry),
+      .pop  (entry_take),
+      .rdata(entry),
+      .empty(entry_empty),
+      // lint_off: the count gives the room
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .count(entry_count)
+  );
 
-  always_ff @(posedge clk) begin
-    if (len_back_q) entry_q[entry_write_q] <= len_entry;
-  end
-
-  assign entry_valid = entry_count_q != '0;
-  assign entry       = entry_q[entry_read_q];
+  assign entry_valid = ~entry_empty;
 
   // rows of the pointer ahead of the head row, and bursts of each row not yet returned
   row_tag_t                 head_row_q;
@@ -218,7 +221,7 @@ module msa_refdma_rd_rows
 
   a_entry_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      len_back_q |-> 32'(entry_count_q) < ENTRY_DEPTH || entry_take)
+      len_back_q |-> 32'(entry_count) < ENTRY_DEPTH || entry_take)
   else $error("%m: table entry with no room left");
 
   a_entry_take :
@@ -239,6 +242,11 @@ module msa_refdma_rd_rows
       !(release_count && pending_q[release_row] == '0 &&
         !(grant_count && grant_row == release_row)))
   else $error("%m: burst returned for row tag %0d with none outstanding", release_row);
+
+  a_entry_good :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_valid |-> entry.beats != '0 && entry.beats <= blocks && entry.raw_start <= blocks)
+  else $error("%m: bad table entry queued for the decoder");
 
   a_look_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) len_req_q |-> !start)

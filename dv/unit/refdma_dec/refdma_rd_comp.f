@@ -5,6 +5,7 @@ rtl/msa_ram_pkg.sv
 -f dv/macros/macros.f
 rtl/msa_ram_sp.sv
 rtl/msa_clk_gate.sv
+rtl/msa_fifo.sv
 rtl/msa_refdma_track.sv
 rtl/msa_refdma_walk.sv
 rtl/msa_refdma_dec.sv
