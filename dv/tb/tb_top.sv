@@ -590,6 +590,7 @@ module tb;
     else if (is_comp_axi_test(name)) run_comp_axi_test(name);
     else if (is_comp_config_test(name)) run_comp_config_test(name);
     else if (is_status_test(name)) run_status_test(name);
+    else if (is_comp_table_test(name)) run_comp_table_test(name);
     else run_test(name);
     test_done = 1;
     finish_test();
@@ -602,4 +603,5 @@ module tb;
   `include "tb_top_comp_axi.svh"
   `include "tb_top_comp_config.svh"
   `include "tb_top_status.svh"
+  `include "tb_top_comp_table.svh"
 endmodule
