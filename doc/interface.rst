@@ -645,6 +645,14 @@ value of 0 acts as 1, and neither a look-ahead read nor a write is issued when i
 last free entry. That entry is kept for the demand read. A write burst is issued when its 128
 pixels are buffered or its row ends, and the write buffer holds four bursts.
 
+Requests are granted in a fixed order: the demand read first, then a waiting write, then a
+look-ahead read. Each counts the entries taken by those before it in the same clock, so a write
+granted with the demand read needs three free entries, and a look-ahead read granted with a write
+needs three as well. A look-ahead read is never granted while a write that is within its limit
+waits for an entry. Earlier releases granted a look-ahead read ahead of a write. In an
+uncompressed frame the order changes only the order in which read and write address requests are
+issued, never the data, the output stream or the bytes read and written.
+
 Flow control
 ------------
 

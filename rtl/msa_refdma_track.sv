@@ -68,17 +68,20 @@ module msa_refdma_track #(
     end
   end
 
-  // admission
+  // admission, in the order demand read, write, look-ahead read
   // A look-ahead read or a write needs two free entries, so the last one always stays for the
-  // demand read. A write in the clock of a read grant needs one more.
+  // demand read, and each counts the grant of higher rank in the same clock.
+  logic demand_grant;
   logic rd_ok;
   logic wr_ok;
 
-  assign rd_ok = rd_demand ? free_q != '0 :
-      (32'(free_q) >= 2) && (32'(ahead_count_q) < 32'(ahead_limit));
-  assign rd_grant = rd_want & rd_room & rd_ok;
-  assign wr_ok = (32'(free_q) >= 32'd2 + 32'(rd_grant)) && (32'(write_count_q) < 32'(write_limit));
+  assign demand_grant = rd_want & rd_room & rd_demand & (free_q != '0);
+  assign wr_ok = (32'(free_q) >= 32'd2 + 32'(demand_grant)) &&
+      (32'(write_count_q) < 32'(write_limit));
   assign wr_grant = wr_want & wr_room & wr_ok;
+  assign rd_ok = rd_demand ? free_q != '0 :
+      (32'(free_q) >= 32'd2 + 32'(wr_grant)) && (32'(ahead_count_q) < 32'(ahead_limit));
+  assign rd_grant = rd_want & rd_room & rd_ok;
   assign rd_id = low_free;
   assign wr_id = high_free;
 
@@ -202,6 +205,12 @@ module msa_refdma_track #(
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(ahead_count_q) + 32'(write_count_q) <= ENTRIES - 1)
   else $error("%m: look-ahead reads and writes hold every entry");
+
+  a_write_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_grant && !rd_demand && wr_want && wr_room && 32'(write_count_q) < 32'(write_limit) |->
+      wr_grant)
+  else $error("%m: look-ahead read granted ahead of a waiting write");
 
   a_one_demand :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(demand_count_q) <= 1)

@@ -155,8 +155,13 @@ module track_props #(
   // the reserved entry
   always_comb begin
     if (rst_n) begin
-      a_ahead_spare : assert (!(rd_grant && !rd_demand) || free_count >= count_t'(2));
-      a_write_spare : assert (!wr_grant || free_count - count_t'(rd_grant) >= count_t'(2));
+      a_ahead_spare :
+      assert (!(rd_grant && !rd_demand) || free_count - count_t'(wr_grant) >= count_t'(2));
+      a_write_spare :
+      assert (!wr_grant || free_count - count_t'(rd_grant && rd_demand) >= count_t'(2));
+      a_write_first :
+      assert (!(rd_grant && !rd_demand && wr_want && wr_room && 5'(write_count) < write_limit) ||
+          wr_grant);
       a_reserved : assert (32'(ahead_count) + 32'(write_count) <= ENTRIES - 1);
       a_demand_free : assert (!(rd_want && rd_demand) || free_count != '0);
       a_demand_served : assert (!(rd_want && rd_demand && rd_room) || rd_grant);
@@ -203,8 +208,11 @@ module track_props #(
       cover (wr_want && wr_room && !wr_grant && !rd_grant && free_count == count_t'(1) &&
           5'(write_count) < write_limit);
       c_demand_wait : cover (rd_grant && rd_demand && 32'(demand_wait_q) == ROOM_WAIT - 1);
+      c_ahead_yields :
+      cover (rd_want && !rd_demand && rd_room && !rd_grant && wr_grant &&
+          free_count == count_t'(2) && 5'(ahead_count) < ahead_limit);
       c_write_yields :
-      cover (wr_want && wr_room && !wr_grant && rd_grant && !rd_demand &&
+      cover (wr_want && wr_room && !wr_grant && rd_grant && rd_demand &&
           free_count == count_t'(2) && 5'(write_count) < write_limit);
     end
   end
@@ -518,8 +526,10 @@ module refdma_props
     if (rst_n) begin
       a_need_demand : assert (!need || !u_dut.rd_want || u_dut.rd_demand);
       a_demand_bound : assert (32'(demand_wait_q) < DEMAND_BOUND);
-      a_ahead_spare : assert (!(u_dut.rd_grant && !u_dut.rd_demand) || free_count >= 5'd2);
-      a_write_spare : assert (!u_dut.wr_grant || free_count - 5'(u_dut.rd_grant) >= 5'd2);
+      a_ahead_spare :
+      assert (!(u_dut.rd_grant && !u_dut.rd_demand) || free_count - 5'(u_dut.wr_grant) >= 5'd2);
+      a_write_spare :
+      assert (!u_dut.wr_grant || free_count - 5'(u_dut.rd_grant && u_dut.rd_demand) >= 5'd2);
       a_one_demand : assert ((demand_q & (demand_q - 1'b1)) == '0);
       a_one_demand_request : assert (!(u_dut.rd_want && u_dut.rd_demand) || demand_q == '0);
     end
