@@ -17,6 +17,7 @@ module msa_refdma_enc
     output logic                               give_back,
     output logic                               entry_valid,
     output msa_ref_len_t                       entry,
+    output logic                               active,
     output logic                               busy
 );
 
@@ -239,6 +240,7 @@ module msa_refdma_enc
   block_t raw_start_q;
   bits_t  slack_q;
   bits_t  slack_row_q;
+  logic   slack_due_q;
   logic   size_first;
   bits_t  row_bits;
   bits_t  spare;
@@ -252,9 +254,17 @@ module msa_refdma_enc
   assign coded        = ~plain_before & (bits_t'(size_q) <= spare);
 
   // slack of block 0, 5 (B - 1) plus the round-up
+  // It loads with the frame's first code, because the block count is set in the clock of start.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slack_due_q <= 1'b0;
+    else if (start) slack_due_q <= 1'b1;
+    else if (in_valid) slack_due_q <= 1'b0;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) slack_row_q <= '0;
-    else slack_row_q <= bits_t'({blocks, 2'b00}) + bits_t'(blocks) + bits_t'(ROUND_UP - WIDTH_W);
+    else if (slack_due_q && in_valid)
+      slack_row_q <= bits_t'({blocks, 2'b00}) + bits_t'(blocks) + bits_t'(ROUND_UP - WIDTH_W);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -578,10 +588,11 @@ module msa_refdma_enc
   assign entry = entry_q;
   assign give_back = give_back_q;
 
-  // the output pulses count, so that the clock runs until they clear
-  assign busy = (next_col_q != '0) | (next_block_q != '0) | take_valid_q | resid_valid_q |
-      sized_valid_q | width_valid_q | size_valid_q | total_valid_q | hold_valid_q | emitting_q |
-      field_valid_q | pack_valid_q | shift_valid_q | flush_q | beat_valid_q | give_back_q;
+  // work in flight, the output pulses included so that the clock runs until they clear
+  assign active = take_valid_q | resid_valid_q | sized_valid_q | width_valid_q | size_valid_q |
+      total_valid_q | hold_valid_q | emitting_q | field_valid_q | pack_valid_q | shift_valid_q |
+      flush_q | beat_valid_q | give_back_q;
+  assign busy = active | (next_col_q != '0) | (next_block_q != '0);
 
   // assertions
 `ifndef SYNTHESIS
@@ -609,10 +620,12 @@ module msa_refdma_enc
   assert property (@(posedge clk) disable iff (!rst_n) hold_valid_q |-> !emitting_q)
   else $error("%m: block sized while the one before is still emitted");
 
-  a_width_range :
+  // the width is the bit length of the OR of the block's residuals
+  a_width_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-      width_valid_q |-> 32'(width_q) <= MSA_REF_MAX_WIDTH)
-  else $error("%m: block width %0d", width_q);
+      width_valid_q |-> (width_q == '0) ? sized_or_q == '0 :
+      (32'(sized_or_q) >> (width_q - 1'b1)) == 32'd1)
+  else $error("%m: block width %0d for residual bits %04h", width_q, sized_or_q);
 
   a_field_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -695,11 +708,6 @@ module msa_refdma_enc
   assert property (@(posedge clk) disable iff (!rst_n)
       block_done && row_blocks_q != '0 && !row_coded_q |-> !block_coded)
   else $error("%m: coded block after the raw start");
-
-  a_block_width :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      block_done |-> 32'(block_width) <= MSA_REF_MAX_WIDTH)
-  else $error("%m: block width %0d", block_width);
 
   a_beats_held :
   assert property (@(posedge clk) disable iff (!rst_n)

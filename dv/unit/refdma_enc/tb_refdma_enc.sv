@@ -43,6 +43,7 @@ module tb_refdma_enc;
   logic                               give_back;
   logic                               entry_valid;
   msa_ref_len_t                       entry;
+  logic                               active;
   logic                               busy;
 
   msa_refdma_enc dut (
@@ -59,10 +60,26 @@ module tb_refdma_enc;
       .give_back   (give_back),
       .entry_valid (entry_valid),
       .entry       (entry),
+      .active      (active),
       .busy        (busy)
   );
 
   `include "refdma_enc_model.svh"
+
+  // a clock with nothing in flight and no code in leaves the encoder idle, so it may be gated
+  logic idle_q = 1'b0;
+  logic busy_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check(!active || busy, "active without busy");
+      if (idle_q)
+        check(active === 1'b0 && beat_valid === 1'b0 && give_back === 1'b0 && busy === busy_q,
+              "encoder moved in a clock with no work");
+    end
+    idle_q <= rst_n && !active && !start && !in_valid;
+    busy_q <= busy;
+  end
 
   // monitor
   int unsigned beats_seen = 0;
