@@ -149,6 +149,7 @@ module msa_refdma
   logic                 head_burst_last;
   logic                 head_row_last;
   logic                 head_word_first;
+  logic                 head_word_last;
 
   msa_refdma_walk u_head (
       .clk        (clk),
@@ -162,6 +163,7 @@ module msa_refdma
   );
 
   assign head_word_first = head_col[2:0] == 3'h0;
+  assign head_word_last  = head_col[2:0] == 3'h7;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) head_first_q <= 1'b1;
@@ -360,6 +362,7 @@ module msa_refdma
       .blocks         (blocks_q),
       .enc_run        (enc_run),
       .head_word_first(head_word_first),
+      .head_word_last (head_word_last),
       .len_wr         (len_wr),
       .len_wr_row     (len_wr_row),
       .len_wr_entry   (len_wr_entry),

@@ -22,6 +22,7 @@ module msa_refdma_wr
     input  logic                                   head_first,
     input  logic                                   head_burst_last,
     input  logic                                   head_word_first,
+    input  logic                                   head_word_last,
     output logic                                   wr_ready,
     // reference codes from the filter
     input  logic                                   wr_valid,
@@ -67,7 +68,6 @@ module msa_refdma_wr
   localparam int unsigned BEAT_W = $clog2(BEATS);
   localparam int unsigned ROOM_W = $clog2(BEATS + 1);
   localparam int unsigned BURST_LEN_W = $clog2(WORDS);
-  localparam int unsigned GRANTED_W = $clog2(MSA_TRACKER_ENTRIES + 1);
 
   typedef logic [BURST_W-1:0] burst_t;
   typedef logic [WORD_W-1:0] word_t;
@@ -76,30 +76,22 @@ module msa_refdma_wr
   typedef logic [ROOM_W-1:0] room_t;
 
   // room in beats, charged at the first pixel of each block of 8 in compressed frames
-  room_t               room_q;
-  room_t               room_next;
-  logic                charge;
-  logic                beat_sent;
-  logic                next_charge;
-  logic                beat_ready_next;
-  logic  [LANES_W-1:0] take_lane_q;
-  logic                enc_give_back;
+  room_t room_q;
+  room_t room_next;
+  logic  charge;
+  logic  beat_sent;
+  logic  next_charge;
+  logic  beat_ready_next;
+  logic  enc_give_back;
 
   assign charge          = comp & take & head_word_first;
   assign room_next       = room_q + room_t'(charge) - room_t'(enc_give_back) - room_t'(beat_sent);
-  assign next_charge     = take ? (take_lane_q == '1) : head_word_first;
+  assign next_charge     = take ? head_word_last : head_word_first;
   assign beat_ready_next = ~next_charge | (32'(room_next) < BEATS);
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      room_q      <= '0;
-      take_lane_q <= '0;
-    end else if (start) begin
-      take_lane_q <= '0;
-    end else begin
-      room_q <= room_next;
-      if (comp && take) take_lane_q <= take_lane_q + 1'b1;
-    end
+    if (!rst_n) room_q <= '0;
+    else if (!start) room_q <= room_next;
   end
 
   // room per burst, reserved at the head
@@ -174,10 +166,12 @@ module msa_refdma_wr
   logic                              enc_beat_row_end;
   logic                              enc_entry_valid;
   msa_ref_len_t                      enc_entry;
+  logic                              enc_active;
   logic                              enc_busy;
 
+  // The clock stops in pauses inside a row, once nothing is left to pack or flush.
   assign enc_in_valid = wr_valid & comp;
-  assign enc_en       = enc_run & (start | enc_in_valid | enc_busy);
+  assign enc_en       = enc_run & (start | enc_in_valid | enc_active);
 
   msa_clk_gate u_enc_gate (
       .clk    (clk),
@@ -200,6 +194,7 @@ module msa_refdma_wr
       .give_back   (enc_give_back),
       .entry_valid (enc_entry_valid),
       .entry       (enc_entry),
+      .active      (enc_active),
       .busy        (enc_busy)
   );
 
@@ -216,11 +211,10 @@ module msa_refdma_wr
   assign len_wr_row   = table_row_q;
   assign len_wr_entry = enc_entry;
 
-  // packed beats in a ring, each marked when it ends its burst
+  // packed beats in a ring
   beat_t                   ring_write_q;
   beat_t                   ring_read_q;
   logic  [BURST_LEN_W-1:0] burst_fill_q;
-  logic  [      BEATS-1:0] beat_last_q;
   logic                    packed_burst_end;
   logic                    packed_burst_done;
 
@@ -238,10 +232,6 @@ module msa_refdma_wr
       ring_write_q <= ring_write_q + 1'b1;
       burst_fill_q <= packed_burst_end ? '0 : burst_fill_q + 1'b1;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (enc_beat_valid) beat_last_q[ring_write_q] <= packed_burst_end;
   end
 
   // Every packed burst holds a beat of the ring until its address is granted, so the queue
@@ -386,30 +376,42 @@ module msa_refdma_wr
   logic [MSA_AXI_DATA_W-1:0] ram_rdata;
   logic out_room;
   logic beat_read;
-  logic beat_read_last;
   logic read_now;
-  logic read_last;
-  logic [GRANTED_W-1:0] granted_q;
+  logic granted_empty;
+  logic granted_full;
+  logic [BURST_LEN_W-1:0] granted_len;
 
-  assign out_room       = 32'(w_valid_q) + 32'(skid_count) + 32'(send_pend_q) < OUT_DEPTH;
-  assign send_last      = send_word_q == burst_len_q[send_burst_q];
-  assign send_read      = ~comp & (pend_w_q != '0) & out_room;
+  assign out_room  = 32'(w_valid_q) + 32'(skid_count) + 32'(send_pend_q) < OUT_DEPTH;
+  assign send_last = send_word_q == (comp ? granted_len : burst_len_q[send_burst_q]);
+  assign send_read = ~comp & (pend_w_q != '0) & out_room;
 
   // compressed frames read the ring in order, burst by burst as their addresses are granted
-  assign beat_read      = comp & (granted_q != '0) & out_room;
-  assign beat_read_last = beat_last_q[ring_read_q];
-  assign read_now       = send_read | beat_read;
-  assign read_last      = comp ? beat_read_last : send_last;
+  assign beat_read = comp & ~granted_empty & out_room;
+  assign read_now  = send_read | beat_read;
+
+  // lengths of the granted bursts, until their last beat is read from the ring
+  msa_fifo #(
+      .WIDTH(BURST_LEN_W),
+      .DEPTH(MSA_TRACKER_ENTRIES)
+  ) u_granted (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (burst_grant),
+      .wdata(queue_len),
+      .pop  (beat_read & send_last),
+      .rdata(granted_len),
+      .empty(granted_empty),
+      .full (granted_full),
+      // lint_off: a write holds a tracker entry until its response, so the queue never overflows
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      granted_q   <= '0;
-      ring_read_q <= '0;
-    end else begin
-      granted_q <= granted_q + GRANTED_W'(burst_grant) - GRANTED_W'(beat_read & beat_read_last);
-      if (start) ring_read_q <= '0;
-      else if (beat_read) ring_read_q <= ring_read_q + 1'b1;
-    end
+    if (!rst_n) ring_read_q <= '0;
+    else if (start) ring_read_q <= '0;
+    else if (beat_read) ring_read_q <= ring_read_q + 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -419,9 +421,9 @@ module msa_refdma_wr
     end else if (start) begin
       send_burst_q <= '0;
       send_word_q  <= '0;
-    end else if (send_read) begin
+    end else if (read_now) begin
       send_word_q <= send_last ? '0 : send_word_q + 1'b1;
-      if (send_last) send_burst_q <= send_burst_q + 1'b1;
+      if (send_read && send_last) send_burst_q <= send_burst_q + 1'b1;
     end
   end
 
@@ -431,7 +433,7 @@ module msa_refdma_wr
   end
 
   always_ff @(posedge clk) begin
-    if (read_now) send_pend_last_q <= read_last;
+    if (read_now) send_pend_last_q <= send_last;
   end
 
   msa_ram_1r1w #(
@@ -571,10 +573,52 @@ module msa_refdma_wr
       w_stalled_q |-> w_valid_q && w_q == w_stalled_beat_q)
   else $error("%m: W changed before it was accepted");
 
-  a_aw_4k :
+  // rows from the frame's start address at the stride, burst j of a row 256 j bytes into it
+  // A compressed row ends at any burst shorter than 16 beats, or at a full burst when the next
+  // one starts the next row.
+  logic        aw_take;
+  logic [23:0] check_row_q;
+  logic [ 4:0] check_bcol_q;
+  logic        check_open_q;
+  logic        check_first_q;
+  logic [23:0] check_next_row;
+  logic        check_continues;
+  logic [ 4:0] check_index;
+  logic [23:0] check_addr;
+  logic [ 3:0] check_len;
+
+  assign aw_take = aw_valid_q & aw_ready;
+  assign check_continues = check_open_q &&
+      (!comp || aw_q.addr == {check_row_q + 24'(check_bcol_q), 8'h00});
+  assign check_index = check_continues ? check_bcol_q : '0;
+  assign check_next_row = check_first_q ? check_row_q : check_row_q + 24'(stride);
+  assign check_addr = check_continues ? check_row_q + 24'(check_bcol_q) : check_next_row;
+  assign check_len = (check_index == last_bcol) ? last_len : 4'hF;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_row_q   <= '0;
+      check_bcol_q  <= '0;
+      check_open_q  <= 1'b0;
+      check_first_q <= 1'b0;
+    end else if (start) begin
+      check_row_q   <= start_addr;
+      check_bcol_q  <= '0;
+      check_open_q  <= 1'b0;
+      check_first_q <= 1'b1;
+    end else if (aw_take) begin
+      check_row_q   <= check_continues ? check_row_q : check_next_row;
+      check_first_q <= 1'b0;
+      check_bcol_q  <= check_index + 1'b1;
+      check_open_q  <= check_index != last_bcol && (!comp || aw_q.len == 8'h0F);
+    end
+  end
+
+  a_aw_address :
   assert property (@(posedge clk) disable iff (!rst_n)
-      aw_valid_q |-> 32'(aw_q.addr[11:0]) + 16 * (32'(aw_q.len) + 1) <= 4096 && aw_q.addr[3:0] == '0)
-  else $error("%m: write burst at %08h crosses 4 KB", aw_q.addr);
+      aw_take |-> aw_q.size == MSA_AXI_SIZE_16 && aw_q.burst == MSA_AXI_BURST_INCR &&
+      aw_q.addr == {check_addr, 8'h00} && (comp || aw_q.len == {4'h0, check_len}))
+  else $error("%m: write burst at %08h, length %0d, off its row", aw_q.addr, aw_q.len);
 
   a_grant_room :
   assert property (@(posedge clk) disable iff (!rst_n) wr_grant |-> wr_want && wr_room)
@@ -645,29 +689,27 @@ module msa_refdma_wr
       32'(room_q) + 32'(charge) >= 32'(enc_give_back) + 32'(beat_sent))
   else $error("%m: beat room %0d out of range", room_q);
 
-  a_charge_at_block :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      comp && take |-> head_word_first == (take_lane_q == '0))
-  else $error("%m: head block start disagrees with the pixels taken");
-
   a_comp_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       !comp |-> !enc_beat_valid && !enc_give_back && !enc_entry_valid && room_q == '0 &&
-      burst_queue_empty && granted_q == '0)
+      burst_queue_empty && granted_empty)
   else $error("%m: compressed write path active in an uncompressed frame");
+
+  a_granted_room :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_grant |-> !granted_full)
+  else $error("%m: granted burst queue overrun");
 
   a_burst_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) packed_burst_done |-> !burst_queue_full)
   else $error("%m: burst queue overrun");
 
   a_ring_ports :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      beat_read |-> granted_q != '0 && ring_beats_q != 0)
+  assert property (@(posedge clk) disable iff (!rst_n) beat_read |-> ring_beats_q != 0)
   else $error("%m: beat read from an empty ring");
 
   a_comp_empty_at_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start |-> room_q == '0 && burst_queue_empty && granted_q == '0 && ring_beats_q == 0 &&
+      start |-> room_q == '0 && burst_queue_empty && granted_empty && ring_beats_q == 0 &&
       !enc_busy)
   else $error("%m: compressed write buffer not empty at frame start");
 `endif

@@ -53,6 +53,7 @@ module tb_refdma_enc_wr;
   logic                               head_first;
   logic                               head_burst_last;
   logic                               head_word_first;
+  logic                               head_word_last;
   logic                               wr_ready;
   logic                               wr_valid = 1'b0;
   logic         [ MSA_REF_CODE_W-1:0] wr_code = '0;
@@ -100,6 +101,7 @@ module tb_refdma_enc_wr;
       .head_first     (head_first),
       .head_burst_last(head_burst_last),
       .head_word_first(head_word_first),
+      .head_word_last (head_word_last),
       .wr_ready       (wr_ready),
       .wr_valid       (wr_valid),
       .wr_code        (wr_code),
@@ -181,6 +183,7 @@ module tb_refdma_enc_wr;
 
   assign head_col = width == 0 ? 0 : head_pixel % width;
   assign head_word_first = head_col % MSA_REF_BLOCK == 0;
+  assign head_word_last = head_col % MSA_REF_BLOCK == MSA_REF_BLOCK - 1;
   assign head_first = head_col % MSA_REF_PIX_PER_BURST == 0;
   assign head_burst_last = (head_col % MSA_REF_PIX_PER_BURST == MSA_REF_PIX_PER_BURST - 1) ||
       (head_col + 1 == width);
