@@ -533,6 +533,17 @@ stops at the first response.
      - ``top_front_tnr_q``
    * - responses out of order, short last bursts, 4 KB, slot reuse
      - ``refdma_out_of_order``, ``refdma_width_*``, ``refdma_stride_*``, ``refdma_slot_reuse``
+   * - grant order: the demand read first, then a waiting write, then a look-ahead read, each
+       counting the entries taken ahead of it in the clock. ``a_write_first`` of the tracker fails
+       a look-ahead read granted while a write within ``WR_MAX`` waits with its address port free
+     - the tracker proofs of ``make formal`` (``a_write_first``, ``c_ahead_yields``), the
+       tracker's assertions in every ``refdma_*`` and ``top_front_tnr_*`` test,
+       ``top_front_tnr_limits_demand`` (16 bursts outstanding with a demand read in the last entry)
+   * - every write burst at its row's address plus 256 j, rows from the frame's start address at
+       ``REF_STRIDE``, with 16 beats or the row's last length in uncompressed frames, and only a
+       full burst followed by another of the same row in compressed frames (``a_aw_address`` of
+       the write side)
+     - every ``refdma_*``, ``refdma_enc_wr_*`` and ``top_front_tnr_*`` test, ``top_front_comp_*``
 
 Reference compression codec
 ===========================
@@ -549,6 +560,13 @@ counted in row order, and a row may not have given back more than (k + 1) - H(k)
 been input, which also limits it to one per block. The beats packed for a row must never exceed the
 beats that it holds (its charge less its give-backs), every give-back of a row must come before the
 entry of the next row, and ``busy`` must be high while a row taken in is not finished.
+
+The encoder's own testbench ``tb_refdma_enc`` compares every block's width and kind and every beat
+with the model. After a clock in which ``active`` was low and no code or ``start`` came in, the next
+clock must give no beat and no give-back, ``active`` must stay low and ``busy`` must not change,
+so a clock gate that follows ``active`` stops nothing that runs (``refdma_enc_w8_gaps``,
+``refdma_enc_w3840_gaps``). The assertion ``a_width_exact`` checks every block width against the
+bit length of the OR of the block's residuals.
 
 Every code of the decoder is compared with the encoder's input. A frame with a format error must
 pulse ``fmt_error`` for exactly one clock, and a clean frame never. No code at or after the first
