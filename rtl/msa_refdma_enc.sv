@@ -526,7 +526,10 @@ module msa_refdma_enc
   logic                         full_beat;
   logic                         row_done;
   logic                         block_done;
+  // lint_off: the testbenches and cover points read the width of the packed block
+  /* verilator lint_off UNUSEDSIGNAL */
   width_t                       block_width;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                         block_coded;
   logic                         beat_valid_q;
   logic         [BEAT_BITS-1:0] beat_data_q;
