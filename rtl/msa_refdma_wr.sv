@@ -397,6 +397,7 @@ module msa_refdma_wr
   ) u_granted (
       .clk  (clk),
       .rst_n(rst_n),
+      .flush(1'b0),
       .push (burst_grant),
       .wdata(queue_len),
       .pop  (beat_read & send_last),
