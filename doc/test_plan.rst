@@ -405,8 +405,11 @@ all taken at the ports.
        beat, and every read in that time has ``HEAD_ACTIVE`` 1 and ``BLANKING`` 0
      - ``top_front_status_write_response``
 
-``top_*_status_line_gap`` fails on the RTL of release 1.3. ``INPUT_ACTIVE`` stays set after the
-watchdog has made the frame bad, up to the next start of frame, so STATUS reads 0x05 in blanking.
+``top_*_status_line_gap`` failed on the RTL of release 1.3, where ``INPUT_ACTIVE`` stayed set after
+the watchdog had made the frame bad, up to the next start of frame. The unit test
+``stagger_bad_status`` sends one frame of each cause of ``FRAME_BAD`` to the stagger buffer and
+checks that ``INPUT_ACTIVE`` clears in the clock of the event and that the unit is idle after the
+drain and between the discarded lines.
 
 Q-channel after bad frames
 ==========================
@@ -791,6 +794,13 @@ frames, and the counter of reference format errors at the end of every test.
        of an earlier row set without effect, and the next frame filtering against a valid reference
      - ``top_front_refcomp_format_width``, ``top_front_refcomp_format_long``,
        ``top_front_refcomp_format_short``
+   * - a length table entry of length 0, and one whose raw start lies past the row, made by
+       forcing the table's read data in the clock of one row's look-up: ``REF_FMT`` and counter 15
+       at 1 within four clocks of the look-up, no burst of that row read and no read requested
+       after the interrupt, no ``AXI_ERR``, the first BYPASS pixel from three rows before the
+       faulty row, writes going on and the next frame filtering. The force reaches into the
+       design, so these tests do not run on netlists
+     - ``top_front_comp_table_zero``, ``top_front_comp_table_raw``
    * - ``REF_COMP`` changed between frames in both directions, one frame without filtering after
        each change, with the byte counts of each format
      - ``top_front_refcomp_mode_change``
@@ -819,6 +829,10 @@ frames, and the counter of reference format errors at the end of every test.
        that do not filter (after a format change and after a frame without ``TNR_EN``), activity of
        each in the frames that use it, and no SRAM access or enable in blanking
      - ``top_front_refcomp_power``
+   * - a compressed frame that filters at a constant read latency of 1,000 clocks: no clock in
+       which the decoder waits for a read beat with its clock gate enabled, once its last beat,
+       entry and code have passed eight clocks before, and at least one such wait in the frame
+     - ``top_front_comp_power``
 
 Reference compression: random frames
 ====================================
