@@ -12,8 +12,7 @@ The top-level testbench draws no value from the simulator's own random streams, 
 depend on the order in which processes start. Every draw comes from a named generator (the test's
 stimulus, the sensor model, the stream sink, the AXI memory model and the stall process of the
 stress tests) seeded from ``+test``, ``+seed`` and its name, so that a new process or a new test
-changes no other test's stimulus, and the simulator and the coverage build draw the same values.
-The log prints the seed of the stimulus stream. The unit testbenches still draw from the
+changes no other test's stimulus. The log prints the seed of the stimulus stream. The unit testbenches still draw from the
 simulator's streams.
 
 Invariants
