@@ -102,7 +102,7 @@ def link_tree(root, folder):
         (folder / "build" / "scenes").symlink_to(scenes.resolve())
 
 
-def run_one(test, root, out, sim_threads):
+def run_one(test, root, out, sim_threads, cache):
     if test.error:
         return test, "FAIL", f"{test.origin}: {test.error}", 0.0
     if not (root / test.filelist).is_file():
@@ -117,6 +117,8 @@ def run_one(test, root, out, sim_threads):
     link_tree(root, folder)
     command = [SIMULATOR, "sim", "-f", test.filelist, "--top", test.top, "--seed", str(test.seed),
                "--threads", str(sim_threads), "--status", "status.txt", "--status-ended"]
+    if cache:
+        command += ["--cache", str(cache)]
     if test.random_init:
         command += [f"--two-state=random:{test.seed}", "--two-state-scope", test.random_init]
     command += test.plusargs
@@ -146,6 +148,24 @@ def run_one(test, root, out, sim_threads):
     return test, "PASS", "", elapsed
 
 
+def read_times(path):
+    times = {}
+    if path.is_file():
+        for text in path.read_text().splitlines():
+            words = text.split()
+            if len(words) == 2:
+                try:
+                    times[words[0]] = float(words[1])
+                except ValueError:
+                    pass
+    return times
+
+
+def longest_first(tests, times):
+    # the times of the last run where there are any, else the wall-clock limit as a guess
+    return sorted(tests, key=lambda t: (-times.get(t.name, -1.0), -t.timeout))
+
+
 def select(tests, patterns):
     if not patterns:
         return tests, []
@@ -165,6 +185,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT, help="default wall-clock limit, s")
     parser.add_argument("--known", default="dv/known_failures.txt")
+    parser.add_argument("--cache", help="folder where the simulator keeps built models (default OUT/.cache)")
+    parser.add_argument("--no-cache", action="store_true", help="build every model anew")
     parser.add_argument("--list", action="store_true", help="print the test names and stop")
     parser.add_argument("--tests-file", action="append", help="read the test lines of this file instead of dv/**/*.tests")
     parser.add_argument("tests", nargs="*", help="names or patterns, comma or space separated")
@@ -181,12 +203,17 @@ def main():
     known = read_known_failures(root / args.known)
 
     out.mkdir(parents=True, exist_ok=True)
+    cache = None if args.no_cache else Path(args.cache).resolve() if args.cache else out / ".cache"
+    times_file = out / ".times"
+    times = read_times(times_file)
     results = []
     sim_threads = 1 if len(tests) > 1 else max(1, args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, t, root, out, sim_threads) for t in tests]
+        futures = [pool.submit(run_one, t, root, out, sim_threads, cache) for t in longest_first(tests, times)]
         for future in concurrent.futures.as_completed(futures):
             test, verdict, reason, elapsed = future.result()
+            if elapsed:
+                times[test.name] = elapsed
             if verdict == "FAIL" and test.name in known:
                 verdict = "KNOWN-FAIL"
             note = reason
@@ -205,6 +232,7 @@ def main():
         results.append((pattern, "FAIL", "no test of this name"))
 
     results.sort()
+    times_file.write_text("".join(f"{name} {seconds:.1f}\n" for name, seconds in sorted(times.items())))
     with open(out / "results.txt", "w") as handle:
         for name, verdict, _ in results:
             handle.write(f"{verdict} {name}\n")
