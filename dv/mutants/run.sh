@@ -64,7 +64,7 @@ run_one() {
       [[ $verdict == survived ]] || break
     done
   fi
-  rm -rf "$folder/tree"
+  rm -rf "$folder/tree" "$folder/test/.cache"
 
   if [[ $verdict == survived && ${listed[$id]:-} == equivalent ]]; then
     if JOBS=2 bash dv/mutants/prove.sh "$id" > "$folder/proof.log" 2>&1; then
@@ -83,9 +83,12 @@ selected() {
 }
 
 mapfile -t rows < <(awk -F'\t' '$1 ~ /^M[0-9]+$/' "$table")
-# rows with the longest test lists start first, so that they do not trail the run
-mapfile -t launch < <(awk -F'\t' -v OFS='\t' '$1 ~ /^M[0-9]+$/ { print gsub(/,/, ",", $7) "\t" $0 }' "$table" |
-  sort -t$'\t' -k1,1nr -s | cut -f2-)
+# The survivors of waived.tsv run every test of their list and the equivalent ones a proof as
+# well, so they start first, and then the rows with the longest test lists, so that none trails
+# the run.
+mapfile -t launch < <(awk -F'\t' -v OFS='\t' -v listed=" ${!listed[*]} " '$1 ~ /^M[0-9]+$/ {
+    print (index(listed, " " $1 " ") ? 1 : 0) "\t" gsub(/,/, ",", $7) "\t" $0 }' "$table" |
+  sort -t$'\t' -k1,1nr -k2,2nr -s | cut -f3-)
 for id in "$@"; do
   grep -q "^$id"$'\t' "$table" || { echo "$id is not in the table"; exit 1; }
 done
