@@ -67,10 +67,20 @@ run_one() {
   fi
 }
 
+# Proofs start longest first, so that none trails the run. The ranks are wall-clock times of an
+# earlier run, and a proof without one starts after these.
+declare -A rank=(
+  ["order prove"]=9 ["slots prove"]=9 ["head progress"]=9
+  ["refdma track_safety"]=8 ["refdma track_progress"]=7 ["refdma refdma_progress"]=6
+  ["refdma comp_progress"]=6 ["order cover"]=5 ["slots cover"]=4 ["refdma track_full"]=3
+)
+mapfile -t launch < <(for proof in "${proofs[@]}"; do echo "${rank[$proof]:-0} $proof"; done |
+  sort -s -k1,1nr | cut -d' ' -f2-)
+
 cd "$here"
 jobs=${JOBS:-$(nproc)}
 running=0
-for proof in "${proofs[@]}"; do
+for proof in "${launch[@]}"; do
   read -r name task <<< "$proof"
   rm -f "$build/${name}_$task.result"
   run_one "$name" "$task" &
