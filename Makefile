@@ -56,14 +56,32 @@ scenes:
 	@mkdir -p $(BUILD) && python3 dv/scripts/msa_scenes.py $(BUILD)/scenes > $(BUILD)/scenes.log 2>&1 || \
 	  { echo "scene generation failed (log $(BUILD)/scenes.log)"; exit 1; }
 
-ci:
+# The stages run side by side, each with JOBS jobs, so that one stage's idle cores serve the
+# others. Each stage writes $(BUILD)/ci/STAGE.log, which is printed when the stage ends, with its
+# wall-clock time.
+CI_STAGES := coverage formal mutants test lint elab
+
+ci: scenes
 	@rm -f $(BUILD)/{lint,test,elab,mutants,formal,coverage}/results.txt
-	@$(MAKE) --no-print-directory lint KEEP_GOING=1
-	@$(MAKE) --no-print-directory test KEEP_GOING=1
-	@$(MAKE) --no-print-directory elab KEEP_GOING=1
-	@$(MAKE) --no-print-directory mutants KEEP_GOING=1
-	@$(MAKE) --no-print-directory formal KEEP_GOING=1
-	@$(MAKE) --no-print-directory coverage KEEP_GOING=1 OUT=$(BUILD)/coverage
+	@rm -rf $(BUILD)/ci && mkdir -p $(BUILD)/ci
+	@declare -A stages=(); \
+	for stage in $(CI_STAGES); do \
+	  ( start=$$SECONDS; \
+	    $(MAKE) --no-print-directory $$stage KEEP_GOING=1 SCENES_MADE=1 \
+	      $$([ $$stage = coverage ] && echo OUT=$(BUILD)/coverage) \
+	      > $(BUILD)/ci/$$stage.log 2>&1 || echo "make $$stage exited $$?" >> $(BUILD)/ci/$$stage.log; \
+	    echo "$$stage $$((SECONDS - start))" > $(BUILD)/ci/$$stage.time ) & \
+	  stages[$$!]=$$stage; \
+	done; \
+	while (( $${#stages[@]} )); do \
+	  wait -n -p done_pid || true; \
+	  stage=$${stages[$$done_pid]}; unset "stages[$$done_pid]"; \
+	  cat $(BUILD)/ci/$$stage.log; \
+	  echo "($$stage took $$(cut -d' ' -f2 $(BUILD)/ci/$$stage.time) s)"; \
+	done
+	@echo "== stage times, s"
+	@for stage in $(CI_STAGES); do cat $(BUILD)/ci/$$stage.time 2> /dev/null || echo "$$stage no time"; done \
+	  | tee $(BUILD)/ci/times.txt | sed 's/^/  /'
 	@echo "== total"
 	@$(call tally,$(BUILD)/lint/results.txt $(BUILD)/test/results.txt $(BUILD)/elab/results.txt \
 	  $(BUILD)/mutants/results.txt $(BUILD)/formal/results.txt $(BUILD)/coverage/results.txt) \
@@ -77,7 +95,9 @@ lint:
 	  $(call check,lint,slang-$(t),$(call need_list,$($(t).f)) && $(call SLANG_LINT,$(t),$($(t).f))))
 	@$(call tally,$(BUILD)/lint/results.txt)
 
-test: scenes
+# ci makes the scenes once before its stages start, so that the test stage does not rewrite them
+# under the coverage runs
+test: $(if $(SCENES_MADE),,scenes)
 	@mkdir -p $(BUILD)/test && rm -f $(BUILD)/test/results.txt
 	@echo "== test"
 	@$(call test_command,$(BUILD)/test,$(TESTS)) $(if $(KEEP_GOING),|| true)
