@@ -116,7 +116,8 @@ def run_one(test, root, out, sim_threads, cache):
     log = folder / "sim.log"
     link_tree(root, folder)
     command = [SIMULATOR, "sim", "-f", test.filelist, "--top", test.top, "--seed", str(test.seed),
-               "--threads", str(sim_threads), "--status", "status.txt", "--status-ended"]
+               "--threads", str(sim_threads), "--build-threads", str(sim_threads),
+               "--status", "status.txt", "--status-ended"]
     if cache:
         command += ["--cache", str(cache)]
     if test.random_init:
