@@ -58,7 +58,7 @@ scenes:
 
 # The stages run side by side, each with JOBS jobs, so that one stage's idle cores serve the
 # others. Each stage writes $(BUILD)/ci/STAGE.log, which is printed when the stage ends, with its
-# wall-clock time.
+# wall-clock and processor time.
 CI_STAGES := coverage formal mutants test lint elab
 
 ci: scenes
@@ -70,16 +70,18 @@ ci: scenes
 	    $(MAKE) --no-print-directory $$stage KEEP_GOING=1 SCENES_MADE=1 \
 	      $$([ $$stage = coverage ] && echo OUT=$(BUILD)/coverage) \
 	      > $(BUILD)/ci/$$stage.log 2>&1 || echo "make $$stage exited $$?" >> $(BUILD)/ci/$$stage.log; \
-	    echo "$$stage $$((SECONDS - start))" > $(BUILD)/ci/$$stage.time ) & \
+	    self=$$BASHPID; cpu=$$(awk -v tick=$$(getconf CLK_TCK) '{ printf "%d", ($$16 + $$17) / tick }' /proc/$$self/stat); \
+	    echo "$$stage $$((SECONDS - start)) $$cpu" > $(BUILD)/ci/$$stage.time ) & \
 	  stages[$$!]=$$stage; \
 	done; \
 	while (( $${#stages[@]} )); do \
 	  wait -n -p done_pid || true; \
 	  stage=$${stages[$$done_pid]}; unset "stages[$$done_pid]"; \
 	  cat $(BUILD)/ci/$$stage.log; \
-	  echo "($$stage took $$(cut -d' ' -f2 $(BUILD)/ci/$$stage.time) s)"; \
+	  read -r _ wall cpu < $(BUILD)/ci/$$stage.time; \
+	  echo "($$stage took $$wall s, $$cpu s of processor time)"; \
 	done
-	@echo "== stage times, s"
+	@echo "== stage times: wall-clock and processor, s"
 	@for stage in $(CI_STAGES); do cat $(BUILD)/ci/$$stage.time 2> /dev/null || echo "$$stage no time"; done \
 	  | tee $(BUILD)/ci/times.txt | sed 's/^/  /'
 	@echo "== total"
