@@ -67,12 +67,15 @@ run_one() {
   fi
 }
 
-# Proofs start longest first, so that none trails the run. The ranks are wall-clock times of an
-# earlier run, and a proof without one starts after these.
+# Proofs start longest first, so that none trails the run. The figures are wall-clock seconds of
+# one earlier run on a loaded machine, good only for the order, and a proof without one starts last.
 declare -A rank=(
-  ["order prove"]=9 ["slots prove"]=9 ["head progress"]=9
-  ["refdma track_safety"]=8 ["refdma track_progress"]=7 ["refdma refdma_progress"]=6
-  ["refdma comp_progress"]=6 ["order cover"]=5 ["slots cover"]=4 ["refdma track_full"]=3
+  ["head progress"]=3066 ["slots prove"]=2729 ["refdma refdma_progress"]=2395 ["order prove"]=2144
+  ["refdma comp_progress"]=1901 ["refdma refdma_cover"]=1581 ["refdma track_safety"]=900
+  ["refdma comp_cover"]=784 ["refdma track_progress"]=669 ["refdma comp_write"]=399
+  ["order cover"]=316 ["refdma comp_write_cover"]=231 ["slots cover"]=213 ["refdma track_full"]=162
+  ["refdma codec_trip"]=73 ["head safety"]=60 ["head cover"]=48 ["refdma track_full_cover"]=41
+  ["refdma codec_cover"]=40 ["refdma track_cover"]=29
 )
 mapfile -t launch < <(for proof in "${proofs[@]}"; do echo "${rank[$proof]:-0} $proof"; done |
   sort -s -k1,1nr | cut -d' ' -f2-)
