@@ -68,14 +68,15 @@ run_one() {
 }
 
 # Proofs start longest first, so that none trails the run. The figures are wall-clock seconds of
-# one earlier run on a loaded machine, good only for the order, and a proof without one starts last.
+# a two-core run of make ci, in which the proofs shared the cores with the other stages, and are
+# good only for the order. A proof without one starts last.
 declare -A rank=(
-  ["head progress"]=3066 ["slots prove"]=2729 ["refdma refdma_progress"]=2395 ["order prove"]=2144
-  ["refdma comp_progress"]=1901 ["refdma refdma_cover"]=1581 ["refdma track_safety"]=900
-  ["refdma comp_cover"]=784 ["refdma track_progress"]=669 ["refdma comp_write"]=399
-  ["order cover"]=316 ["refdma comp_write_cover"]=231 ["slots cover"]=213 ["refdma track_full"]=162
-  ["refdma codec_trip"]=73 ["head safety"]=60 ["head cover"]=48 ["refdma track_full_cover"]=41
-  ["refdma codec_cover"]=40 ["refdma track_cover"]=29
+  ["head progress"]=1845 ["refdma refdma_progress"]=1242 ["slots prove"]=827 ["order prove"]=728
+  ["refdma comp_progress"]=273 ["refdma comp_cover"]=234 ["refdma track_safety"]=205
+  ["refdma comp_write_cover"]=183 ["refdma comp_write"]=155 ["refdma track_progress"]=143
+  ["refdma codec_trip"]=69 ["refdma refdma_cover"]=63 ["refdma codec_cover"]=58 ["order cover"]=18
+  ["refdma track_full"]=8 ["slots cover"]=7 ["head cover"]=4 ["head safety"]=3
+  ["refdma track_full_cover"]=2 ["refdma track_cover"]=1
 )
 mapfile -t launch < <(for proof in "${proofs[@]}"; do echo "${rank[$proof]:-0} $proof"; done |
   sort -s -k1,1nr | cut -d' ' -f2-)
