@@ -12,7 +12,10 @@ TIMEFORMAT='%R %U %S'
 
 mkdir -p "$out"
 : > "$results"
-rm -rf "$out/runs" "$out/merged.dat" "$out/rtl.dat" "$out/annotated" "$out/times.txt"
+if [ -f "$out/times.txt" ]; then
+  mv "$out/times.txt" "$out/times.last"
+fi
+rm -rf "$out/runs" "$out/merged.dat" "$out/rtl.dat" "$out/annotated"
 mkdir -p "$out/runs"
 
 # a verdict line, echoed and kept as VERDICT NAME
@@ -161,6 +164,21 @@ run_one() {
     } > "$out/runs/$name.result"
   fi
 }
+
+# Runs start longest first, by their times in the last coverage run or else by those of the
+# simulator's tests beside this folder, so that a long run does not trail the stage.
+declare -A hint=()
+hints=$out/times.last
+[ -f "$hints" ] || hints=$(dirname "$out")/test/.times
+if [ -f "$hints" ]; then
+  while read -r name seconds _; do
+    [[ $seconds =~ ^[0-9.]+$ ]] && hint[$name]=$seconds
+  done < "$hints"
+fi
+mapfile -t lines < <(for line in "${lines[@]}"; do
+  read -r name _ <<< "$line"
+  echo "${hint[$name]:-0} $line"
+done | sort -s -k1,1nr | cut -d' ' -f2-)
 
 echo "== run"
 start=$SECONDS
