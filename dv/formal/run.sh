@@ -67,10 +67,24 @@ run_one() {
   fi
 }
 
+# Proofs start longest first, so that none trails the run. The figures are wall-clock seconds of
+# a two-core run of make ci, in which the proofs shared the cores with the other stages, and are
+# good only for the order. A proof without one starts last.
+declare -A rank=(
+  ["head progress"]=1845 ["refdma refdma_progress"]=1242 ["slots prove"]=827 ["order prove"]=728
+  ["refdma comp_progress"]=273 ["refdma comp_cover"]=234 ["refdma track_safety"]=205
+  ["refdma comp_write_cover"]=183 ["refdma comp_write"]=155 ["refdma track_progress"]=143
+  ["refdma codec_trip"]=69 ["refdma refdma_cover"]=63 ["refdma codec_cover"]=58 ["order cover"]=18
+  ["refdma track_full"]=8 ["slots cover"]=7 ["head cover"]=4 ["head safety"]=3
+  ["refdma track_full_cover"]=2 ["refdma track_cover"]=1
+)
+mapfile -t launch < <(for proof in "${proofs[@]}"; do echo "${rank[$proof]:-0} $proof"; done |
+  sort -s -k1,1nr | cut -d' ' -f2-)
+
 cd "$here"
 jobs=${JOBS:-$(nproc)}
 running=0
-for proof in "${proofs[@]}"; do
+for proof in "${launch[@]}"; do
   read -r name task <<< "$proof"
   rm -f "$build/${name}_$task.result"
   run_one "$name" "$task" &
