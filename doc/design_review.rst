@@ -358,7 +358,8 @@ beyond two rows in uncompressed frames (the buffer keeps its 60 places).
        the row is stored as plain codes from a raw start kept in the length table, so no row
        exceeds W/8 beats (interface "Row format").
      - ``top_front_comp_raw_rows`` (uniform latency) and ``top_front_comp_raw_rows_1000``
-       (constant latency, a known failure by 0.4% of head rate, see the README), the codec tests
+       (constant latency, the same head rate as uncompressed frames since a waiting write is
+       granted ahead of a look-ahead read), the codec tests
        ``refcodec_raw_start`` and ``refcodec_fit``.
    * - 33
      - The head reserved write-buffer room for the longest encoding, and room came back only as
