@@ -62,7 +62,8 @@ back in place.
 - Front variant: recursive temporal filter `((256 - k) prev + k cur) / 256` with the gain k
   from the difference against a noise model, a 16-bit companded reference with four fraction bits,
   and a reference DMA with a 16-entry tracker, look-ahead reads two rows ahead, per-register caps
-  on look-ahead reads and writes, and one entry kept for the read the pipeline needs now. An AXI
+  on look-ahead reads and writes, one entry kept for the read the pipeline needs now, and a waiting
+  write granted ahead of a look-ahead read. An AXI
   error bypasses the filter for the rest of the frame.
 - Lossless reference compression in the front variant (`CTRL.REF_COMP`): each reference row is
   coded alone in blocks of 8 with a 5-bit width and prediction from two columns left, never takes
@@ -82,15 +83,26 @@ and the review of the architecture with the test of each finding is
 
 ## Release
 
-This tree is release 1.3: release 1.2 with lossless compression of the front's reference frame.
-Frames with `REF_COMP` clear give the output, DRAM contents and traffic of release 1.2, and every
-test of release 1.2 passes unchanged. The release was signed off on the RTL of commit `b0526f7`
-(`rtl/` and `syn/msa.sdc` have not changed since) with the layout settings of commit `5940dbb`:
-`make synth` three times, `make pnr`, `make lec` and `make gates` on the synthesized and the routed
-netlists of both tops, and `make fullframe`, each passing, with the figures below. The full-frame
-runs ran on commit `ccea860`. Later commits add tests, proofs and testbench checks, and
-specification text for cases it had left open, and leave `rtl/` unchanged. The tree also passes
-`make ci` (lint, simulation tests, elaboration, coverage, planted faults and proofs).
+This tree is release 1.3 with the fixes that follow it, on the way to release 1.4. Release 1.3
+(lossless compression of the front's reference frame) was signed off on the RTL of commit
+`b0526f7` with the layout settings of commit `5940dbb`: `make synth` three times, `make pnr`,
+`make lec` and `make gates` on the synthesized and the routed netlists of both tops, and
+`make fullframe` (on commit `ccea860`), each passing, with the figures below that name no later
+revision.
+
+Since then the RTL has changed, and those sign-off figures do not cover it. A bad frame of every
+cause now ends its input activity when `FRAME_BAD` is raised, so the block can be quiesced in the
+blanking after it. A length-table entry is checked at its look-up. The reference tracker grants a
+waiting write ahead of a look-ahead read, which changes only the order of AXI address requests.
+The reference decoder and encoder stop their clocks while they wait, and the DMA's hand-written
+queues now use `msa_fifo`, which gained a synchronous flush. Output, DRAM contents and byte counts
+of every test of release 1.3 are unchanged. The changed RTL passes `make ci` and one run of
+`make synth` on the front (figures below naming commit 8b64e0a). Layout, equivalence and gate-level
+runs were not repeated and are left for the sign-off of release 1.4.
+
+The specification already holds the section "Motion compensation (front)" of release 1.4, with
+planned tests in the test plan. Its RTL is not written yet, so `CTRL.MC`, `MC_VEC`, `REF_BASE_B`
+and `STATUS.BUF` do not exist in this tree (see the known issues).
 
 ## Repository
 
@@ -106,17 +118,23 @@ specification text for cases it had left open, and leave `rtl/` unchanged. The t
 ## Running
 
 The test command is `make ci`, which runs `make lint`, `make test`, `make elab`, `make mutants`,
-`make formal` and `make coverage` and ends with a line `N passed, N failed`. Known failures are
-listed in `dv/known_failures.txt` (simulation) and `dv/coverage/known_failures.txt` (coverage runs)
-with their reasons. They run, are named on the line before the totals, and do not fail the run.
-`.ci/run` installs what is missing and calls `make ci`. On an 8-core machine with little else
-running, `.ci/run` took 41 minutes in a clean clone with an empty HOME (847 checks) and 244
-CPU-minutes, of which the simulation tests take 121 minutes of test time at eight in parallel.
-Pinned to two cores of the same machine, lint, the simulation tests and elaboration took 41
-minutes, the planted faults 15 and the proofs 13. The coverage stage had not ended when this was
-written. From its CPU time on eight cores (26 minutes to compile, about 55 of test time) it is
-estimated at 30 to 35 minutes, which puts a two-core run at about 100 minutes, close to the
-two-hour limit of CI (see the known issues).
+`make formal` and `make coverage` side by side, each with as many jobs as the machine has cores,
+and ends with the wall-clock and processor time of each stage and a line `N passed, N failed`.
+Known failures are listed in `dv/known_failures.txt` (simulation) and
+`dv/coverage/known_failures.txt` (coverage runs) with their reasons. They run, are named on the
+line before the totals, and do not fail the run. `.ci/run` installs what is missing and calls
+`make ci`. The simulation tests keep the simulator's built models in `build/test/.cache` and start
+the longest tests of the last run first.
+
+On this 8-core machine with nothing else running, `.ci/run` took 29.4 minutes in a clean clone of
+commit `c440b7b` with an empty HOME (871 checks passed, 0 failed). The stages took, in wall-clock
+and processor minutes: coverage 29.3 and 103.5, proofs 16.3 and 21.9, planted faults 11.4 and
+13.1, simulation tests 10.8 and 65.8, lint 5.8 and 0.2, elaboration 0.4 and under 0.1. Pinned to
+two cores (`taskset -c 0,1`, clean clone, empty HOME), `.ci/run` took 77.1 minutes and 151.5
+processor minutes on commit `3b5e550`, the same scripts before the 20 tests that the later commits
+add: coverage 77.0 and 69.5, proofs 50.7 and 20.6, planted faults 33.3 and 14.7, simulation tests
+38.9 and 46.4, lint 3.5 and 0.2. The processor minutes of one run on eight cores come out higher
+than on two, because eight runs at once share the machine's memory.
 
 | target | what it does |
 | --- | --- |
@@ -156,19 +174,21 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
 | monotone ramp through both transitions, RATIO 1, 16 and 256, RATIO_VS at RATIO and 256 | the drop bounds of the specification | largest drops 0, 2, 0, 0 and 0 LSB against bounds of 2, 66, 1, 5 and 128 | `make test TESTS=top_front_triple_ramp` |
 | monotone ramp through both transitions in split triple frames, RATIO 1, 4, 16 and 256, RATIO_VS at RATIO and 256 | the drop bounds of the specification | largest drops 0, 2, 0, 0, 0, 0 and 0 LSB against bounds of 2, 66, 1, 17, 1, 5 and 128 (RATIO 1, 1/256, 4, 4/256, 16, 16/256, 256) | `make test TESTS=top_front_split_ramp` |
 | frame drain after the last input line of a split triple frame, sink ready 95% | within blanking (about four line times) | last output beat 2.93 line times (front) and 2.98 (companion) after the last input beat, quiescence accepted after 2.95 and 2.98 | `make test TESTS='top_*_split_drain'` |
-| head rate at a constant 1,000-clock latency on both channels, 3840 wide | measured and stated (the architecture estimates about 0.94) | 0.9887 pixel per clock with the sink always ready, 0.9493 with the sink ready 95% (the sink's own limit), 0 beats lost | `make test TESTS='top_front_tnr_rate_1000*'` |
+| head rate at a constant 1,000-clock latency on both channels, 3840 wide, with a waiting write granted ahead of a look-ahead read (RTL of commit 8b64e0a) | measured and stated (the architecture estimates about 0.94) | 1.0000 pixel per clock with the sink always ready (0.9887 on the RTL of release 1.3), 0.9491 with the sink ready 95% (the sink's own limit), 0 beats lost | `make test TESTS='top_front_tnr_rate_1000*'` |
 | denoising, static noisy scene, k = 1/4 (K_MIN = K_MAX = 64), 16 frames, 3840 x 40 | residual within 10% of sqrt(k / (2 - k)) = 0.378 of the input noise | 0.381 (ratio 1.008) | `make test TESTS=top_front_tnr_denoise` |
 | compressed reference, throughput, 3840 wide, STAGGER 32, rows cut to 40, read latency uniform in 50 to 1,000 clocks, sink ready 95%, noisy scene | one pixel per clock on every active line, no input loss | 1.0000 pixel per ready clock, no bubble in 120 rows, 0 beats lost | `make test TESTS=top_front_comp_throughput` |
 | compressed reference, random reference codes, as above | as above, and every row stored at W/8 beats | no bubble inside a row, 0 beats lost, every row 480 beats | `make test TESTS=top_front_comp_raw_rows` |
-| compressed reference, random codes at a constant 1,000-clock latency on both channels, sink and memory always ready | the head rate of uncompressed frames (design review row 32) | 0.9864 pixel per clock against 0.9904 uncompressed on the same frames: missed, a known failure | `make test TESTS=top_front_comp_raw_rows_1000` |
+| compressed reference, random codes at a constant 1,000-clock latency on both channels, sink and memory always ready (RTL of commit 8b64e0a) | the head rate of uncompressed frames (design review row 32) | 1.0000 pixel per clock compressed and 1.0000 uncompressed on the same frames (0.9864 against 0.9904 on the RTL of release 1.3, a known failure then) | `make test TESTS=top_front_comp_raw_rows_1000` |
 | compressed reference, denoising, static noisy scene, k = 1/4, 16 frames, 3840 x 40 | residual within 10% of 0.378 of the input noise | 0.381 (ratio 1.008), as uncompressed | `make test TESTS=top_front_comp_denoise` |
 | compressed reference traffic, bytes per pixel read and written in a filtering frame (reported, no target) | at most 2 each, the uncompressed figure | flat 0.079 and 0.079, ramp 0.685 and 0.685, noisy static scene after 16 frames 0.609 and 0.609, natural moving scene 1.608 and 1.608, random codes 2.000 and 2.000 | `make test TESTS='top_front_comp_traffic_flat top_front_comp_traffic_ramp top_front_comp_denoise top_front_comp_throughput top_front_comp_traffic_random'` |
 | compressed reference, DRAM contents and traffic | every stored row bit for bit equal to the model's encoding, padding included; 16 x sum of row lengths read and written | equal in every compressed frame of every test, checked by the memory model | `make test TESTS='top_front_comp_* top_front_refcomp_*'` |
 | output with REF_COMP set and clear | the same output stream | identical over eight frames at widths 384, 8 and 1,000 | `make test TESTS='top_front_comp_equal*'` |
+| power, decoder of the compressed reference waiting for read beats at a constant 1,000-clock latency (RTL of commit 8b64e0a) | zero enables in a clock with nothing to move | 0 of 1,014 waiting clocks with the decoder's clock gate enabled (1,014 of 1,014 on the RTL of release 1.3) | `make test TESTS=top_front_comp_power` |
 | power, stopped units in linear, dual and split frames, and the filter and DMA in frames without TNR_EN and in the companion | zero enables and SRAM accesses | zero, including the very-short plane, stage 2 and the very-short histogram in dual, split dual and linear frames fed three exposures, and both motion detectors in split frames | `make test TESTS='top_*_power top_*_tnr_power top_*_triple_scene_power top_*_triple_vs_in_dual top_*_split_power top_*_split_targets'` |
-| planted faults | every fault killed or proved equivalent, at most two waived | 53 rows (45 of release 1.2, less M34 whose line is gone, and eight over the lines of reference compression): 48 killed, 3 proved equivalent, 2 waived; the eight new rows all killed | `make mutants` |
-| RTL line and branch coverage in Verilator, both variants, 85 top-level tests | 90% each | line 97.4% (900 of 924 points), branch 97.1% (1,678 of 1,728), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
-| cover points of the test plan | every point hit | 196 of 196 hit | `make coverage` |
+| planted faults (RTL of commit 8b64e0a) | every fault killed or proved equivalent, at most two waived | 51 rows (53 of release 1.3, less M33, M57 and M58 whose lines are gone, and M64 on the tracker's grant order): 46 killed, 3 proved equivalent, 2 waived; M64 killed | `make mutants` |
+| RTL line and branch coverage in Verilator, both variants, 85 top-level tests (RTL of commit 8b64e0a) | 90% each | line 97.4% (892 of 916 points), branch 97.0% (1,640 of 1,690), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
+| cover points of the test plan (RTL of commit 8b64e0a) | every point hit | 196 of 196 hit | `make coverage` |
+| synthesis at 575 MHz, ASAP7 slow corner, ideal clock, front only, one run (RTL of commit 8b64e0a) | no negative slack | front +353.9 ps (189,738 cells), worst path from `m_axis_tready` into the statistics unit | `make synth TOPS=msa_front_top` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, with buffer trees of signals that reach 16 or more data pins, three runs | no negative slack | front +332.8 ps in each run (194,716 cells, 77 SRAM macros), worst path from WREADY (bit 144 of the AXI response port) into the write-data skid buffer; companion +361.5 ps in each run (148,286 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit; the three netlists of each top byte-identical | `make synth` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, release 1.2 RTL, three runs | no negative slack | front +350.0 ps in each run (174,444 cells, 75 SRAM macros), worst path the stagger RAM's write enable; companion +305.8 ps in each run (145,853 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit | `make synth` |
 | synthesis after the shared arithmetic package, release 1.1 RTL with only that change, three runs | slack unchanged by a change that changes no logic | front +313.9 ps and companion +155.1 ps in each run, netlists identical to those before the change | `make synth` |
@@ -181,13 +201,6 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
 
 ## Known issues
 
-- `top_front_tnr_limits_demand` fails and is listed in `dv/known_failures.txt`: it asks for a
-  demand read that takes the sixteenth tracker entry while writes hold the other fifteen, and its
-  stimulus (1,024-wide rows, LA_MAX 1, WR_MAX 15, reads at 1,000 clocks, writes at 20,000) never
-  produced that state: at most 15 bursts were outstanding. With rows of eight beats the read buffer
-  holds only two bursts, so look-ahead stops and the writes take fifteen entries, and
-  `top_front_tnr_limits_demand_narrow` reaches the state (16 outstanding, 3 demand reads in the
-  last entry per frame) and passes.
 - `make synth` was sensitive to changes of the RTL that change no logic, because synthesis left the
   buffer trees of wide nets to layout and timed some of them unbuffered. After the split-frame
   predicate moved into the package, the front missed by 14.0 ps on an address register of the
@@ -198,9 +211,23 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
   +332.8 ps in three runs on this tree (worst path from WREADY into the write-data skid buffer), so
   the figure still moves by some 175 ps between builds of RTL that differ little. It does not
   compare with the figures of earlier releases.
-- `make ci` is estimated at about 100 minutes on a two-core machine (see "Running"), where the aim
-  is well inside two hours. Most of it is the 684 simulation tests and the coverage build and runs.
-  No test was taken out of the set to shorten it.
+- Pinned to two cores, `.ci/run` took 77.1 minutes on commit `3b5e550` (see
+  "Running"), where the aim is 75. The 20 tests added since then add about 10 processor minutes, so
+  the present tree is estimated at 80 to 85 minutes on two cores, which is still well inside the
+  two hours of CI. A two-core run of the present tree was started and stopped to free the machine
+  for the eight-core run, so it has no figure. The coverage stage is the critical path: Verilator
+  compiles the two testbenches at -O0 (about 25 processor minutes) and runs the 85 coverage tests
+  several times slower than the simulator (about 60). Compiling at -O1 cost 4.3 times the compile
+  time, and the coverage runs do not repeat all the checks of the simulator's runs (two-state
+  values, fewer assertion operators), so both sets are kept. No test, check, planted fault, proof or
+  cover point was removed, and no test that measures a target was shortened.
+- The RTL of this tree has not been laid out, proved equivalent to a netlist or run at gate level
+  since the sign-off of release 1.3. Only `make synth` on the front was run on it, once (+353.9 ps).
+  The companion was not synthesized after the change of the intake.
+- The section "Motion compensation (front)" of the specification describes release 1.4, which is
+  not built: the registers `MC_VEC` and `REF_BASE_B`, `CTRL.MC` and `STATUS.BUF` do not exist
+  in the RTL, the reference model does not filter against a displaced reference, and the tests of
+  the section "Motion compensation (planned)" of the test plan are not written.
 - The hold-buffer counts of release 1.0 (34,981 and 34,659) were read from that release's layout
   as timing-repair buffers, and the later counts are the instances named `hold*` in the routed
   netlist, so the comparison is not strictly like for like.
@@ -254,11 +281,11 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
   flagged pixel per case has a value that depends on the inverted bits (the pixel whose centre tap
   reads the code), so the other flagged pixels are checked for their ERROR flag and exact value
   only.
-- At a constant 1,000-clock latency on both channels the head keeps 0.9887 pixel per clock with an
-  always-ready sink. The unit testbench of the DMA, whose head takes pixels with no row gaps,
-  measures 0.91 pixel per clock in the same condition. Both are above the sensor's line rate, so no
-  input is lost, but they show that the tracker then runs nearly full. The bubbles are waits for
-  write room, from the grant order given under `top_front_comp_raw_rows_1000` below.
+- At a constant 1,000-clock latency on both channels the head keeps 1.0000 pixel per clock with an
+  always-ready sink, now that a waiting write is granted ahead of a look-ahead read. The unit
+  testbench of the DMA, whose head takes pixels with no row gaps, measures 0.9448 pixel per clock
+  in the same condition (`refdma_rate_1000`, 0.91 before the change of order). That is above the
+  sensor's line rate, so no input is lost, but it shows that the tracker then runs nearly full.
 - The full-frame runs do not compare the histograms and zone counts with the model, and the
   memory model keeps every reference frame, so a run of more than two full frames grows by about
   0.4 GB a frame.
@@ -276,12 +303,14 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
   the first three clocks after power-up. The testbenches switch assertions on only after that.
 - The filter's latency (`TNR_LATENCY`, 24 clocks) is stated both in `msa_tnr` and in the front top,
   which sizes the output FIFO from it. The filter refuses to elaborate when the two differ.
-- Stimulus drawn from the testbench's shared random stream depends on the order in which the
-  simulator starts processes: one placed ahead of the main `initial` block changes the stream of
-  every test. `top_*_triple_basic` and `top_front_triple_tnr_throughput` now draw their scenes
-  from a generator of their own and build the same scenes in both simulators. Other tests whose
-  stimulus checks rest on the shared stream (for example `top_*_triple_random` and the split
-  scenes) were not audited.
+- The top-level testbench draws every value from named generators seeded from `+test`, `+seed` and
+  the stream's name (the test's stimulus, the sensor model, the sink, the AXI memory model and the
+  stress tests' stall process), so the order in which the simulator starts processes no longer
+  changes any stimulus. A test line that differs from another only by its seed carries `+seed`. The
+  seed of a line without `+seed` is only the simulator's own seed, which no longer reaches the
+  stimulus, so a `*_random_init` line (seeds 5 to 21) draws the stimulus of the same test at seed 1
+  and differs from it only in its random start state. The unit testbenches still draw from the
+  simulator's own streams.
 - In a split triple frame the stage-2 clip floor and F2 still use `CLIP_HI`, not `CLIP2_HI`. This
   has no effect because f2 is 0 in split frames, as the specification states.
 - After a fallback from triple to dual, or from split triple to split dual, the run enables of the
@@ -301,41 +330,23 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
   frames-done counter at 0. `top_*_reset_apb_frame_end` pulses presetn at 16 points around a frame
   end, with a counter read in the first clock after the release, and passes in both variants and
   both simulators. The earlier reading was not reproduced.
-- `top_front_comp_raw_rows_1000` fails and is listed in `dv/known_failures.txt`: on random
-  reference codes at a constant 1,000-clock latency on both channels, with the sink and memory
-  always ready, the head keeps 0.9864 pixel per clock with `REF_COMP` set against 0.9904 on the same
-  frames uncompressed, where design review row 32 asks for the rate of uncompressed frames. In both
-  runs every bubble is a wait for write room at the start of a burst, one stall in 38 of 40 rows.
-  With the tracker full, an entry that frees while a write waits goes to a look-ahead read (about
-  14 times a row), so the writes fall behind the head. A compressed burst asks for its address
-  72 clocks after its last pixel against 53 uncompressed, because of the encoder, so the write that
-  ends the stall is granted 52 clocks into it against 20, and the room that comes back per beat wins
-  back only 15 of those clocks (55 or 56 bubbles a row against 39). Granting a waiting write ahead of
-  a look-ahead read gave 1.0000 pixel per clock in both runs in a trial of the tracker, which also
-  let `top_front_tnr_limits_demand` reach its state; it changes the order of AXI requests of
-  uncompressed frames and was left out of this release. The rate is above the sensor's line rate,
-  no input is lost, and at the specified uniform latency no row has a bubble.
 - Reference format errors from a table entry (length 0 or above W/8, raw start above W/8) cannot
-  be made from DRAM contents, because the table is written only by the encoder. They are checked
-  in the codec testbench (`refcodec_err_*`), the read-side unit tests and the proof of the
-  reference DMA, not at top level.
-- The read side checks a table entry only when the decoder takes it, not at its look-up as
-  "Format errors" of the specification states. An entry of length 0 holds the row's reads from
-  the look-up on, but an entry whose raw start lies past the row does not, so one to seven bursts
-  of that row are read before the error, which comes up to several thousand clocks after the
-  look-up. The error is still raised before the head issues the row's first pixel, and such an
-  entry can only come from a fault of the table itself. `refdma_dec_rd_entry_zero_lookup` and
-  `refdma_dec_rd_entry_raw_lookup` fail for this and are listed in `dv/known_failures.txt`. The
-  signed-off RTL was left unchanged.
-- Several assertions of the reference DMA restate the logic they guard and so catch an edit of
-  that logic (the planted faults show this) but not a fault in the reasoning behind it: in the
-  decoder `a_head_in_queue`, `a_desc_kept` and `a_error_drops`, in the read side `a_comp_ready` and
-  `a_demand_one`, and in `dv/tb/msa_refdma_rd_checks.sv` `a_demand_oldest`, `a_demand_waits` and
-  `a_one_demand`, whose record of the open demand read copies the design's. On the write side
-  `a_aw_4k` holds by construction, and `a_width_range` and `a_block_width` only catch widths that
-  the width function cannot produce. No assertion compares the burst lengths of compressed frames
-  with their end marks; the top-level tests of the memory interface check every burst against the
-  model's row lengths instead.
+  be made from DRAM contents, because the table is written only by the encoder. The top-level
+  tests `top_front_comp_table_zero` and `top_front_comp_table_raw` make them by forcing the
+  table's read data in the clock of one look-up. The force reaches into the design, so they do not
+  run on netlists. Because the read side now checks every entry at its look-up and passes no bad
+  entry on, the decoder's own check of the entry can no longer be reached from the read side, and
+  only the decoder's unit tests exercise it.
+- The assertions of the reference DMA that restated the logic they guard were replaced by checks
+  of independent properties (the demand read and its ID from the AR and R ports, a compressed row
+  filtered only after all its reads have returned at R, the order of the decoder's blocks, one
+  format error a frame, every AW address from the frame's start, stride and row, the encoder's
+  width from the residuals) or removed (`a_demand_oldest`, `a_demand_waits`, `a_block_width`,
+  `a_charge_at_block`). Some weaker ones remain: `a_write_first` partly restates the tracker's
+  grant order, the decoder's `a_head_distance` recomputes a distance from the same registers,
+  `a_queue_bounds` of the read side repeats the checks of `msa_fifo`, and `a_aw_address` accepts
+  in compressed frames either the next burst of a row or the start of the next row after any full
+  burst, so it does not count a row's bursts against its length (the memory model does).
 - The assertions bound into the reference DMA in simulation (`dv/tb/msa_refdma_checks.sv` and
   `dv/tb/msa_refdma_rd_checks.sv`) report through the simulator's error count, not the
   testbench's, so a top-level run in which one fires still prints the testbench's pass line. The
@@ -348,15 +359,14 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
   of its filtering frames decodes a negative residual. The same fault is caught at width 384.
 - A frame that stops filtering for another reason in the clock of a format error raises no
   `REF_FMT`, as the specification states. At most one format error is counted per frame.
-- The decoder's clock keeps running while it waits for a beat from memory inside a compressed
-  frame that filters. The power tests count its enables only in frames where it must stop.
-  A reading of the codec found more registers that load without new data: the decoder's width
-  register loads while it waits and on plain blocks, its beat queue shifts all 512 bits on every
-  pop, and the encoder's row slack loads on every enabled clock, while the encoder's clock runs
-  through pauses inside a row. The same reading found state kept twice (the write side's beat-end
-  flags beside the burst queue's lengths, its lane count beside the head walker's column, the
-  decoder's row limits derived from the length) and five hand-written FIFOs beside `msa_fifo`,
-  which has no clear input. None of this changes a result, and it was left for a later change.
+- The reference decoder and encoder stop their clocks in every clock with nothing to move, also
+  while they wait for a read beat or a code inside a row. `top_front_comp_power` counts 0 enabled
+  clocks among 1,014 clocks in which the decoder waits for a beat at a constant 1,000-clock
+  latency, against 1,014 of 1,014 on the RTL of release 1.3. It counts a clock as a wait only
+  after eight clocks without a beat, entry or code at the decoder's ports, so the first clocks of a
+  wait are not judged. The decoder's queue of read beats stays its own and does not use
+  `msa_fifo`, because a field can pass two beats in one clock. The decoder's check that no register
+  changes in a clock that its gate closes runs only in its unit testbench, where its clock is free.
 - The proofs of compressed frames are bounded: the demand read and the row-start wait to 26 clocks
   on filtering frames of rows of 8 and 16 pixels, and the write after the row's first pixel to 36
   clocks on frames that do not filter, so no proof reaches a write of a filtering compressed frame
@@ -366,13 +376,18 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
   write needs, and were not kept. The round trip of the encoder and the decoder is proved on one
   row of 8 pixels fed one code a clock (43 clocks); rows of 16 pixels and free stream timing were
   out of reach.
-- After a frame made bad by the line-gap watchdog, `STATUS.INPUT_ACTIVE` stays set until the next
-  start of frame, where the specification's "Status" clears it when `FRAME_BAD` is raised, because
-  a bad frame accepts no more lines. Quiescence needs the input frame to be over as well, so in a
-  trial (not kept as a test) a Q-channel request in the blanking after such a frame was denied, and
-  the block cannot be stopped until the next frame. `top_front_status_line_gap` and
-  `top_companion_status_line_gap` fail for this and are listed in `dv/known_failures.txt`. The
-  signed-off RTL was left unchanged. `STATUS.STOPPED` always reads 0, as the Q-channel section
+- A frame made bad by any cause now ends its input activity in the clock in which `FRAME_BAD` is
+  raised, so a Q-channel request in the blanking after its drain is accepted
+  (`top_*_qch_bad_*`, one test a cause and variant). To keep the rule that a beat taken two clocks
+  before the decision denies a request, the intake now stays busy in the second clock after every
+  beat it takes, so a request two clocks after a beat outside a frame or of an extra row is denied,
+  and `qactive` stays high one clock longer than in release 1.3 after such a beat. A request
+  between the discarded lines of a bad frame can be accepted, and beats of that frame offered
+  while stopped are then lost and raise `SOF_ERR` and `FRAME_BAD` once more for the frame that is
+  already bad. When a start of frame makes the cut frame bad and the new frame turns bad in the
+  same clock, one `FRAME_BAD` event and one count stand for both. How often `SOF_ERR` is counted at
+  the start of frame after a bad frame is not fixed by the specification and is printed by the
+  Q-channel tests but not checked. `STATUS.STOPPED` always reads 0, as the Q-channel section
   states, because no APB transfer completes in the stopped state.
 - The split-frame predicate now comes from one package function, and the stagger buffer and the
   order checker take the intake's split bit without masking it again. An equivalence run of the
