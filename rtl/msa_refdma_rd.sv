@@ -792,11 +792,6 @@ module msa_refdma_rd
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !plan_q && !read_q && !read_done_q)
   else $error("%m: prefetch read in flight at frame start");
 
-  a_queue_bounds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(queue_count) <= FETCH_DEPTH && !(queue_pop && queue_empty))
-  else $error("%m: prefetch queue count out of range");
-
   a_dec_runs :
   assert property (@(posedge clk) disable iff (!rst_n) comp && filtering |-> dec_run)
   else $error("%m: compressed frame filters with the decoder stopped");

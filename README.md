@@ -343,8 +343,8 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
   format error a frame, every AW address from the frame's start, stride and row, the encoder's
   width from the residuals) or removed (`a_demand_oldest`, `a_demand_waits`, `a_block_width`,
   `a_charge_at_block`). Some weaker ones remain: `a_write_first` partly restates the tracker's
-  grant order, the decoder's `a_head_distance` recomputes a distance from the same registers,
-  `a_queue_bounds` of the read side repeats the checks of `msa_fifo`, and `a_aw_address` accepts
+  grant order, the decoder's `a_head_distance` recomputes a distance from the same registers, and
+  `a_aw_address` accepts
   in compressed frames either the next burst of a row or the start of the next row after any full
   burst, so it does not count a row's bursts against its length (the memory model does).
 - The assertions bound into the reference DMA in simulation (`dv/tb/msa_refdma_checks.sv` and
