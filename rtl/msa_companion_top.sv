@@ -157,6 +157,7 @@ module msa_companion_top
       .back_drained    (1'b1),
       .back_events     ('0),
       .back_ref_valid  (1'b0),
+      .back_ref_buffer (1'b0),
       .back_busy       (1'b0)
   );
 

@@ -55,6 +55,7 @@ module msa_core
     input  logic        back_drained,
     input  msa_events_t back_events,
     input  logic        back_ref_valid,
+    input  logic        back_ref_buffer,
     input  logic        back_busy
 );
 
@@ -379,8 +380,9 @@ module msa_core
   assign frame_bad_event = events.frame_bad;
 
   always_comb begin
-    status           = stagger_status;
-    status.ref_valid = back_ref_valid;
+    status            = stagger_status;
+    status.ref_valid  = back_ref_valid;
+    status.ref_buffer = back_ref_buffer;
   end
 
   // quiescence

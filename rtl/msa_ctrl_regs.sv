@@ -64,7 +64,8 @@ module msa_ctrl_regs
   localparam int unsigned STATUS_LINEAR = 5;
   localparam int unsigned STATUS_TRIPLE = 6;
   localparam int unsigned STATUS_SPLIT = 7;
-  localparam int unsigned STATUS_W = 8;
+  localparam int unsigned STATUS_BUF = 8;
+  localparam int unsigned STATUS_W = 9;
   localparam int unsigned INJECT_STG_SINGLE = 0;
   localparam int unsigned INJECT_STG_DOUBLE = 1;
   localparam int unsigned INJECT_LBUF_SINGLE = 2;
@@ -630,6 +631,7 @@ module msa_ctrl_regs
     status_bits[STATUS_LINEAR]       = status.linear;
     status_bits[STATUS_TRIPLE]       = status.triple;
     status_bits[STATUS_SPLIT]        = status.split;
+    status_bits[STATUS_BUF]          = status.ref_buffer;
   end
 
   assign pending     = pending_q;

@@ -110,6 +110,7 @@ module msa_front_top
   logic                              refdma_frame_done;
   logic                              refdma_drained;
   logic                              refdma_busy;
+  logic                              refdma_ref_buffer;
   logic                              rd_error;
   logic                              wr_error;
   logic                              fmt_error;
@@ -195,6 +196,7 @@ module msa_front_top
       .back_drained    (back_drained),
       .back_events     (back_events),
       .back_ref_valid  (back_ref_valid),
+      .back_ref_buffer (refdma_ref_buffer),
       .back_busy       (back_busy)
   );
 
@@ -287,7 +289,8 @@ module msa_front_top
       .wr_error     (wr_error),
       .fmt_error    (fmt_error),
       .drained      (refdma_drained),
-      .busy         (refdma_busy)
+      .busy         (refdma_busy),
+      .ref_buffer   (refdma_ref_buffer)
   );
 
   msa_refdma_valid u_refdma_valid (

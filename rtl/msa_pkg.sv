@@ -73,6 +73,12 @@ package msa_pkg;
   localparam int unsigned MSA_REF_TABLE_DEPTH = MSA_MAX_HEIGHT;
   localparam int unsigned MSA_REF_WR_BEATS = MSA_REF_WR_SLOTS * MSA_BURST_BEATS;
 
+  // global motion vector, in steps of two pixels
+  localparam int unsigned MSA_MC_DX_W = 9;
+  localparam int unsigned MSA_MC_DY_W = 7;
+  localparam int MSA_MC_DX_MAX = 128;
+  localparam int MSA_MC_DY_MAX = 32;
+
   typedef logic [MSA_CODE_W-1:0] msa_code_t;
   typedef logic [MSA_LIN_W-1:0] msa_lin_t;
   typedef logic [MSA_OUT_W-1:0] msa_out_t;
@@ -183,6 +189,11 @@ package msa_pkg;
     logic [4:0]                   clip2_shift;
     // reference compression
     logic                         ref_comp;
+    // motion compensation
+    logic                         mc;
+    logic signed [MSA_MC_DX_W-1:0] mc_dx;
+    logic signed [MSA_MC_DY_W-1:0] mc_dy;
+    logic [MSA_AXI_ADDR_W-1:0]    ref_base_b;
   } msa_cfg_t;
 
   // length table entry of one reference row: its length in beats and the block at which plain
@@ -225,7 +236,9 @@ package msa_pkg;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_REF_BASE = 13'h090;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_REF_STRIDE = 13'h094;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_DMA_LIMIT = 13'h098;
+  localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_REF_BASE_B = 13'h09C;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_STATS_ZONE = 13'h0A0;
+  localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_MC_VEC = 13'h0A4;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_PWL_NSEG = 13'h0B0;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_CLIP2_LO = 13'h0B4;
   localparam logic [MSA_APB_ADDR_W-1:0] MSA_REG_CLIP2_HI = 13'h0B8;
@@ -355,6 +368,7 @@ package msa_pkg;
     logic linear;
     logic triple;
     logic split;
+    logic ref_buffer;
   } msa_core_status_t;
 
   // head issue: one window column per clock, head row r feeds output row r - 2

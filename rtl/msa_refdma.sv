@@ -40,7 +40,8 @@ module msa_refdma
     output logic                          wr_error,
     output logic                          fmt_error,
     output logic                          drained,
-    output logic                          busy
+    output logic                          busy,
+    output logic                          ref_buffer
 );
 
   localparam int unsigned ENTRIES = MSA_TRACKER_ENTRIES;
@@ -137,6 +138,17 @@ module msa_refdma
       end
     end
   end
+
+  // buffer that holds the reference
+  // A frame with MC reads the buffer that the frame before it wrote and writes the other one.
+  logic ref_buffer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_buffer_q <= 1'b0;
+    else if (frame_start && cfg_pipe.mc) ref_buffer_q <= ~ref_buffer_q;
+  end
+
+  assign ref_buffer = ref_buffer_q;
 
   assign filter     = filtering;
   assign frame_done = done_now;

@@ -355,7 +355,8 @@ module tb;
 
   function automatic bit [31:0] status_word();
     return {
-      24'h0,
+      23'h0,
+      status.ref_buffer,
       status.split,
       status.triple,
       status.linear,
