@@ -42,6 +42,7 @@ rtl/msa_tnr_ref_dec.sv
 rtl/msa_tnr.sv
 rtl/msa_refdma_track.sv
 rtl/msa_refdma_walk.sv
+rtl/msa_refdma_mc.sv
 rtl/msa_refdma_dec.sv
 rtl/msa_refdma_rd_rows.sv
 rtl/msa_refdma_rd_codes.sv

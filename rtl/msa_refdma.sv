@@ -62,11 +62,11 @@ module msa_refdma
   logic                       comp_q;
   logic [MSA_REF_BEATS_W-1:0] blocks_q;
   logic [      MSA_COL_W-1:0] width_last;
-  logic [               23:0] start_addr;
+  logic [               23:0] rd_start_addr;
+  logic [               23:0] wr_start_addr;
   logic                       start_row_end;
 
   assign width_last    = cfg_pipe.width - 1'b1;
-  assign start_addr    = cfg_pipe.ref_base[31:8];
   assign start_row_end = width_last[11:7] == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -150,7 +150,25 @@ module msa_refdma
 
   assign ref_buffer = ref_buffer_q;
 
-  assign filter     = filtering;
+  // buffers and table banks of the frame, fixed at its start
+  logic rd_bank_q;
+  logic wr_bank_q;
+  logic wr_bank;
+
+  assign wr_bank       = ref_buffer_q ^ cfg_pipe.mc;
+  assign rd_start_addr = ref_buffer_q ? cfg_pipe.ref_base_b[31:8] : cfg_pipe.ref_base[31:8];
+  assign wr_start_addr = wr_bank ? cfg_pipe.ref_base_b[31:8] : cfg_pipe.ref_base[31:8];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_bank_q <= 1'b0;
+      wr_bank_q <= 1'b0;
+    end else if (frame_start) begin
+      rd_bank_q <= ref_buffer_q;
+      wr_bank_q <= wr_bank;
+    end
+  end
+
   assign frame_done = done_now;
   assign busy       = frame_on_q | rd_error | wr_error | format_error;
   assign fmt_error  = format_error;
@@ -182,6 +200,51 @@ module msa_refdma
     else if (frame_start) head_first_q <= 1'b1;
     else if (take) head_first_q <= head_burst_last;
   end
+
+  // motion compensation descriptor and the head's reference position
+  logic                 mc;
+  logic                 mc_ready;
+  logic                 mc_empty;
+  logic [MSA_ROW_W-1:0] mc_row_first;
+  logic [MSA_ROW_W-1:0] mc_row_last;
+  logic [MSA_COL_W-1:0] mc_col_first;
+  logic [MSA_COL_W-1:0] mc_col_last;
+  logic [         23:0] mc_rd_addr;
+  logic [          6:0] mc_lead;
+  logic                 head_ref;
+  logic                 head_ref_burst_last;
+  logic                 head_ref_word_first;
+  // lint_off: read by the power checks of the testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                 vector_en;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  msa_refdma_mc u_mc (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_pipe           (cfg_pipe),
+      .start              (frame_start),
+      .rd_base            (rd_start_addr),
+      .take               (take),
+      .head_col           (head_col),
+      .head_row_last      (head_row_last),
+      .mc                 (mc),
+      .ready              (mc_ready),
+      .empty              (mc_empty),
+      .row_first          (mc_row_first),
+      .row_last           (mc_row_last),
+      .col_first          (mc_col_first),
+      .col_last           (mc_col_last),
+      .rd_addr            (mc_rd_addr),
+      .lead               (mc_lead),
+      .head_ref           (head_ref),
+      .head_ref_burst_last(head_ref_burst_last),
+      .head_ref_word_first(head_ref_word_first),
+      .vector_en          (vector_en)
+  );
+
+  // A pixel without a reference position is never filtered and never waits for reference data.
+  assign filter = filtering & (~mc | head_ref);
 
   // tracker
   logic               rd_want;
@@ -281,17 +344,43 @@ module msa_refdma
   assign table_ce   = len_req | table_write;
   assign table_addr = len_req ? len_row : write_next.row;
 
+  // one bank per buffer, a look-up in the read bank and a write in the write bank
+  logic               table_bank;
+  logic         [1:0] bank_on;
+  logic         [1:0] bank_ce;
+  msa_ref_len_t       bank_entry [2];
+
+  assign table_bank = len_req ? rd_bank_q : wr_bank_q;
+  assign bank_on[0] = table_on & (~rd_bank_q | ~wr_bank_q);
+  assign bank_on[1] = table_on & (rd_bank_q | wr_bank_q);
+  assign bank_ce[0] = table_ce & ~table_bank;
+  assign bank_ce[1] = table_ce & table_bank;
+  assign len_entry  = rd_bank_q ? bank_entry[1] : bank_entry[0];
+
   msa_ram_sp #(
       .WIDTH(MSA_REF_LEN_W),
       .DEPTH(MSA_REF_TABLE_DEPTH)
   ) u_length_table (
       .clk  (clk),
-      .sleep(~table_on),
-      .ce   (table_ce),
-      .we   (table_write),
+      .sleep(~bank_on[0]),
+      .ce   (bank_ce[0]),
+      .we   (table_write & ~wr_bank_q),
       .addr (table_addr),
       .wdata(write_next.entry),
-      .rdata(len_entry)
+      .rdata(bank_entry[0])
+  );
+
+  msa_ram_sp #(
+      .WIDTH(MSA_REF_LEN_W),
+      .DEPTH(MSA_REF_TABLE_DEPTH)
+  ) u_length_table_b (
+      .clk  (clk),
+      .sleep(~bank_on[1]),
+      .ce   (bank_ce[1]),
+      .we   (table_write & wr_bank_q),
+      .addr (table_addr),
+      .wdata(write_next.entry),
+      .rdata(bank_entry[1])
   );
 
   // read side
@@ -302,55 +391,72 @@ module msa_refdma
   msa_refdma_rd #(
       .SLOTS(SLOTS)
   ) u_rd (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .frame_on       (frame_on_q),
-      .start          (frame_start),
-      .filtering      (filtering),
-      .last_word      (width_last_q[MSA_COL_W-1:3]),
-      .width_less2    (width_less2_q),
-      .last_bcol      (last_bcol_q),
-      .last_len       (last_len_q),
-      .slot_last      (slot_last_q),
-      .height_last    (height_last_q),
-      .start_addr     (start_addr),
-      .start_row_end  (start_row_end),
-      .stride         (stride_q),
-      .take           (take),
-      .take_filter    (take_filter),
-      .head_word_first(head_word_first),
-      .head_burst_last(head_burst_last),
-      .comp           (comp_q),
-      .blocks         (blocks_q),
-      .dec_run        (dec_run),
-      .head_row_last  (head_row_last),
-      .len_req        (len_req),
-      .len_row        (len_row),
-      .len_entry      (len_entry),
-      .fmt_error      (format_error),
-      .ref_ready      (ref_ready),
-      .ref_pop        (ref_pop),
-      .ref_code       (ref_code),
-      .rd_want        (rd_want),
-      .rd_demand      (rd_demand),
-      .rd_room        (rd_room),
-      .rd_grant       (rd_grant),
-      .rd_id          (rd_id),
-      .read_busy      (read_busy),
-      .rd_release     (rd_release),
-      .rd_release_id  (rd_release_id),
-      .ar             (ar),
-      .ar_valid       (ar_valid),
-      .ar_ready       (axi_rsp_i.ar_ready),
-      .r              (axi_rsp_i.r),
-      .r_valid        (axi_rsp_i.r_valid),
-      .r_ready        (r_ready),
-      .read_error     (read_error),
-      .rd_error       (rd_error),
-      .idle           (rd_idle)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .frame_on           (frame_on_q),
+      .start              (frame_start),
+      .filtering          (filtering),
+      .last_word          (width_last_q[MSA_COL_W-1:3]),
+      .width_less2        (width_less2_q),
+      .last_bcol          (last_bcol_q),
+      .last_len           (last_len_q),
+      .slot_last          (slot_last_q),
+      .height_last        (height_last_q),
+      .start_addr         (rd_start_addr),
+      .start_row_end      (start_row_end),
+      .stride             (stride_q),
+      .mc                 (mc),
+      .mc_ready           (mc_ready),
+      .mc_empty           (mc_empty),
+      .mc_row_first       (mc_row_first),
+      .mc_row_last        (mc_row_last),
+      .mc_col_first       (mc_col_first),
+      .mc_col_last        (mc_col_last),
+      .mc_rd_addr         (mc_rd_addr),
+      .mc_lead            (mc_lead),
+      .head_ref           (head_ref),
+      .head_ref_burst_last(head_ref_burst_last),
+      .head_ref_word_first(head_ref_word_first),
+      .take               (take),
+      .take_filter        (take_filter),
+      .head_word_first    (head_word_first),
+      .head_burst_last    (head_burst_last),
+      .comp               (comp_q),
+      .blocks             (blocks_q),
+      .dec_run            (dec_run),
+      .head_row_last      (head_row_last),
+      .len_req            (len_req),
+      .len_row            (len_row),
+      .len_entry          (len_entry),
+      .fmt_error          (format_error),
+      .ref_ready          (ref_ready),
+      .ref_pop            (ref_pop),
+      .ref_code           (ref_code),
+      .rd_want            (rd_want),
+      .rd_demand          (rd_demand),
+      .rd_room            (rd_room),
+      .rd_grant           (rd_grant),
+      .rd_id              (rd_id),
+      .read_busy          (read_busy),
+      .rd_release         (rd_release),
+      .rd_release_id      (rd_release_id),
+      .ar                 (ar),
+      .ar_valid           (ar_valid),
+      .ar_ready           (axi_rsp_i.ar_ready),
+      .r                  (axi_rsp_i.r),
+      .r_valid            (axi_rsp_i.r_valid),
+      .r_ready            (r_ready),
+      .read_error         (read_error),
+      .rd_error           (rd_error),
+      .idle               (rd_idle)
   );
 
   // write side
+  // The head of a frame with MC waits for its descriptor, a few clocks after the frame start.
+  logic wr_side_ready;
+
+  assign wr_ready = wr_side_ready & (~mc | mc_ready);
+
   msa_axi_ax_t aw;
   logic        aw_valid;
   msa_axi_w_t  w;
@@ -364,7 +470,7 @@ module msa_refdma
       .start          (frame_start),
       .last_bcol      (last_bcol_q),
       .last_len       (last_len_q),
-      .start_addr     (start_addr),
+      .start_addr     (wr_start_addr),
       .start_row_end  (start_row_end),
       .stride         (stride_q),
       .take           (take),
@@ -378,7 +484,7 @@ module msa_refdma
       .len_wr         (len_wr),
       .len_wr_row     (len_wr_row),
       .len_wr_entry   (len_wr_entry),
-      .wr_ready       (wr_ready),
+      .wr_ready       (wr_side_ready),
       .wr_valid       (wr_valid),
       .wr_code        (wr_code),
       .wr_row_end     (wr_row_end),
@@ -505,9 +611,18 @@ module msa_refdma
 
   a_table_look_up_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      len_req |-> !(held_count_q >= 1 && held_q[0].row == len_row) &&
+      len_req && rd_bank_q == wr_bank_q |->
+      !(held_count_q >= 1 && held_q[0].row == len_row) &&
       !(held_count_q >= 2 && held_q[1].row == len_row))
   else $error("%m: look-up of row %0d, whose new entry is still queued", len_row);
+
+  a_mc_other_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_on_q && mc |-> rd_bank_q != wr_bank_q)
+  else $error("%m: frame with MC writes the buffer it reads");
+
+  a_in_place_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_on_q && !mc |-> rd_bank_q == wr_bank_q)
+  else $error("%m: frame without MC reads and writes different buffers");
 
   a_table_rows :
   assert property (@(posedge clk) disable iff (!rst_n)

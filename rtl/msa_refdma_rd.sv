@@ -25,6 +25,22 @@ module msa_refdma_rd
     input  logic         [                   23:0] start_addr,
     input  logic                                   start_row_end,
     input  logic         [                   15:0] stride,
+    // motion compensation
+    // lint_off: taken up by the read sequence of frames with MC
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                   mc,
+    input  logic                                   mc_ready,
+    input  logic                                   mc_empty,
+    input  logic         [          MSA_ROW_W-1:0] mc_row_first,
+    input  logic         [          MSA_ROW_W-1:0] mc_row_last,
+    input  logic         [          MSA_COL_W-1:0] mc_col_first,
+    input  logic         [          MSA_COL_W-1:0] mc_col_last,
+    input  logic         [                   23:0] mc_rd_addr,
+    input  logic         [                    6:0] mc_lead,
+    input  logic                                   head_ref,
+    input  logic                                   head_ref_burst_last,
+    input  logic                                   head_ref_word_first,
+    /* verilator lint_on UNUSEDSIGNAL */
     // head
     input  logic                                   take,
     input  logic                                   take_filter,

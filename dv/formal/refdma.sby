@@ -58,12 +58,12 @@ track_full: read_slang -D PROGRESS -G ENTRIES=16 --top track_props msa_refdma_tr
 track_progress: read_slang -D PROGRESS -G ENTRIES=8 --top track_props msa_refdma_track.sv refdma_props.sv
 track_cover: read_slang -D PROGRESS -G ENTRIES=8 --top track_props msa_refdma_track.sv refdma_props.sv
 track_full_cover: read_slang -D PROGRESS -G ENTRIES=16 --top track_props msa_refdma_track.sv refdma_props.sv
-refdma_progress: read_slang -U SYNTHESIS -D REFDMA --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
-refdma_cover: read_slang -U SYNTHESIS -D REFDMA --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
-comp_progress: read_slang -U SYNTHESIS -D REFDMA -G COMP=1 -G POP_DELAY=2 --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
-comp_cover: read_slang -U SYNTHESIS -D REFDMA -G COMP=1 -G POP_DELAY=2 --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
-comp_write: read_slang -U SYNTHESIS -D REFDMA -G COMP=1 -G WRITE_ONLY=1 -G POP_DELAY=2 --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
-comp_write_cover: read_slang -U SYNTHESIS -D REFDMA -G COMP=1 -G WRITE_ONLY=1 -G POP_DELAY=2 --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
+refdma_progress: read_slang -U SYNTHESIS -D REFDMA --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_mc.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
+refdma_cover: read_slang -U SYNTHESIS -D REFDMA --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_mc.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
+comp_progress: read_slang -U SYNTHESIS -D REFDMA -G COMP=1 -G POP_DELAY=2 --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_mc.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
+comp_cover: read_slang -U SYNTHESIS -D REFDMA -G COMP=1 -G POP_DELAY=2 --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_mc.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
+comp_write: read_slang -U SYNTHESIS -D REFDMA -G COMP=1 -G WRITE_ONLY=1 -G POP_DELAY=2 --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_mc.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
+comp_write_cover: read_slang -U SYNTHESIS -D REFDMA -G COMP=1 -G WRITE_ONLY=1 -G POP_DELAY=2 --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_mc.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
 codec_trip: read_slang -U SYNTHESIS -D CODEC -G ROWS=1 -G WIDE=0 -G STEADY=1 --top codec_props msa_pkg.sv msa_clk_gate.sv msa_refdma_dec.sv msa_refdma_enc.sv refdma_props.sv
 codec_cover: read_slang -U SYNTHESIS -D CODEC -G ROWS=1 -G WIDE=0 -G STEADY=1 --top codec_props msa_pkg.sv msa_clk_gate.sv msa_refdma_dec.sv msa_refdma_enc.sv refdma_props.sv
 track_safety: prep -top track_props
@@ -85,6 +85,7 @@ codec: setundef -init -zero
 ../../build/formal/rtl/msa_clk_gate.sv
 ../../build/formal/rtl/msa_refdma_track.sv
 ../../build/formal/rtl/msa_refdma_walk.sv
+../../build/formal/rtl/msa_refdma_mc.sv
 ../../build/formal/rtl/msa_refdma_dec.sv
 ../../build/formal/rtl/msa_refdma_rd_rows.sv
 ../../build/formal/rtl/msa_refdma_rd_codes.sv

@@ -7,6 +7,7 @@ rtl/msa_clk_gate.sv
 rtl/msa_fifo.sv
 rtl/msa_refdma_track.sv
 rtl/msa_refdma_walk.sv
+rtl/msa_refdma_mc.sv
 rtl/msa_refdma_dec.sv
 rtl/msa_refdma_rd_rows.sv
 rtl/msa_refdma_rd_codes.sv
