@@ -5,8 +5,15 @@ module msa_refdma_checks
     input logic                                   rst_n,
     input logic                                   frame_start,
     input logic         [     MSA_AXI_ADDR_W-1:0] ref_base,
+    input logic         [     MSA_AXI_ADDR_W-1:0] ref_base_b,
+    input logic                                   mc,
+    input logic signed  [        MSA_MC_DX_W-1:0] mc_dx,
+    input logic signed  [        MSA_MC_DY_W-1:0] mc_dy,
+    input logic                                   ref_buffer,
     input logic         [                   15:0] stride,
     input logic                                   comp,
+    input logic         [          MSA_COL_W-1:0] width_last,
+    input logic         [          MSA_ROW_W-1:0] height_last,
     input logic                                   take,
     input logic                                   take_filter,
     input logic         [          MSA_COL_W-1:0] head_col,
@@ -17,7 +24,9 @@ module msa_refdma_checks
     input logic                                   rd_demand,
     input logic                                   wr_grant,
     input logic         [MSA_TRACKER_ENTRIES-1:0] read_busy,
-    input logic         [MSA_TRACKER_ENTRIES-1:0] write_busy
+    input logic         [MSA_TRACKER_ENTRIES-1:0] write_busy,
+    input logic         [                    1:0] bank_ce,
+    input logic                                   table_write
 );
 
   localparam int unsigned ENTRIES = MSA_TRACKER_ENTRIES;
@@ -28,17 +37,49 @@ module msa_refdma_checks
   // a burst is its row, or its row and place in the row.
   typedef logic [$clog2(KEYS+1)-1:0] key_t;
 
-  logic [23:0] base_q;
+  // buffers and vector of the frame, fixed at its start
+  logic                          mc_q;
+  logic signed [MSA_MC_DX_W-1:0] dx_q;
+  logic signed [MSA_MC_DY_W-1:0] dy_q;
+  logic                          rd_buffer_q;
+  logic                          wr_buffer_q;
+  logic        [           23:0] rd_base_q;
+  logic        [           23:0] wr_base_q;
+  logic                          buffer_seen_q;
+  logic                          buffer_next_q;
 
-  always_ff @(posedge clk) begin
-    if (frame_start) base_q <= ref_base[31:8];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mc_q          <= 1'b0;
+      rd_buffer_q   <= 1'b0;
+      wr_buffer_q   <= 1'b0;
+      buffer_seen_q <= 1'b0;
+      buffer_next_q <= 1'b0;
+    end else begin
+      if (frame_start) begin
+        mc_q        <= mc;
+        rd_buffer_q <= ref_buffer;
+        wr_buffer_q <= ref_buffer ^ mc;
+      end
+      buffer_seen_q <= 1'b1;
+      buffer_next_q <= ref_buffer ^ (frame_start & mc);
+    end
   end
 
-  function automatic key_t key_of(logic [31:0] addr);
+  always_ff @(posedge clk) begin
+    if (frame_start) begin
+      dx_q      <= mc_dx;
+      dy_q      <= mc_dy;
+      rd_base_q <= ref_buffer ? ref_base_b[31:8] : ref_base[31:8];
+      wr_base_q <= (ref_buffer ^ mc) ? ref_base_b[31:8] : ref_base[31:8];
+    end
+  end
+
+  function automatic key_t key_of(logic [31:0] addr, logic [23:0] base);
     int unsigned page;
     int unsigned row;
     int unsigned burst;
-    page  = 32'(addr[31:8] - base_q);
+    page  = 32'(addr[31:8] - base);
     row   = (stride == '0) ? 0 : page / 32'(stride);
     burst = page - row * 32'(stride);
     if (row >= MSA_MAX_HEIGHT || burst >= BURSTS) return key_t'(KEYS);
@@ -66,8 +107,8 @@ module msa_refdma_checks
   assign ar_take = axi_req.ar_valid & axi_rsp.ar_ready;
   assign aw_take = axi_req.aw_valid & axi_rsp.aw_ready;
   assign r_end = axi_rsp.r_valid & axi_req.r_ready & axi_rsp.r.last;
-  assign ar_key = key_of(axi_req.ar.addr);
-  assign aw_key = key_of(axi_req.aw.addr);
+  assign ar_key = key_of(axi_req.ar.addr, rd_base_q);
+  assign aw_key = key_of(axi_req.aw.addr, wr_base_q);
   assign r_key = id_key[axi_rsp.r.id];
   assign head_first = comp ? head_col == '0 : head_col[6:0] == '0;
   assign head_key = key_t'(comp ? head_row_q * BURSTS : head_row_q * BURSTS + 32'(head_col[11:7]));
@@ -106,19 +147,36 @@ module msa_refdma_checks
 
   assign free_entries = ENTRIES - $countones(read_busy | write_busy);
 
-  // in-place order
+  // buffers
+  // Reads stay in the buffer named by BUF at the frame start and writes in the one the frame
+  // writes, which differs from it exactly in frames with MC. Each table bank serves its buffer.
   a_burst_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
       (ar_take |-> ar_key != key_t'(KEYS)) and (aw_take |-> aw_key != key_t'(KEYS)))
-  else $error("%m: burst outside the frame's rows");
+  else $error("%m: burst outside the rows of its buffer");
 
+  a_buffer_toggle :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_seen_q |-> ref_buffer == buffer_next_q)
+  else $error("%m: BUF did not follow the frame starts with MC");
+
+  a_mc_other_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_buffer_q != wr_buffer_q |-> mc_q)
+  else $error("%m: frame without MC reads and writes different buffers");
+
+  a_table_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bank_ce[0] |-> (table_write ? !wr_buffer_q : !rd_buffer_q)) and
+      (bank_ce[1] |-> (table_write ? wr_buffer_q : rd_buffer_q)))
+  else $error("%m: length table bank %b accessed outside its buffer", bank_ce);
+
+  // in-place order, for frames without MC
   a_read_before_write :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_take |-> !aw_seen[ar_key])
+  assert property (@(posedge clk) disable iff (!rst_n) ar_take && !mc_q |-> !aw_seen[ar_key])
   else $error("%m: read of %08h after its write", axi_req.ar.addr);
 
   a_write_after_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      aw_take && head_seen[aw_key] |-> rd_issued[aw_key] != '0 &&
+      aw_take && !mc_q && head_seen[aw_key] |-> rd_issued[aw_key] != '0 &&
       rd_returned[aw_key] == rd_issued[aw_key])
   else
     $error(
@@ -127,6 +185,62 @@ module msa_refdma_checks
         rd_returned[aw_key],
         rd_issued[aw_key]
     );
+
+  // reference position of the head's next pixel in frames with MC
+  int   ref_col;
+  int   ref_row;
+  logic head_has_ref;
+  key_t ref_key;
+
+  assign ref_col = int'(head_col) + 2 * int'(dx_q);
+  assign ref_row = int'(head_row_q) + 2 * int'(dy_q);
+  assign head_has_ref = ref_col >= 0 && ref_col <= int'(width_last) && ref_row >= 0 &&
+      ref_row <= int'(height_last);
+  assign ref_key = !head_has_ref ? key_t'(KEYS) :
+      key_t'(comp ? ref_row * BURSTS : ref_row * BURSTS + ref_col / 128);
+
+  a_mc_filtered_has_ref :
+  assert property (@(posedge clk) disable iff (!rst_n) take_filter && mc_q |-> head_has_ref)
+  else
+    $error(
+        "%m: pixel at column %0d of output row %0d filtered without a reference",
+        head_col,
+        head_row_q
+    );
+
+  a_mc_reference_returned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_filter && mc_q && !comp |-> rd_issued[ref_key] != '0 &&
+      rd_returned[ref_key] == rd_issued[ref_key])
+  else $error("%m: pixel filtered before its reference burst at row %0d returned", ref_row);
+
+  a_mc_read_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_take && mc_q |-> rd_issued[ar_key] == '0)
+  else $error("%m: burst at %08h read twice", axi_req.ar.addr);
+
+  // The uncompressed demand read of a frame with MC is the burst of the head's next reference,
+  // which goes out in the clock after its grant.
+  logic demand_sent_q;
+  key_t demand_key_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      demand_sent_q <= 1'b0;
+    end else begin
+      demand_sent_q <= rd_grant && rd_demand && mc_q && !comp && !frame_start;
+      demand_key_q  <= ref_key;
+    end
+  end
+
+  a_mc_demand_needed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_grant && rd_demand && mc_q && !comp |-> head_has_ref && rd_issued[ref_key] == '0)
+  else $error("%m: demand read while the head's next pixel needs no burst");
+
+  a_mc_demand_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      demand_sent_q |-> axi_req.ar_valid && ar_key == demand_key_q)
+  else $error("%m: demand read to %08h is not the burst of the head's reference", axi_req.ar.addr);
 
   // the reserved entry
   a_ahead_spare :
@@ -145,8 +259,15 @@ bind msa_refdma msa_refdma_checks u_refdma_checks (
     .rst_n        (rst_n),
     .frame_start  (frame_start),
     .ref_base     (cfg_pipe.ref_base),
+    .ref_base_b   (cfg_pipe.ref_base_b),
+    .mc           (cfg_pipe.mc),
+    .mc_dx        (cfg_pipe.mc_dx),
+    .mc_dy        (cfg_pipe.mc_dy),
+    .ref_buffer   (ref_buffer_q),
     .stride       (stride_q),
     .comp         (comp_q),
+    .width_last   (width_last_q),
+    .height_last  (height_last_q),
     .take         (take),
     .take_filter  (take_filter),
     .head_col     (head_col),
@@ -157,5 +278,7 @@ bind msa_refdma msa_refdma_checks u_refdma_checks (
     .rd_demand    (rd_demand),
     .wr_grant     (wr_grant),
     .read_busy    (read_busy),
-    .write_busy   (write_busy)
+    .write_busy   (write_busy),
+    .bank_ce      (bank_ce),
+    .table_write  (table_write)
 );

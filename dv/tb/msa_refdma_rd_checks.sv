@@ -7,6 +7,7 @@ module msa_refdma_rd_checks
     input logic                           rst_n,
     input logic                           start,
     input logic                           comp,
+    input logic                           mc,
     input logic                           filtering,
     input logic                           ref_ready,
     input logic                           take_filter,
@@ -100,10 +101,11 @@ module msa_refdma_rd_checks
     end
   end
 
-  // a compressed row is filtered only once the pointer has left it and all its reads are back
+  // An in-place compressed row is filtered only once the pointer has left it and all its reads
+  // are back. A frame with MC waits for its codes alone.
   a_row_returned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      comp && take_filter && head_at_start_q && !start |->
+      comp && !mc && take_filter && head_at_start_q && !start |->
       (rd_done || rd_row > head_row_q) && row_open[head_row_q] == 0)
   else $error("%m: row %0d started with reads of it outstanding or still to request", head_row_q);
 
@@ -112,8 +114,8 @@ module msa_refdma_rd_checks
   logic        need;
   int unsigned need_clocks_q;
 
-  assign need = waiting && head_first && pointer_in_head_row && !rd_done && !demand_granted_q &&
-      !demand_open_q;
+  assign need = waiting && !mc && head_first && pointer_in_head_row && !rd_done &&
+      !demand_granted_q && !demand_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) need_clocks_q <= 0;
@@ -132,6 +134,7 @@ bind msa_refdma_rd msa_refdma_rd_checks u_rd_checks (
     .rst_n              (rst_n),
     .start              (start),
     .comp               (comp),
+    .mc                 (mc),
     .filtering          (filtering),
     .ref_ready          (ref_ready),
     .take_filter        (take_filter),
