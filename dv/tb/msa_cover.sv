@@ -357,6 +357,68 @@ module msa_cover;
 
   `MSA_COVER(ref_comp_set, comp_entering && !`MSA_DMA.comp_q && tb.u_dut.cfg_pipe.ref_comp)
   `MSA_COVER(ref_comp_cleared, comp_entering && `MSA_DMA.comp_q && !tb.u_dut.cfg_pipe.ref_comp)
+
+  // motion compensation, vector and buffer at the frame start
+  logic mc_entering;
+  logic signed [MSA_MC_DX_W-1:0] entering_dx;
+  logic signed [MSA_MC_DY_W-1:0] entering_dy;
+
+  assign mc_entering = dma_tick && `MSA_DMA.frame_start && `MSA_DMA.cfg_pipe.mc;
+  assign entering_dx = `MSA_DMA.cfg_pipe.mc_dx;
+  assign entering_dy = `MSA_DMA.cfg_pipe.mc_dy;
+
+  `MSA_COVER(mc_dx_negative, mc_entering && entering_dx < 0)
+  `MSA_COVER(mc_dx_positive, mc_entering && entering_dx > 0)
+  `MSA_COVER(mc_dy_negative, mc_entering && entering_dy < 0)
+  `MSA_COVER(mc_dy_positive, mc_entering && entering_dy > 0)
+  `MSA_COVER(mc_dx_min, mc_entering && 32'(entering_dx) == -MSA_MC_DX_MAX)
+  `MSA_COVER(mc_dx_max, mc_entering && 32'(entering_dx) == MSA_MC_DX_MAX)
+  `MSA_COVER(mc_dy_min, mc_entering && 32'(entering_dy) == -MSA_MC_DY_MAX)
+  `MSA_COVER(mc_dy_max, mc_entering && 32'(entering_dy) == MSA_MC_DY_MAX)
+  `MSA_COVER(mc_buf_to_1, mc_entering && !`MSA_DMA.ref_buffer)
+  `MSA_COVER(mc_buf_to_0, mc_entering && `MSA_DMA.ref_buffer)
+  `MSA_COVER(mc_turned_on, mc_entering && !`MSA_DMA.mc)
+  `MSA_COVER(mc_turned_off, dma_tick && `MSA_DMA.frame_start && !`MSA_DMA.cfg_pipe.mc && `MSA_DMA.mc)
+
+  // The descriptor holds the frame's window from mc_ready to the next frame start.
+  logic mc_filtering;
+  logic mc_window;
+  logic [4:0] window_first_burst;
+  logic [4:0] window_last_burst;
+
+  assign mc_filtering = dma_tick && `MSA_DMA.mc && `MSA_DMA.mc_ready && `MSA_DMA.filtering;
+  assign mc_window = mc_filtering && !`MSA_DMA.mc_empty;
+  assign window_first_burst = `MSA_DMA.mc_col_first[11:7];
+  assign window_last_burst = `MSA_DMA.mc_col_last[11:7];
+
+  `MSA_COVER(mc_window_empty, mc_filtering && `MSA_DMA.mc_empty)
+  `MSA_COVER(mc_skip_row_start, mc_window && ar_take && !`MSA_DMA.comp_q && window_first_burst != '0)
+  `MSA_COVER(mc_skip_row_end, mc_window && ar_take && !`MSA_DMA.comp_q && window_last_burst != `MSA_DMA.last_bcol_q)
+  `MSA_COVER(mc_bank_1_read, dma_tick && `MSA_DMA.bank_ce[1] && !`MSA_DMA.table_write)
+  `MSA_COVER(mc_bank_1_write, dma_tick && `MSA_DMA.bank_ce[1] && `MSA_DMA.table_write)
+  `MSA_COVER(mc_burst_cut, mc_window && ar_take && !`MSA_DMA.comp_q && (`MSA_DMA.mc_col_first[6:0] != '0 || (`MSA_DMA.mc_col_last[6:0] != 7'h7F && `MSA_DMA.mc_col_last != `MSA_DMA.width_last_q)))
+  `MSA_COVER(mc_demand_reserved, mc_filtering && `MSA_TRACK.rd_grant && `MSA_TRACK.rd_demand && `MSA_TRACK.free_q == 1)
+
+  // head pixels of a filtering frame without a reference position, by the border they cross
+  logic mc_head_outside;
+  int head_ref_col;
+  int head_ref_row;
+
+  assign mc_head_outside = mc_filtering && `MSA_DMA.take && !`MSA_DMA.head_ref;
+  assign head_ref_col = int'(`MSA_DMA.head_col) + 2 * int'(`MSA_DMA.u_mc.dx_q);
+  assign head_ref_row = int'(`MSA_DMA.u_mc.out_row_q) + 2 * int'(`MSA_DMA.u_mc.dy_q);
+
+  `MSA_COVER(mc_outside_left, mc_head_outside && head_ref_col < 0)
+  `MSA_COVER(mc_outside_right, mc_head_outside && head_ref_col > int'(`MSA_DMA.width_last_q))
+  `MSA_COVER(mc_outside_top, mc_head_outside && head_ref_row < 0)
+  `MSA_COVER(mc_outside_bottom, mc_head_outside && head_ref_row > int'(`MSA_DMA.height_last_q))
+
+  // a core reset that clears BUF from 1
+  logic buffer_before_q;
+
+  always_ff @(posedge clk) buffer_before_q <= `MSA_DMA.ref_buffer;
+
+  `MSA_COVER_RESET(mc_reset_buf_1, $fell(tb.u_dut.aresetn) && buffer_before_q)
 `endif
 
 endmodule
