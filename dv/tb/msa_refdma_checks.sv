@@ -12,6 +12,7 @@ module msa_refdma_checks
     input logic                                   ref_buffer,
     input logic         [                   15:0] stride,
     input logic                                   comp,
+    input logic                                   filtering,
     input logic         [          MSA_COL_W-1:0] width_last,
     input logic         [          MSA_ROW_W-1:0] height_last,
     input logic                                   take,
@@ -214,9 +215,60 @@ module msa_refdma_checks
       rd_returned[ref_key] == rd_issued[ref_key])
   else $error("%m: pixel filtered before its reference burst at row %0d returned", ref_row);
 
+  a_mc_filtered_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && mc_q && filtering && head_has_ref |-> take_filter)
+  else $error("%m: pixel at column %0d of output row %0d taken unfiltered", head_col, head_row_q);
+
+  // Reads go in raster order, each burst once, and stay inside the window, whole rows when
+  // compressed. A read of reference row r waits until the head is at most two rows before
+  // output row r - 2 DY.
+  int   window_col_first;
+  int   window_col_last;
+  int   window_row_first;
+  int   window_row_last;
+  int   ar_row;
+  int   ar_burst;
+  key_t ar_key_last_q;
+  logic ar_any_q;
+
+  assign window_col_first = dx_q > 0 ? 2 * int'(dx_q) : 0;
+  assign window_col_last = int'(width_last) + (dx_q < 0 ? 2 * int'(dx_q) : 0);
+  assign window_row_first = dy_q > 0 ? 2 * int'(dy_q) : 0;
+  assign window_row_last = int'(height_last) + (dy_q < 0 ? 2 * int'(dy_q) : 0);
+  assign ar_row = int'(ar_key) / BURSTS;
+  assign ar_burst = int'(ar_key) % BURSTS;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_any_q <= 1'b0;
+    end else if (frame_start) begin
+      ar_any_q <= 1'b0;
+    end else if (ar_take) begin
+      ar_any_q      <= 1'b1;
+      ar_key_last_q <= ar_key;
+    end
+  end
+
   a_mc_read_once :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_take && mc_q |-> rd_issued[ar_key] == '0)
-  else $error("%m: burst at %08h read twice", axi_req.ar.addr);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_take && mc_q |-> comp ? !ar_any_q || ar_key >= ar_key_last_q :
+      rd_issued[ar_key] == '0 && (!ar_any_q || ar_key > ar_key_last_q))
+  else $error("%m: burst at %08h read twice or out of order", axi_req.ar.addr);
+
+  a_mc_read_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_take && mc_q |-> window_col_first <= window_col_last &&
+      window_row_first <= window_row_last && ar_row >= window_row_first &&
+      ar_row <= window_row_last && (comp || (ar_burst >= window_col_first / 128 &&
+      ar_burst <= window_col_last / 128)))
+  else $error("%m: read at %08h outside the window", axi_req.ar.addr);
+
+  a_mc_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_take && mc_q |-> ar_row - 2 * int'(dy_q) <= int'(head_row_q) + 2)
+  else
+    $error("%m: read of reference row %0d while the head is at output row %0d", ar_row, head_row_q);
 
   // The uncompressed demand read of a frame with MC is the burst of the head's next reference,
   // which goes out in the clock after its grant.
@@ -266,6 +318,7 @@ bind msa_refdma msa_refdma_checks u_refdma_checks (
     .ref_buffer   (ref_buffer_q),
     .stride       (stride_q),
     .comp         (comp_q),
+    .filtering    (filtering),
     .width_last   (width_last_q),
     .height_last  (height_last_q),
     .take         (take),
