@@ -25,12 +25,25 @@ module msa_refdma_rd
     input  logic         [                   23:0] start_addr,
     input  logic                                   start_row_end,
     input  logic         [                   15:0] stride,
+    // motion compensation, the window valid while mc_ready is high
+    input  logic                                   mc,
+    input  logic                                   mc_ready,
+    input  logic                                   mc_empty,
+    input  logic         [          MSA_ROW_W-1:0] mc_row_first,
+    input  logic         [          MSA_ROW_W-1:0] mc_row_last,
+    input  logic         [          MSA_COL_W-1:0] mc_col_first,
+    input  logic         [          MSA_COL_W-1:0] mc_col_last,
+    input  logic         [                   23:0] mc_rd_addr,
+    input  logic         [                    6:0] mc_lead,
     // head
     input  logic                                   take,
     input  logic                                   take_filter,
     input  logic                                   head_word_first,
     input  logic                                   head_burst_last,
     input  logic                                   head_row_last,
+    input  logic                                   head_ref,
+    input  logic                                   head_ref_burst_last,
+    input  logic                                   head_ref_word_first,
     output logic                                   ref_ready,
     // filter
     input  logic                                   ref_pop,
@@ -80,6 +93,36 @@ module msa_refdma_rd
     return (slot == last) ? '0 : slot + 1'b1;
   endfunction
 
+  // window of a frame with MC, taken when mc_ready rises
+  localparam int unsigned LEAD_W = 8;
+  localparam int AHEAD_ROWS = 2;
+
+  logic                        mc_on_q;
+  logic                        mc_load;
+  logic                        mc_wait;
+  logic        [          4:0] mc_bcol_first;
+  logic        [          4:0] mc_bcol_last;
+  logic        [MSA_COL_W-1:0] mc_col_before_last_q;
+  logic signed [   LEAD_W-1:0] mc_lead_q;
+  logic                        mc_lead_ok;
+  logic                        mc_row_pass;
+  logic                        mc_head_pass;
+
+  assign mc_load       = mc_ready & ~mc_on_q;
+  assign mc_wait       = mc & ~mc_on_q;
+  assign mc_bcol_first = mc_col_first[MSA_COL_W-1:7];
+  assign mc_bcol_last  = mc_col_last[MSA_COL_W-1:7];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mc_on_q <= 1'b0;
+    else if (start) mc_on_q <= 1'b0;
+    else if (mc_load) mc_on_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (mc_load) mc_col_before_last_q <= mc_col_last - 1'b1;
+  end
+
   // read pointer
   logic             [         23:0] rd_addr_q;
   logic             [         23:0] rd_base_q;
@@ -101,17 +144,31 @@ module msa_refdma_rd
   logic             [          4:0] comp_last_bcol;
   logic             [          3:0] comp_last_len;
   logic                             demand_wait;
+  logic             [          4:0] row_bcol_first;
+  logic             [          4:0] row_bcol_last;
+  logic             [MSA_ROW_W-1:0] row_last;
+
+  // bursts and rows of the read, which only an uncompressed frame with MC narrows
+  assign row_bcol_first = mc_on_q && !comp ? mc_bcol_first : '0;
+  assign row_bcol_last = mc_on_q ? mc_bcol_last : last_bcol;
+  assign row_last = mc_on_q ? mc_row_last : height_last;
 
   // slot indices past the last slot read as zero, so the slot muxes never index past their end
-  assign busy_view    = slot_index_mask_t'(slot_busy_q);
-  assign ready_view   = slot_index_mask_t'(slot_ready_q);
-  assign pass         = take & head_burst_last;
-  assign rd_want      = filtering & ~start & ~rd_done_q & ~busy_view[rd_slot_q] & (~comp | row_go);
-  assign rd_demand    = comp ? demand_wait : ahead_q == '0;
+  assign busy_view = slot_index_mask_t'(slot_busy_q);
+  assign ready_view = slot_index_mask_t'(slot_ready_q);
+  assign pass = take & (mc ? head_ref & head_ref_burst_last : head_burst_last);
+  assign rd_want = filtering & ~start & ~rd_done_q & ~busy_view[rd_slot_q] & (~comp | row_go) &
+      (~mc | mc_on_q & mc_lead_ok);
+  assign rd_demand = comp ? demand_wait : ahead_q == '0 & (~mc | head_ref);
 
-  // a compressed row ends at the burst that its table entry gives
-  assign row_end      = comp ? rd_bcol_q == comp_last_bcol : rd_row_end_q;
-  assign burst_len    = row_end ? (comp ? comp_last_len : last_len) : 4'hF;
+  // A compressed row ends at the burst that its table entry gives. An uncompressed row with MC
+  // ends at the burst of its last needed column, which is short only when it is the row's last.
+  assign row_end = comp ? rd_bcol_q == comp_last_bcol : rd_row_end_q;
+  always_comb begin
+    if (comp) burst_len = row_end ? comp_last_len : 4'hF;
+    else if (mc_on_q) burst_len = rd_bcol_q == last_bcol ? last_len : 4'hF;
+    else burst_len = row_end ? last_len : 4'hF;
+  end
 
   // row base by accumulation
   assign rd_base_next = rd_base_q + 24'(stride);
@@ -133,20 +190,42 @@ module msa_refdma_rd
       rd_slot_q    <= '0;
       rd_row_end_q <= start_row_end;
       rd_done_q    <= 1'b0;
+    end else if (mc_load) begin
+      rd_addr_q    <= mc_rd_addr;
+      rd_base_q    <= mc_rd_addr;
+      rd_bcol_q    <= comp ? '0 : mc_bcol_first;
+      rd_row_q     <= mc_row_first;
+      rd_row_end_q <= mc_bcol_first == mc_bcol_last;
+      rd_done_q    <= mc_empty;
     end else if (rd_grant) begin
       rd_slot_q <= next_slot(rd_slot_q, slot_last);
       if (row_end) begin
         rd_addr_q    <= rd_base_next;
         rd_base_q    <= rd_base_next;
-        rd_bcol_q    <= '0;
+        rd_bcol_q    <= row_bcol_first;
         rd_row_q     <= rd_row_q + 1'b1;
-        rd_row_end_q <= last_bcol == '0;
-        rd_done_q    <= rd_row_q == height_last;
+        rd_row_end_q <= row_bcol_first == row_bcol_last;
+        rd_done_q    <= rd_row_q == row_last;
       end else begin
         rd_addr_q    <= rd_addr_q + 1'b1;
         rd_bcol_q    <= rd_bcol_q + 1'b1;
-        rd_row_end_q <= rd_bcol_q + 1'b1 == last_bcol;
+        rd_row_end_q <= rd_bcol_q + 1'b1 == row_bcol_last;
       end
+    end
+  end
+
+  // rows that the pointer is ahead of the head's reference row, in frames with MC
+  assign mc_row_pass  = rd_grant & row_end;
+  assign mc_head_pass = take & head_row_last;
+  assign mc_lead_ok   = mc_lead_q <= LEAD_W'(AHEAD_ROWS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mc_lead_q <= '0;
+    end else if (mc_load) begin
+      mc_lead_q <= LEAD_W'(mc_lead);
+    end else if (mc_on_q && filtering && !rd_done_q && mc_row_pass != mc_head_pass) begin
+      mc_lead_q <= mc_row_pass ? mc_lead_q + 1'b1 : mc_lead_q - 1'b1;
     end
   end
 
@@ -306,14 +385,15 @@ module msa_refdma_rd
     end
   end
 
-  assign ref_ready = ref_ready_q;
+  // a pixel without a reference position never waits for reference data
+  assign ref_ready = ref_ready_q | (mc_ready & ~head_ref);
   assign row_wait  = row_wait_q;
 
   // the demand read of a compressed frame, one at a time while the head waits
   logic                    demand_out_q;
   logic [MSA_AXI_ID_W-1:0] demand_id_q;
 
-  assign demand_wait = (row_wait | code_wait_q) & ~demand_out_q;
+  assign demand_wait = (row_wait | code_wait_q & (~mc | head_ref)) & ~demand_out_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -329,32 +409,43 @@ module msa_refdma_rd
     end
   end
 
-  // filter position
+  // filter position, over the needed columns of a frame with MC
   // lint_off: the filter side reads only the pixel's place in its word
   /* verilator lint_off UNUSEDSIGNAL */
   logic  [MSA_COL_W-1:0] pop_col;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic  [MSA_COL_W-1:0] pop_col_first;
+  logic  [MSA_COL_W-1:0] pop_col_before_last;
   slot_t                 pop_slot_q;
   logic                  pop_burst_last;
+  logic                  pop_row_last;
   logic                  pop_word_last;
   logic                  pop_free;
+  logic                  pop_first_q;
+
+  assign pop_col_first       = mc_ready ? mc_col_first : '0;
+  assign pop_col_before_last = mc_on_q ? mc_col_before_last_q : width_less2;
 
   msa_refdma_walk u_pop (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (start),
-      .step       (ref_pop),
-      .width_less2(width_less2),
-      .col        (pop_col),
-      .burst_last (pop_burst_last),
-      // lint_off: the filter side only needs the burst end
-      /* verilator lint_off PINCONNECTEMPTY */
-      .row_last   ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (start | mc_load),
+      .step           (ref_pop),
+      .col_first      (pop_col_first),
+      .col_before_last(pop_col_before_last),
+      .col            (pop_col),
+      .burst_last     (pop_burst_last),
+      .row_last       (pop_row_last)
   );
 
-  assign pop_word_last = pop_col[2:0] == 3'h7;
+  assign pop_word_last = pop_col[2:0] == 3'h7 | pop_row_last;
   assign pop_free      = ref_pop & pop_burst_last & ~comp;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pop_first_q <= 1'b1;
+    else if (mc_load) pop_first_q <= 1'b1;
+    else if (mc_on_q && ref_pop) pop_first_q <= pop_row_last;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) pop_slot_q <= '0;
@@ -401,6 +492,8 @@ module msa_refdma_rd
   logic  [       AVAIL_W-1:0] avail_q;
   word_t                      fetch_word_q;
   logic  [    WORD_COL_W-1:0] fetch_col_q;
+  logic  [    WORD_COL_W-1:0] fetch_col_first;
+  logic  [    WORD_COL_W-1:0] fetch_col_last;
   logic                       fetch_row_last;
   logic                       fetch_ready;
   logic                       fetch_room;
@@ -417,8 +510,8 @@ module msa_refdma_rd
   logic                       avail_add;
 
   // burst lengths of the places, for compressed rows
-  logic  [        WORD_W-1:0] slot_len_q     [    SLOTS];
-  word_t                      slot_len_view  [2**SLOT_W];
+  logic  [        WORD_W-1:0] slot_len_q      [    SLOTS];
+  word_t                      slot_len_view   [2**SLOT_W];
 
   for (genvar slot = 0; slot < 2 ** SLOT_W; slot++) begin : g_slot_len
     if (slot < SLOTS) begin : g_place
@@ -434,11 +527,15 @@ module msa_refdma_rd
 
   // An uncompressed frame fetches the words that the head has taken, and a compressed frame the
   // beats of every burst that has returned, for the decoder.
-  assign avail_add = take_filter & head_word_first & ~comp;
-  assign fetch_row_last = fetch_col_q == last_word;
+  assign avail_add = take_filter & (mc ? head_ref_word_first : head_word_first) & ~comp;
+  assign fetch_row_last = fetch_col_q == fetch_col_last;
   assign fetch_ready = comp ? filtering & ready_view[fetch_slot_q] : avail_q != '0;
   assign fetch_room = 32'(queue_count) + 32'(plan_q) + 32'(read_q) + 32'(read_done_q) < FETCH_DEPTH;
   assign plan = frame_on & ~start & fetch_ready & fetch_room;
+
+  // an uncompressed row with MC fetches its needed words only
+  assign fetch_col_first = mc_on_q && !comp ? mc_col_first[MSA_COL_W-1:3] : '0;
+  assign fetch_col_last = mc_on_q && !comp ? mc_col_last[MSA_COL_W-1:3] : last_word;
 
   always_comb begin
     if (comp) fetch_burst_last = fetch_word_q == slot_len_view[fetch_slot_q];
@@ -464,9 +561,13 @@ module msa_refdma_rd
       fetch_slot_q <= '0;
       fetch_word_q <= '0;
       fetch_col_q  <= '0;
+    end else if (mc_load && !comp) begin
+      fetch_col_q  <= mc_col_first[MSA_COL_W-1:3];
+      fetch_word_q <= mc_col_first[WORD_W+2:3];
     end else if (plan) begin
-      fetch_col_q  <= fetch_row_last ? '0 : fetch_col_q + 1'b1;
-      fetch_word_q <= fetch_burst_last ? '0 : fetch_word_q + 1'b1;
+      fetch_col_q <= fetch_row_last ? fetch_col_first : fetch_col_q + 1'b1;
+      if (fetch_burst_last) fetch_word_q <= fetch_row_last ? fetch_col_first[WORD_W-1:0] : '0;
+      else fetch_word_q <= fetch_word_q + 1'b1;
       if (fetch_burst_last) fetch_slot_q <= next_slot(fetch_slot_q, slot_last);
     end
   end
@@ -563,9 +664,18 @@ module msa_refdma_rd
     else if (ref_pop && pop_word_last) cur_valid_q <= 1'b0;
   end
 
-  // the code of the next pixel always sits in the low lane
+  // The code of the next pixel always sits in the low lane, so the first word of a row with MC
+  // drops the codes left of the first needed column when it is loaded.
+  logic                      load_row_first;
+  logic [               1:0] load_skip;
+  logic [MSA_AXI_DATA_W-1:0] load_word;
+
+  assign load_row_first = cur_valid_q ? pop_row_last : pop_first_q;
+  assign load_skip      = mc_on_q && load_row_first ? mc_col_first[2:1] : 2'd0;
+  assign load_word      = queue_word >> (2 * MSA_REF_CODE_W * int'(load_skip));
+
   always_ff @(posedge clk) begin
-    if (word_load) cur_word_q <= queue_word;
+    if (word_load) cur_word_q <= load_word;
     else if (ref_pop) cur_word_q <= cur_word_q >> MSA_REF_CODE_W;
   end
 
@@ -580,10 +690,11 @@ module msa_refdma_rd
       .rst_n        (rst_n),
       .start        (start),
       .comp         (comp),
+      .mc           (mc),
       .filtering    (filtering),
       .blocks       (blocks),
       .rd_row       (rd_row_q),
-      .rd_done      (rd_done_q),
+      .rd_done      (rd_done_q | mc_wait),
       .rd_grant     (rd_grant),
       .rd_row_end   (row_end),
       .rd_id        (rd_id),
@@ -607,11 +718,22 @@ module msa_refdma_rd
   // decoder on its own clock
   // The decoder is cleared in the clock after frame start, when comp and filtering hold the new
   // frame's values. A decoder stopped by its gate keeps its state until then, so its handshakes
-  // count only while it runs and not in that clock.
+  // count only while it runs and not in that clock. A frame with MC clears it once its window is
+  // known, and never when the window is empty.
   logic                      dec_clk;
   logic                      dec_en;
   logic                      dec_live;
   logic                      dec_start_q;
+  logic                      dec_clear;
+  logic                      dec_hold;
+  logic                      dec_code_ready;
+  logic                      dec_code_take;
+  logic                      drop_step;
+  logic [     MSA_COL_W-1:0] drop_col;
+  logic                      drop_row_last;
+  logic                      drop_keep_q;
+  logic                      drop_code;
+  logic                      dec_finished;
   logic                      dec_entry_ready;
   logic                      dec_beat_valid;
   logic                      dec_beat_ready;
@@ -628,15 +750,19 @@ module msa_refdma_rd
     else dec_start_q <= start;
   end
 
+  assign dec_clear = mc ? mc_load & ~mc_empty : dec_start_q;
+  assign dec_hold = mc & (~mc_on_q | mc_empty);
   assign dec_beat_valid = comp & filtering & ~queue_empty;
-  assign dec_en = dec_run & comp & filtering & (dec_start_q | (rows_entry_valid & dec_entry_ready) |
-      (dec_beat_valid & dec_beat_ready) | dec_busy);
-  assign dec_live = dec_en & ~dec_start_q;
+  assign dec_en = dec_run & comp & filtering & (dec_clear | ~dec_hold &
+      ((rows_entry_valid & dec_entry_ready) | (dec_beat_valid & dec_beat_ready) | dec_busy));
+  assign dec_live = dec_en & ~dec_clear;
   assign entry_take = rows_entry_valid & dec_entry_ready & dec_live;
   assign beat_take = dec_beat_valid & dec_beat_ready & dec_live;
   assign beat_free = beat_take & queue_tag.last;
   assign beat_free_slot = queue_tag.slot;
-  assign code_push = dec_code_valid & code_ready & dec_live;
+  assign dec_code_ready = code_ready | drop_code;
+  assign dec_code_take = dec_code_valid & dec_code_ready & dec_live;
+  assign code_push = dec_code_take & ~drop_code;
   // A frame that has stopped filtering raises no format error, and the two sources of one can
   // meet only in one clock, because either one stops the frame at the next.
   assign fmt_error = (dec_fmt_error & dec_live) | (entry_error & filtering);
@@ -651,7 +777,7 @@ module msa_refdma_rd
   msa_refdma_dec u_dec (
       .clk        (dec_clk),
       .rst_n      (rst_n),
-      .start      (dec_start_q),
+      .start      (dec_clear),
       .blocks     (blocks),
       .stop       (~filtering | read_error),
       .entry_valid(rows_entry_valid),
@@ -662,10 +788,47 @@ module msa_refdma_rd
       .beat_ready (dec_beat_ready),
       .code_valid (dec_code_valid),
       .code       (dec_code),
-      .code_ready (code_ready),
+      .code_ready (dec_code_ready),
       .fmt_error  (dec_fmt_error),
       .busy       (dec_busy)
   );
+
+  // columns of the decoded codes in a frame with MC, which passes on the needed ones only
+  assign drop_step = mc_on_q & comp & dec_code_take;
+  assign drop_code = mc_on_q & comp & ~drop_keep_q;
+
+  msa_refdma_walk u_drop (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (start),
+      .step           (drop_step),
+      .col_first      ('0),
+      .col_before_last(width_less2),
+      .col            (drop_col),
+      // lint_off: codes are dropped by column, not by burst
+      /* verilator lint_off PINCONNECTEMPTY */
+      .burst_last     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .row_last       (drop_row_last)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_keep_q <= 1'b1;
+    end else if (mc_load) begin
+      drop_keep_q <= mc_col_first == '0;
+    end else if (drop_step) begin
+      if (drop_row_last) drop_keep_q <= mc_col_first == '0;
+      else if (drop_keep_q) drop_keep_q <= drop_col != mc_col_last;
+      else drop_keep_q <= drop_col + 1'b1 == mc_col_first;
+    end
+  end
+
+  // A compressed frame with MC that filters ends only after the decoder has gone through the last
+  // row that it reads, because the codes right of the window are still in the decoder when the
+  // head has issued its last pixel.
+  assign dec_finished = rd_done_q & ~|slot_busy_q & ~rows_entry_valid & queue_empty &
+      ~dec_code_valid & ~dec_busy & drop_col == '0;
 
   // decoded codes ahead of the head
   msa_refdma_rd_codes u_codes (
@@ -682,7 +845,7 @@ module msa_refdma_rd
   );
 
   assign ref_code = comp ? queued_code : cur_word_q[MSA_REF_CODE_W-1:0];
-  assign idle = ~beat_valid_q;
+  assign idle = ~beat_valid_q & ~(mc_on_q & ~mc_empty & comp & filtering & ~dec_finished);
 
   // assertions
 `ifndef SYNTHESIS
@@ -805,6 +968,88 @@ module msa_refdma_rd
   assert property (@(posedge clk) disable iff (!rst_n)
       !comp |-> !dec_en && !len_req && !code_push && !beat_take)
   else $error("%m: compressed path active in an uncompressed frame");
+
+  // motion compensation
+  a_mc_window_first :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_grant && mc |-> mc_on_q && !mc_empty)
+  else $error("%m: read of a frame with MC before its window or in an empty window");
+
+  a_mc_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_grant && mc |-> rd_row_q >= mc_row_first && rd_row_q <= mc_row_last)
+  else $error("%m: read of row %0d outside the needed rows", rd_row_q);
+
+  a_mc_bursts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_grant && mc && !comp |-> rd_bcol_q >= mc_bcol_first && rd_bcol_q <= mc_bcol_last)
+  else $error("%m: read of burst %0d outside the needed columns", rd_bcol_q);
+
+  a_mc_lead_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_grant && mc |-> mc_lead_q <= LEAD_W'(AHEAD_ROWS))
+  else $error("%m: read %0d rows ahead of the head's reference row", mc_lead_q);
+
+  a_mc_lead_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mc_on_q && filtering && !rd_done_q |->
+      mc_lead_q >= 0 && mc_lead_q <= LEAD_W'(2 * MSA_MC_DY_MAX))
+  else $error("%m: lead of %0d rows", mc_lead_q);
+
+  a_mc_head_behind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mc_on_q && filtering && !rd_done_q && mc_head_pass && !mc_row_pass |-> mc_lead_q > 0)
+  else $error("%m: head left its row before the reads of its reference row");
+
+  a_mc_pass_ref :
+  assert property (@(posedge clk) disable iff (!rst_n) mc && pass |-> mc_ready && head_ref)
+  else $error("%m: head left a burst at a pixel without a reference position");
+
+  a_mc_decoder_off :
+  assert property (@(posedge clk) disable iff (!rst_n) mc_on_q && mc_empty |-> !dec_en)
+  else $error("%m: decoder enabled in a frame whose window is empty");
+
+  a_mc_drop_outside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_step |-> drop_code == (drop_col < mc_col_first || drop_col > mc_col_last))
+  else $error("%m: code of column %0d dropped or passed wrongly", drop_col);
+
+  a_mc_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !mc |-> !mc_on_q && !drop_step && !drop_code)
+  else $error("%m: MC state active in a frame without MC");
+
+  // every returned burst is freed once, and only after it has returned
+  slot_mask_t slot_back_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_back_q <= '0;
+    end else if (start) begin
+      slot_back_q <= '0;
+    end else begin
+      if (rd_release && !beat_err_any && filtering) slot_back_q[beat_slot] <= 1'b1;
+      if (slot_free) slot_back_q[free_slot] <= 1'b0;
+    end
+  end
+
+  a_free_after_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_free |-> slot_back_q[free_slot] || (rd_release && beat_slot == free_slot))
+  else $error("%m: place %0d freed before its burst returned", free_slot);
+
+  // the needed codes of each row of a compressed frame with MC, all of them
+  int unsigned row_codes_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) row_codes_q <= 0;
+    else if (start) row_codes_q <= 0;
+    else if (drop_step) row_codes_q <= drop_row_last ? 0 : row_codes_q + 32'(code_push);
+  end
+
+  a_mc_row_codes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_step && drop_row_last && filtering |->
+      row_codes_q + 32'(code_push) == 32'(mc_col_last) - 32'(mc_col_first) + 1)
+  else $error("%m: %0d codes of a row passed to the head", row_codes_q + 32'(code_push));
 `endif
 
 endmodule

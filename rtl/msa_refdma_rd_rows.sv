@@ -12,6 +12,7 @@ module msa_refdma_rd_rows
     /* verilator lint_on SYNCASYNCNET */
     input  logic                         start,
     input  logic                         comp,
+    input  logic                         mc,
     input  logic                         filtering,
     input  logic         [  BEATS_W-1:0] blocks,
     // read pointer
@@ -156,7 +157,8 @@ module msa_refdma_rd_rows
   assign lead_up       = lead_q + LEAD_W'(row_advance);
   assign grant_row     = row_tag_t'(rd_row);
   assign release_row   = entry_row_q[rd_release_id];
-  assign row_go        = len_valid_q & ~len_bad_q & (lead_q <= LEAD_W'(AHEAD_ROWS));
+  // a frame with MC limits its rows by the head's reference row instead
+  assign row_go        = len_valid_q & ~len_bad_q & (mc | lead_q <= LEAD_W'(AHEAD_ROWS));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,7 +202,7 @@ module msa_refdma_rd_rows
 
   // A pixel that starts a row waits until the pointer has passed the row and every burst of the
   // row has returned. The flag is worked out from this clock's state for the pixel after the take,
-  // which can only make it late by a clock.
+  // which can only make it late by a clock. Frames with MC do not update in place and never wait.
   logic     next_first;
   logic     next_done;
   row_tag_t next_row;
@@ -209,7 +211,7 @@ module msa_refdma_rd_rows
   assign next_row = head_advance ? head_row_q + 1'b1 : head_row_q;
   assign next_done     = (lead_q > (head_advance ? LEAD_W'(1) : LEAD_W'(0))) &&
       pending_q[next_row] == '0;
-  assign row_wait_next = next_first & ~next_done;
+  assign row_wait_next = ~mc & next_first & ~next_done;
 
   // assertions
 `ifndef SYNTHESIS

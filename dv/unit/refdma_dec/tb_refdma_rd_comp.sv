@@ -90,14 +90,15 @@ module tb_refdma_rd_comp;
   assign filtering = filter_q;
 
   msa_refdma_walk u_head (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (start),
-      .step       (take),
-      .width_less2(width_less2),
-      .col        (head_col),
-      .burst_last (head_burst_last),
-      .row_last   (head_row_last)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (start),
+      .step           (take),
+      .col_first      ('0),
+      .col_before_last(width_less2),
+      .col            (head_col),
+      .burst_last     (head_burst_last),
+      .row_last       (head_row_last)
   );
 
   assign head_word_first = head_col[2:0] == 3'h0;
@@ -133,52 +134,64 @@ module tb_refdma_rd_comp;
   msa_refdma_rd #(
       .SLOTS(SLOTS)
   ) dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .frame_on       (frame_on),
-      .start          (start),
-      .filtering      (filtering),
-      .comp           (1'b1),
-      .blocks         (blocks),
-      .dec_run        (1'b1),
-      .last_word      (last_word),
-      .width_less2    (width_less2),
-      .last_bcol      (last_bcol),
-      .last_len       (last_len),
-      .slot_last      (slot_last),
-      .height_last    (height_last),
-      .start_addr     (start_addr),
-      .start_row_end  (start_row_end),
-      .stride         (stride_pages),
-      .take           (take),
-      .take_filter    (take_filter),
-      .head_word_first(head_word_first),
-      .head_burst_last(head_burst_last),
-      .head_row_last  (head_row_last),
-      .ref_ready      (ref_ready),
-      .ref_pop        (ref_pop),
-      .ref_code       (ref_code),
-      .len_req        (len_req),
-      .len_row        (len_row),
-      .len_entry      (len_entry),
-      .rd_want        (rd_want),
-      .rd_demand      (rd_demand),
-      .rd_room        (rd_room),
-      .rd_grant       (rd_grant),
-      .rd_id          (rd_id),
-      .read_busy      (read_busy),
-      .rd_release     (rd_release),
-      .rd_release_id  (rd_release_id),
-      .ar             (ar),
-      .ar_valid       (ar_valid),
-      .ar_ready       (ar_ready),
-      .r              (r),
-      .r_valid        (r_valid),
-      .r_ready        (r_ready),
-      .read_error     (read_error),
-      .rd_error       (rd_error),
-      .fmt_error      (fmt_error),
-      .idle           (idle)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .frame_on           (frame_on),
+      .start              (start),
+      .filtering          (filtering),
+      .comp               (1'b1),
+      .blocks             (blocks),
+      .dec_run            (1'b1),
+      .last_word          (last_word),
+      .width_less2        (width_less2),
+      .last_bcol          (last_bcol),
+      .last_len           (last_len),
+      .slot_last          (slot_last),
+      .height_last        (height_last),
+      .start_addr         (start_addr),
+      .start_row_end      (start_row_end),
+      .stride             (stride_pages),
+      .mc                 (1'b0),
+      .mc_ready           (1'b0),
+      .mc_empty           (1'b0),
+      .mc_row_first       ('0),
+      .mc_row_last        ('0),
+      .mc_col_first       ('0),
+      .mc_col_last        ('0),
+      .mc_rd_addr         ('0),
+      .mc_lead            ('0),
+      .head_ref           (1'b0),
+      .head_ref_burst_last(1'b0),
+      .head_ref_word_first(1'b0),
+      .take               (take),
+      .take_filter        (take_filter),
+      .head_word_first    (head_word_first),
+      .head_burst_last    (head_burst_last),
+      .head_row_last      (head_row_last),
+      .ref_ready          (ref_ready),
+      .ref_pop            (ref_pop),
+      .ref_code           (ref_code),
+      .len_req            (len_req),
+      .len_row            (len_row),
+      .len_entry          (len_entry),
+      .rd_want            (rd_want),
+      .rd_demand          (rd_demand),
+      .rd_room            (rd_room),
+      .rd_grant           (rd_grant),
+      .rd_id              (rd_id),
+      .read_busy          (read_busy),
+      .rd_release         (rd_release),
+      .rd_release_id      (rd_release_id),
+      .ar                 (ar),
+      .ar_valid           (ar_valid),
+      .ar_ready           (ar_ready),
+      .r                  (r),
+      .r_valid            (r_valid),
+      .r_ready            (r_ready),
+      .read_error         (read_error),
+      .rd_error           (rd_error),
+      .fmt_error          (fmt_error),
+      .idle               (idle)
   );
 
   initial begin
@@ -258,15 +271,15 @@ module tb_refdma_rd_comp;
     else if (chance(error_percent)) frame_error = error_e'($urandom_range(1, ERR_READ));
     if (frame_error >= ERR_WIDTH && frame_error != ERR_READ && width < 64) width = 64;
     stride = 256 * (((2 * width + 255) / 256) + $urandom_range(0, 3));
-    base   = 256 * $urandom_range(0, 1 << 16);
+    base = 256 * $urandom_range(0, 1 << 16);
     bad_row = $urandom_range((bad_row_min < height) ? bad_row_min : height - 1, height - 1);
     first_bad = -1;
     read_error_burst = -1;
-    stored_codes  = new[width * height];
-    table_entry   = new[height];
+    stored_codes = new[width * height];
+    table_entry = new[height];
     row_first_bad = new[height];
-    row_bursts    = new[height];
-    row_returned  = new[height];
+    row_bursts = new[height];
+    row_returned = new[height];
     stored_beat.delete();
 
     for (int row = 0; row < height; row++) begin
@@ -349,7 +362,7 @@ module tb_refdma_rd_comp;
   endtask
 
   // memory
-  read_burst_t reads       [$];
+  read_burst_t reads            [$];
   int          next_row;
   int          next_burst;
   int          burst_index;
@@ -359,7 +372,7 @@ module tb_refdma_rd_comp;
   int          pixel_count;
   int          fmt_pulses;
   int          look_row;
-  pop_t        pops        [$];
+  pop_t        pops             [$];
   longint      bad_lookup_cycle;
   longint      fmt_cycle;
   int          bad_row_reads;
@@ -630,8 +643,11 @@ module tb_refdma_rd_comp;
               fmt_cycle
               ));
         check(bad_row_reads == 0, $sformatf(
-              "frame %0d: %0d bursts read of row %0d, whose entry is bad", index, bad_row_reads,
-              bad_row));
+              "frame %0d: %0d bursts read of row %0d, whose entry is bad",
+              index,
+              bad_row_reads,
+              bad_row
+              ));
       end
     end
     if (rate_check && frame_error == ERR_NONE && stop_at < 0) begin
