@@ -32,7 +32,9 @@
 #define MSA_REF_BASE_OFFSET       0x090u
 #define MSA_REF_STRIDE_OFFSET     0x094u
 #define MSA_DMA_LIMIT_OFFSET      0x098u
+#define MSA_REF_BASE_B_OFFSET     0x09Cu
 #define MSA_STATS_ZONE_OFFSET     0x0A0u
+#define MSA_MC_VEC_OFFSET         0x0A4u
 #define MSA_PWL_NSEG_OFFSET       0x0B0u
 #define MSA_CLIP2_LO_OFFSET       0x0B4u
 #define MSA_CLIP2_HI_OFFSET       0x0B8u
@@ -96,6 +98,8 @@
 #define MSA_CTRL_SPLIT_MASK       0x00000080u
 #define MSA_CTRL_REF_COMP_SHIFT   8u
 #define MSA_CTRL_REF_COMP_MASK    0x00000100u
+#define MSA_CTRL_MC_SHIFT         9u
+#define MSA_CTRL_MC_MASK          0x00000200u
 #define MSA_CTRL_RESET            0x00000000u
 
 /* SHADOW */
@@ -120,6 +124,8 @@
 #define MSA_STATUS_TRIPLE_MASK         0x00000040u
 #define MSA_STATUS_SPLIT_SHIFT         7u
 #define MSA_STATUS_SPLIT_MASK          0x00000080u
+#define MSA_STATUS_BUF_SHIFT           8u
+#define MSA_STATUS_BUF_MASK            0x00000100u
 
 /* event bits, shared by EVENT, IRQ_ENABLE and IRQ_STATUS */
 #define MSA_EV_FRAME_START        0u
@@ -282,6 +288,21 @@
 #define MSA_DMA_LIMIT_WR_MAX_SHIFT 8u
 #define MSA_DMA_LIMIT_WR_MAX_MASK  0x00000F00u
 #define MSA_DMA_LIMIT_RESET       0x00000808u
+#define MSA_REF_BASE_B_MASK       0xFFFFFF00u
+#define MSA_REF_BASE_B_RESET      0x00000000u
+
+/* MC_VEC, two's complement fields in steps of two pixels */
+#define MSA_MC_VEC_DX_SHIFT       0u
+#define MSA_MC_VEC_DX_MASK        0x000001FFu
+#define MSA_MC_VEC_DY_SHIFT       16u
+#define MSA_MC_VEC_DY_MASK        0x007F0000u
+#define MSA_MC_VEC_RESET          0x00000000u
+#define MSA_MC_DX_MIN             (-128)
+#define MSA_MC_DX_MAX             128
+#define MSA_MC_DY_MIN             (-32)
+#define MSA_MC_DY_MAX             32
+#define MSA_MC_VEC(dx, dy)        ((((unsigned)(dx) << MSA_MC_VEC_DX_SHIFT) & MSA_MC_VEC_DX_MASK) | \
+                                   (((unsigned)(dy) << MSA_MC_VEC_DY_SHIFT) & MSA_MC_VEC_DY_MASK))
 
 /* STATS_ZONE */
 #define MSA_STATS_ZONE_WIDTH_SHIFT   0u
