@@ -37,7 +37,7 @@ module msa_ctrl
     output logic                   commit_disabled
 );
 
-  localparam int unsigned CLAMP_W = 3;
+  localparam int unsigned CLAMP_W = 4;
 
   // register reset values, also loaded into the frame and pipeline sets by a core reset
   function automatic msa_cfg_t reset_config();
@@ -117,6 +117,7 @@ module msa_ctrl
 
   // commit, configuration sets and run enables
   msa_ctrl_commit #(
+      .ID_VALUE (ID_VALUE),
       .CFG_RESET(CFG_RESET)
   ) u_commit (
       .clk             (clk),

@@ -1,8 +1,9 @@
 module msa_ctrl_commit
   import msa_pkg::*;
 #(
-    parameter  msa_cfg_t    CFG_RESET,
-    localparam int unsigned CLAMP_W   = 3
+    parameter  logic        [31:0] ID_VALUE  = MSA_ID_FRONT,
+    parameter  msa_cfg_t           CFG_RESET,
+    localparam int unsigned        CLAMP_W   = 4
 ) (
     input  logic                       clk,
     // lint_off: the assertions read the reset in disable iff
@@ -39,6 +40,13 @@ module msa_ctrl_commit
   localparam logic [3:0] STAGGER_VS_MAX = 4'(MSA_MAX_STAGGER_VS);
   localparam logic [MSA_ROW_W-1:0] DELAY_MAX = MSA_ROW_W'(MSA_MAX_DELAY);
   localparam int unsigned WIDTH_ALIGN_W = 3;
+  localparam logic signed [MSA_MC_DX_W-1:0] DX_MIN = MSA_MC_DX_W'(-MSA_MC_DX_MAX);
+  localparam logic signed [MSA_MC_DX_W-1:0] DX_MAX = MSA_MC_DX_W'(MSA_MC_DX_MAX);
+  localparam logic signed [MSA_MC_DY_W-1:0] DY_MIN = MSA_MC_DY_W'(-MSA_MC_DY_MAX);
+  localparam logic signed [MSA_MC_DY_W-1:0] DY_MAX = MSA_MC_DY_W'(MSA_MC_DY_MAX);
+
+  // only the front variant filters, so the companion takes MC_VEC as written
+  localparam bit FRONT = ID_VALUE == MSA_ID_FRONT;
 
   msa_cfg_t               frame_q;
   msa_cfg_t               pipe_q;
@@ -67,6 +75,9 @@ module msa_ctrl_commit
     logic no_triple_fit;
     logic ratio_vs_clamp;
     logic stagger_vs_clamp;
+    logic mc_commit;
+    logic dx_clamp;
+    logic dy_clamp;
 
     clamped = pending;
 
@@ -133,11 +144,19 @@ module msa_ctrl_commit
     stagger_vs_clamp = triple_commit & ~split_commit &
         (no_triple_fit | (clamped.stagger_vs != pending.stagger_vs));
 
+    // motion vector, each field on its own
+    mc_commit = FRONT & pending.mc & pending.tnr_en;
+    dx_clamp = mc_commit & (($signed(pending.mc_dx) < DX_MIN) | ($signed(pending.mc_dx) > DX_MAX));
+    dy_clamp = mc_commit & (($signed(pending.mc_dy) < DY_MIN) | ($signed(pending.mc_dy) > DY_MAX));
+    if (dx_clamp) clamped.mc_dx = pending.mc_dx[MSA_MC_DX_W-1] ? DX_MIN : DX_MAX;
+    if (dy_clamp) clamped.mc_dy = pending.mc_dy[MSA_MC_DY_W-1] ? DY_MIN : DY_MAX;
+
     clamp_count = CLAMP_W'(clamped.ratio != pending.ratio) +
         CLAMP_W'(clamped.width != pending.width) +
         CLAMP_W'(clamped.height != pending.height) +
         CLAMP_W'(clamped.stagger != pending.stagger) +
-        CLAMP_W'(ratio_vs_clamp) + CLAMP_W'(stagger_vs_clamp);
+        CLAMP_W'(ratio_vs_clamp) + CLAMP_W'(stagger_vs_clamp) +
+        CLAMP_W'(dx_clamp) + CLAMP_W'(dy_clamp);
   end
 
   // configuration sets
@@ -179,7 +198,7 @@ module msa_ctrl_commit
   assign key_same = frame_q.width == pipe_q.width && frame_q.height == pipe_q.height &&
       frame_q.ref_base == pipe_q.ref_base && frame_q.ref_stride == pipe_q.ref_stride &&
       frame_q.ref_nseg == pipe_q.ref_nseg && frame_q.refc == pipe_q.refc &&
-      frame_q.ref_comp == pipe_q.ref_comp;
+      frame_q.ref_comp == pipe_q.ref_comp && frame_q.ref_base_b == pipe_q.ref_base_b;
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -271,6 +290,19 @@ module msa_ctrl_commit
   a_split_dual_stage2_stopped :
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
       split_pipe && !pipe_q.triple |-> !run_en.stage2 && !run_en.lbuf_vshort && !run_en.motion2);
+
+  // aresetn is synchronized to the ungated clk, so no reset slips between two edges
+  a_mc_vector_clamped :
+  assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
+      core_rst_n && frame_load && FRONT && pending.mc && pending.tnr_en
+      |=> $signed(frame_q.mc_dx) >= DX_MIN && $signed(frame_q.mc_dx) <= DX_MAX
+          && $signed(frame_q.mc_dy) >= DY_MIN && $signed(frame_q.mc_dy) <= DY_MAX);
+
+  // aresetn is synchronized to the ungated clk, so no reset slips between two edges
+  a_mc_vector_unclamped :
+  assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
+      core_rst_n && frame_load && !(FRONT && pending.mc && pending.tnr_en)
+      |=> frame_q.mc_dx == $past(pending.mc_dx) && frame_q.mc_dy == $past(pending.mc_dy));
 
   a_codec_with_filter :
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)

@@ -2,7 +2,7 @@ module msa_ctrl_event
   import msa_pkg::*;
 #(
     localparam int unsigned INC_W   = 4,
-    localparam int unsigned CLAMP_W = 3
+    localparam int unsigned CLAMP_W = 4
 ) (
     input  logic                                              clk,
     // lint_off: the assertions read the reset in disable iff
@@ -74,7 +74,7 @@ module msa_ctrl_event
     increment_raw[MSA_CNT_LBUF_DED]  = events.lbuf_ded;
     increment_raw[MSA_CNT_AXI_RD]    = INC_W'(events.axi_rd_err);
     increment_raw[MSA_CNT_AXI_WR]    = INC_W'(events.axi_wr_err);
-    increment_raw[MSA_CNT_CFG]       = INC_W'(clamp_count);
+    increment_raw[MSA_CNT_CFG]       = clamp_count;
     increment_raw[MSA_CNT_REF_FMT]   = INC_W'(events.ref_fmt_err);
   end
 

@@ -5,7 +5,7 @@ module msa_ctrl_regs
     parameter  type                apb_rsp_t = msa_apb_rsp_t,
     parameter  logic        [31:0] ID_VALUE  = MSA_ID_FRONT,
     parameter  msa_cfg_t           CFG_RESET,
-    localparam int unsigned        CLAMP_W   = 3,
+    localparam int unsigned        CLAMP_W   = 4,
     localparam int unsigned        INJECT_W  = $bits(msa_inject_t)
 ) (
     input  logic                            clk,
@@ -55,6 +55,7 @@ module msa_ctrl_regs
   localparam int unsigned CTRL_LFM = 6;
   localparam int unsigned CTRL_SPLIT = 7;
   localparam int unsigned CTRL_REF_COMP = 8;
+  localparam int unsigned CTRL_MC = 9;
   localparam int unsigned SHADOW_HOLD = 0;
   localparam int unsigned STATUS_INPUT_ACTIVE = 0;
   localparam int unsigned STATUS_HEAD_ACTIVE = 1;
@@ -82,7 +83,11 @@ module msa_ctrl_regs
   localparam int unsigned ENC_NSEG_LSB = 8;
   localparam int unsigned REF_NSEG_LSB = 16;
   localparam int unsigned SEG_SHIFT_LSB = 16;
+  localparam int unsigned MC_DY_LSB = 16;
   localparam int unsigned ALIGN_W = 8;
+
+  // the companion has no reference, so its STATUS.BUF reads 0
+  localparam bit FRONT = ID_VALUE == MSA_ID_FRONT;
 
   typedef logic [DATA_W-1:0] word_t;
 
@@ -259,6 +264,7 @@ module msa_ctrl_regs
           reg_data[CTRL_LFM]      = pending_q.lfm;
           reg_data[CTRL_SPLIT]    = pending_q.split;
           reg_data[CTRL_REF_COMP] = pending_q.ref_comp;
+          reg_data[CTRL_MC]       = pending_q.mc;
         end
         MSA_REG_SHADOW: reg_data[SHADOW_HOLD] = shadow_hold_q;
         MSA_REG_STATUS: reg_data[STATUS_W-1:0] = status_bits;
@@ -306,9 +312,16 @@ module msa_ctrl_regs
           reg_data[3:0]           = pending_q.la_max;
           reg_data[WR_MAX_LSB+:4] = pending_q.wr_max;
         end
+        MSA_REG_REF_BASE_B: begin
+          reg_data[DATA_W-1:ALIGN_W] = pending_q.ref_base_b[MSA_AXI_ADDR_W-1:ALIGN_W];
+        end
         MSA_REG_STATS_ZONE: begin
           reg_data[MSA_COL_W-1:0]            = pending_q.zone_width;
           reg_data[HIGH_HALF_LSB+:MSA_ROW_W] = pending_q.zone_height;
+        end
+        MSA_REG_MC_VEC: begin
+          reg_data[MSA_MC_DX_W-1:0]        = pending_q.mc_dx;
+          reg_data[MC_DY_LSB+:MSA_MC_DY_W] = pending_q.mc_dy;
         end
         MSA_REG_PWL_NSEG: begin
           reg_data[MSA_SEG_W-1:0]           = pending_q.dec_nseg;
@@ -464,6 +477,7 @@ module msa_ctrl_regs
             pending_q.lfm          <= write_value[CTRL_LFM];
             pending_q.split        <= write_value[CTRL_SPLIT];
             pending_q.ref_comp     <= write_value[CTRL_REF_COMP];
+            pending_q.mc           <= write_value[CTRL_MC];
           end
           MSA_REG_WIDTH: pending_q.width <= write_value[MSA_COL_W-1:0];
           MSA_REG_HEIGHT: pending_q.height <= write_value[MSA_ROW_W-1:0];
@@ -511,9 +525,14 @@ module msa_ctrl_regs
             pending_q.la_max <= write_value[3:0];
             pending_q.wr_max <= write_value[WR_MAX_LSB+:4];
           end
+          MSA_REG_REF_BASE_B: pending_q.ref_base_b <= {write_value[DATA_W-1:ALIGN_W], ALIGN_W'(0)};
           MSA_REG_STATS_ZONE: begin
             pending_q.zone_width  <= write_value[MSA_COL_W-1:0];
             pending_q.zone_height <= write_value[HIGH_HALF_LSB+:MSA_ROW_W];
+          end
+          MSA_REG_MC_VEC: begin
+            pending_q.mc_dx <= write_value[MSA_MC_DX_W-1:0];
+            pending_q.mc_dy <= write_value[MC_DY_LSB+:MSA_MC_DY_W];
           end
           MSA_REG_PWL_NSEG: begin
             pending_q.dec_nseg <= write_value[MSA_SEG_W-1:0];
@@ -631,7 +650,7 @@ module msa_ctrl_regs
     status_bits[STATUS_LINEAR]       = status.linear;
     status_bits[STATUS_TRIPLE]       = status.triple;
     status_bits[STATUS_SPLIT]        = status.split;
-    status_bits[STATUS_BUF]          = status.ref_buffer;
+    status_bits[STATUS_BUF]          = FRONT & status.ref_buffer;
   end
 
   assign pending     = pending_q;

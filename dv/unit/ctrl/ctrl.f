@@ -8,4 +8,5 @@ rtl/msa_ctrl_commit.sv
 rtl/msa_ctrl.sv
 dv/unit/ctrl/ctrl_spec_pkg.sv
 dv/unit/ctrl/ctrl_tb.sv
+dv/unit/ctrl/ctrl_tb_companion.sv
 dv/unit/ctrl/ctrl_header.c

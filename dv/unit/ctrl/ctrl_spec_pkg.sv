@@ -60,7 +60,7 @@ package ctrl_spec_pkg;
     if (addr >= 13'h300 && addr <= 13'h33C) return '{KIND_COUNTER, 32'h0, 32'h0};
     case (addr)
       13'h000: info = '{KIND_ID, 32'h0, 32'h0};
-      13'h004: info = '{KIND_PENDING, 32'h0000_01FF, 32'h0};
+      13'h004: info = '{KIND_PENDING, 32'h0000_03FF, 32'h0};
       13'h008: info = '{KIND_SHADOW, 32'h0000_0001, 32'h0};
       13'h00C: info = '{KIND_STATUS, 32'h0, 32'h0};
       13'h010: info = '{KIND_EVENT, EVENT_MASK, 32'h0};
@@ -87,7 +87,9 @@ package ctrl_spec_pkg;
       13'h090: info = '{KIND_PENDING, 32'hFFFF_FF00, 32'h0};
       13'h094: info = '{KIND_PENDING, 32'h00FF_FF00, 32'h0000_1E00};
       13'h098: info = '{KIND_PENDING, 32'h0000_0F0F, 32'h0000_0808};
+      13'h09C: info = '{KIND_PENDING, 32'hFFFF_FF00, 32'h0};
       13'h0A0: info = '{KIND_PENDING, 32'h0FFF_0FFF, 32'h010E_01E0};
+      13'h0A4: info = '{KIND_PENDING, 32'h007F_01FF, 32'h0};
       13'h0B0: info = '{KIND_PENDING, 32'h001F_1F1F, 32'h0001_0101};
       13'h0B4: info = '{KIND_PENDING, 32'h0000_FFFF, 32'h0000_E000};
       13'h0B8: info = '{KIND_PENDING, 32'h0000_FFFF, 32'h0000_F000};
@@ -118,6 +120,10 @@ package ctrl_spec_pkg;
     c.lfm            = image['h004/4][6];
     c.split          = image['h004/4][7];
     c.ref_comp       = image['h004/4][8];
+    c.mc             = image['h004/4][9];
+    c.ref_base_b     = {image['h09C/4][31:8], 8'h00};
+    c.mc_dx          = image['h0A4/4][8:0];
+    c.mc_dy          = image['h0A4/4][22:16];
     c.clip2_lo       = image['h0B4/4][15:0];
     c.clip2_hi       = image['h0B8/4][15:0];
     c.clip2_gain     = image['h0BC/4][15:0];
@@ -190,13 +196,29 @@ package ctrl_spec_pkg;
   endfunction
 
   // commit clamps, counted once per clamped value
-  function automatic msa_cfg_t clamp_config(input msa_cfg_t raw, output int clamps);
+  function automatic msa_cfg_t clamp_config(input msa_cfg_t raw, input bit front,
+                                            output int clamps);
     msa_cfg_t c;
     int unsigned width;
     int unsigned height;
     int unsigned stagger;
     c = raw;
     clamps = 0;
+    // a front commit with MC and TNR_EN: DX to -128..128 and DY to -32..32, each on its own
+    if (front && raw.mc && raw.tnr_en) begin
+      int dx;
+      int dy;
+      dx = int'($signed(raw.mc_dx));
+      dy = int'($signed(raw.mc_dy));
+      if (dx < -128) dx = -128;
+      if (dx > 128) dx = 128;
+      if (dy < -32) dy = -32;
+      if (dy > 32) dy = 32;
+      c.mc_dx = 9'(dx);
+      c.mc_dy = 7'(dy);
+      if (c.mc_dx != raw.mc_dx) clamps++;
+      if (c.mc_dy != raw.mc_dy) clamps++;
+    end
     if (raw.ratio < 16'h0080) c.ratio = 16'h0080;
     if (raw.ratio > 16'h8000) c.ratio = 16'h8000;
     if (c.ratio != raw.ratio) clamps++;

@@ -1,14 +1,17 @@
 `timescale 1ns / 1ps
 
-module tb;
+module tb
   import msa_pkg::*;
   import ctrl_spec_pkg::*;
+#(
+    parameter logic [31:0] ID_VALUE = MSA_ID_FRONT
+);
 
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam int unsigned QCH_DECISION_MAX = 6;
   localparam int unsigned QCH_EXIT_MAX = 6;
   localparam int unsigned RANDOM_CYCLES = 30_000;
-  localparam logic [31:0] ID_VALUE = MSA_ID_FRONT;
+  localparam bit FRONT = ID_VALUE == MSA_ID_FRONT;
 
   // clock and resets
   logic clk = 1'b0;
@@ -356,7 +359,7 @@ module tb;
   function automatic bit [31:0] status_word();
     return {
       23'h0,
-      status.ref_buffer,
+      FRONT && status.ref_buffer,
       status.split,
       status.triple,
       status.linear,
@@ -395,8 +398,8 @@ module tb;
 
   function automatic bit ref_key_equal(input msa_cfg_t a, input msa_cfg_t b);
     return a.width == b.width && a.height == b.height && a.ref_base == b.ref_base &&
-        a.ref_stride == b.ref_stride && a.ref_nseg == b.ref_nseg && a.refc == b.refc &&
-        a.ref_comp == b.ref_comp;
+        a.ref_base_b == b.ref_base_b && a.ref_stride == b.ref_stride && a.ref_nseg == b.ref_nseg &&
+        a.refc == b.refc && a.ref_comp == b.ref_comp;
   endfunction
 
   function automatic bit [15:0] saturate(input int unsigned value);
@@ -584,7 +587,7 @@ module tb;
       event_set = '0;
       for (int n = 0; n < COUNTERS; n++) increment[n] = 0;
       // CFG_ERR and the clamp count follow the commit by one clock
-      clamped = clamp_config(m_pending, clamps);
+      clamped = clamp_config(m_pending, FRONT, clamps);
       if (!frame_load) clamps = 0;
       clamps_now = m_clamps_pending;
       m_clamps_pending = core_rst_n ? clamps : 0;
@@ -802,8 +805,11 @@ module tb;
     for (int bit_index = 0; bit_index < MSA_NUM_EVENTS; bit_index++) expected.push_back(bit_index);
     expected.push_back(MSA_NUM_COUNTERS);
     for (int index = 0; index < MSA_NUM_COUNTERS; index++) expected.push_back(index);
-    expected = {expected, 32'h1A00, 32'h0080, 32'h8000, 8, 3840, 3, 4094, 1, 32, 32'hFF};
+    expected = {expected, 32'h1A00, 32'h0080, 32'h8000, 8, 3840, 3, 4094, 1, 32, 32'h1FF};
     expected = {expected, 32'h2, 1, 8, 32'h8000};
+    // motion compensation: the clamp range, the field positions and packed vectors
+    expected = {expected, -128, 128, -32, 32, 9, 8, 0, 16};
+    expected = {expected, 32'h007F_01FF, 32'h0020_0180, 32'h0060_0080, 32'h0040_0100};
     expect_equal(ctrl_header_named(), expected.size(), "header constant count");
     for (int index = 0; index < expected.size() && index < ctrl_header_named(); index++) begin
       expect_equal(ctrl_header_named_value(index), expected[index], $sformatf(
@@ -817,6 +823,12 @@ module tb;
     expect_equal(MSA_REG_MOT2_B0, 13'h0E0, "package MOT2_B0 offset");
     expect_equal(MSA_CNT_CFG, 14, "package clamp counter index");
     expect_equal(MSA_REG_PWL_NSEG, 13'h0B0, "package PWL_NSEG offset");
+    expect_equal(MSA_REG_REF_BASE_B, 13'h09C, "package REF_BASE_B offset");
+    expect_equal(MSA_REG_MC_VEC, 13'h0A4, "package MC_VEC offset");
+    expect_equal(MSA_MC_DX_W, 9, "package DX width");
+    expect_equal(MSA_MC_DY_W, 7, "package DY width");
+    expect_equal(MSA_MC_DX_MAX, 128, "package DX limit");
+    expect_equal(MSA_MC_DY_MAX, 32, "package DY limit");
     hit("header");
   endtask
 
@@ -830,7 +842,7 @@ module tb;
     for (int word = 0; word < WORDS; word++) begin
       apb_read(13'(word * 4), data, error);
     end
-    read_expect(MSA_REG_ID, MSA_ID_FRONT, "ID");
+    read_expect(MSA_REG_ID, ID_VALUE, "ID");
     read_expect(MSA_REG_WIDTH, 32'd3840, "WIDTH reset");
     read_expect(MSA_REG_RATIO, 32'h0800, "RATIO reset");
     read_expect(MSA_REG_REF_STRIDE, 32'h1E00, "REF_STRIDE reset");
@@ -867,7 +879,7 @@ module tb;
     apb_write(MSA_REG_REF_BASE, 32'hFFFF_FFFF);
     read_expect(MSA_REG_REF_BASE, 32'hFFFF_FF00, "REF_BASE low byte reads zero");
     apb_write(MSA_REG_ID, 32'h0);
-    read_expect(MSA_REG_ID, MSA_ID_FRONT, "ID after write");
+    read_expect(MSA_REG_ID, ID_VALUE, "ID after write");
     hit("access");
     hit("byte_strobes");
   endtask
@@ -877,8 +889,6 @@ module tb;
         13'h04C,
         13'h078,
         13'h07C,
-        13'h09C,
-        13'h0A4,
         13'h0AC,
         13'h0A8,
         13'h2F8,
@@ -1022,6 +1032,7 @@ module tb;
     logic [12:0] key_addrs[] = '{
         MSA_REG_HEIGHT,
         MSA_REG_REF_BASE,
+        MSA_REG_REF_BASE_B,
         MSA_REG_REF_STRIDE,
         MSA_REG_PWL_NSEG,
         MSA_REG_REF_SEG0,
@@ -1325,7 +1336,7 @@ module tb;
     hit("split_reset_values");
 
     apb_write(MSA_REG_CTRL, 32'hFFFF_FFFF);
-    read_expect(MSA_REG_CTRL, 32'h0000_01FF, "CTRL with SPLIT and REF_COMP");
+    read_expect(MSA_REG_CTRL, 32'h0000_03FF, "CTRL with SPLIT, REF_COMP and MC");
     expect_equal(cfg_pending.split, 1, "pending SPLIT");
     apb_write(MSA_REG_CTRL, 32'h0000_007F);
     read_expect(MSA_REG_CTRL, 32'h0000_007F, "CTRL without SPLIT");
@@ -1585,7 +1596,7 @@ module tb;
     expect_equal(cfg_pending.ref_comp, 1, "pending REF_COMP");
     apb_write(MSA_REG_CTRL, 32'h0000_0005);
     apb_write(MSA_REG_CTRL, 32'hFFFF_FEFF, 4'h2);
-    read_expect(MSA_REG_CTRL, 32'h0000_0005, "CTRL byte lane 1 with REF_COMP clear");
+    read_expect(MSA_REG_CTRL, 32'h0000_0205, "CTRL byte lane 1 with REF_COMP clear sets MC");
     apb_write(MSA_REG_CTRL, 32'h0000_0100, 4'h2);
     read_expect(MSA_REG_CTRL, 32'h0000_0105, "CTRL byte lane 1 sets REF_COMP alone");
     apb_write(MSA_REG_CTRL, 32'h0000_0180, 4'h1);
@@ -1686,6 +1697,303 @@ module tb;
     read_expect(COUNTER_ADDR, 0, "format error counter cleared by a write");
     apb_write(MSA_REG_IRQ_ENABLE, 0);
     hit("ref_fmt_event");
+  endtask
+
+  // motion compensation: MC_VEC packs DX in [8:0] and DY in [22:16], both two's complement
+  function automatic logic [31:0] mc_word(input int dx, input int dy);
+    logic [31:0] word;
+    word        = '0;
+    word[8:0]   = 9'(dx);
+    word[22:16] = 7'(dy);
+    return word;
+  endfunction
+
+  task automatic test_mc_registers();
+    logic     [12:0] mc_addrs      [] = '{MSA_REG_CTRL, MSA_REG_REF_BASE_B, MSA_REG_MC_VEC};
+    int              vectors       [][2] = '{'{-256, -64}, '{255, 63}, '{-129, 33}, '{129, -33},
+                                             '{-1, -1}, '{0, 0}};
+    logic     [31:0] base;
+    logic     [31:0] lane_mask;
+    logic     [31:0] mask;
+    msa_cfg_t        frame_before;
+    msa_cfg_t        pipe_before;
+    read_expect(MSA_REG_CTRL, 32'h0, "CTRL reset");
+    read_expect(MSA_REG_REF_BASE_B, 32'h0, "REF_BASE_B reset");
+    read_expect(MSA_REG_MC_VEC, 32'h0, "MC_VEC reset");
+    expect_equal(cfg_pending.mc, 0, "pending MC after reset");
+    expect_equal(cfg_pending.ref_base_b, 0, "pending REF_BASE_B after reset");
+    expect_equal({cfg_pending.mc_dx, cfg_pending.mc_dy}, 0, "pending MC_VEC after reset");
+    hit("mc_reset_values");
+
+    // read-back as written, unlisted bits zero
+    apb_write(MSA_REG_CTRL, 32'h0000_0200);
+    read_expect(MSA_REG_CTRL, 32'h0000_0200, "CTRL.MC alone");
+    expect_equal(cfg_pending.mc, 1, "pending MC");
+    apb_write(MSA_REG_CTRL, 32'hFFFF_FFFF);
+    read_expect(MSA_REG_CTRL, 32'h0000_03FF, "CTRL with every bit written");
+    apb_write(MSA_REG_REF_BASE_B, 32'hFFFF_FFFF);
+    read_expect(MSA_REG_REF_BASE_B, 32'hFFFF_FF00, "REF_BASE_B low byte reads zero");
+    expect_equal(cfg_pending.ref_base_b, 32'hFFFF_FF00, "pending REF_BASE_B byte address");
+    apb_write(MSA_REG_REF_BASE_B, 32'h1234_5678);
+    read_expect(MSA_REG_REF_BASE_B, 32'h1234_5600, "REF_BASE_B read-back");
+    expect_equal(cfg_pending.ref_base_b, 32'h1234_5600, "pending REF_BASE_B");
+    apb_write(MSA_REG_MC_VEC, 32'hFFFF_FFFF);
+    read_expect(MSA_REG_MC_VEC, 32'h007F_01FF, "MC_VEC unlisted bits read zero");
+    foreach (vectors[index]) begin
+      apb_write(MSA_REG_MC_VEC, mc_word(vectors[index][0], vectors[index][1]) | 32'hFF80_FE00);
+      read_expect(MSA_REG_MC_VEC, mc_word(vectors[index][0], vectors[index][1]), $sformatf(
+                  "MC_VEC DX %0d DY %0d read-back", vectors[index][0], vectors[index][1]));
+      expect_equal(cfg_pending.mc_dx, 9'(vectors[index][0]), "pending DX");
+      expect_equal(cfg_pending.mc_dy, 7'(vectors[index][1]), "pending DY");
+    end
+    hit("mc_read_back");
+
+    // byte strobes, one lane at a time over a known value
+    foreach (mc_addrs[index]) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        mask      = reg_info(mc_addrs[index]).mask;
+        base      = 32'h3C5A_A5C3 & mask;
+        lane_mask = strobe_mask(4'(1 << lane));
+        apb_write(mc_addrs[index], 32'h3C5A_A5C3);
+        apb_write(mc_addrs[index], 32'hC3A5_5A3C, 4'(1 << lane));
+        read_expect(mc_addrs[index], ((base & ~lane_mask) | (32'hC3A5_5A3C & lane_mask)) & mask,
+                    $sformatf("0x%0h byte lane %0d", mc_addrs[index], lane));
+      end
+      apb_write(mc_addrs[index], 32'h3C5A_A5C3);
+      apb_write(mc_addrs[index], 32'hC3A5_5A3C, 4'h0);
+      read_expect(mc_addrs[index], 32'h3C5A_A5C3 & reg_info(mc_addrs[index]).mask, $sformatf(
+                  "0x%0h without strobes", mc_addrs[index]));
+    end
+    hit("mc_byte_strobes");
+
+    // pending to frame set at the commit, frame to pipeline set at pipe_load
+    legal_geometry();
+    apb_write(MSA_REG_CTRL, 32'h0000_0205);
+    apb_write(MSA_REG_REF_BASE_B, 32'h8765_4321);
+    apb_write(MSA_REG_MC_VEC, mc_word(-100, 20));
+    frame_before = cfg_frame;
+    pipe_before  = cfg_pipe;
+    idle(1);
+    expect_equal(cfg_frame.mc, frame_before.mc, "frame set MC before the commit");
+    expect_equal(cfg_frame.ref_base_b, frame_before.ref_base_b,
+                 "frame set REF_BASE_B before the commit");
+    pulse_commit();
+    idle(1);
+    expect_equal(cfg_frame.mc, 1, "frame set MC");
+    expect_equal(cfg_frame.ref_base_b, 32'h8765_4300, "frame set REF_BASE_B");
+    expect_equal(cfg_frame.mc_dx, 9'(-100), "frame set DX");
+    expect_equal(cfg_frame.mc_dy, 7'(20), "frame set DY");
+    expect_equal(cfg_pipe.mc, pipe_before.mc, "pipeline set MC before pipe_load");
+    expect_equal(cfg_pipe.mc_dx, pipe_before.mc_dx, "pipeline set DX before pipe_load");
+    pulse_pipe_load();
+    idle(1);
+    expect_equal(cfg_pipe.mc, 1, "pipeline set MC");
+    expect_equal(cfg_pipe.ref_base_b, 32'h8765_4300, "pipeline set REF_BASE_B");
+    expect_equal(cfg_pipe.mc_dx, 9'(-100), "pipeline set DX");
+    expect_equal(cfg_pipe.mc_dy, 7'(20), "pipeline set DY");
+    hit("mc_travel");
+
+    // a register reset keeps both sets, and the next commit takes the reset values
+    reset_pulse(1'b1, 1'b0, 5);
+    wait_released();
+    expect_equal(cfg_frame.mc, 1, "frame set MC kept over the register reset");
+    expect_equal(cfg_pipe.mc_dx, 9'(-100), "pipeline set DX kept over the register reset");
+    read_expect(MSA_REG_MC_VEC, 32'h0, "MC_VEC after the register reset");
+    read_expect(MSA_REG_REF_BASE_B, 32'h0, "REF_BASE_B after the register reset");
+    pulse_commit();
+    idle(1);
+    expect_equal(cfg_frame.mc, 0, "commit after the register reset takes MC 0");
+    expect_equal(cfg_frame.ref_base_b, 0, "commit after the register reset takes REF_BASE_B 0");
+    expect_equal({cfg_frame.mc_dx, cfg_frame.mc_dy}, 0,
+                 "commit after the register reset takes MC_VEC 0");
+    // a core reset loads the reset values into both sets and keeps the pending set
+    apb_write(MSA_REG_CTRL, 32'h0000_0205);
+    apb_write(MSA_REG_REF_BASE_B, 32'h0004_0000);
+    apb_write(MSA_REG_MC_VEC, mc_word(7, -7));
+    pulse_commit();
+    pulse_pipe_load();
+    reset_pulse(1'b0, 1'b1, 5);
+    wait_released();
+    expect_equal(cfg_frame.mc, 0, "frame set MC after a core reset");
+    expect_equal(cfg_pipe.ref_base_b, 0, "pipeline set REF_BASE_B after a core reset");
+    expect_equal({cfg_pipe.mc_dx, cfg_pipe.mc_dy}, 0, "pipeline set MC_VEC after a core reset");
+    read_expect(MSA_REG_MC_VEC, mc_word(7, -7), "MC_VEC kept over a core reset");
+    hit("mc_resets");
+
+    apb_write(MSA_REG_CTRL, 32'h0);
+    apb_write(MSA_REG_REF_BASE_B, 32'h0);
+    apb_write(MSA_REG_MC_VEC, 32'h0);
+    pulse_commit();
+    pulse_pipe_load();
+  endtask
+
+  // one commit of MC_VEC: the frame set's vector, the read-back, CFG_ERR and the clamp counter
+  task automatic mc_commit_expect(input logic [31:0] ctrl, input int dx, input int dy,
+                                  input int dx_expected, input int dy_expected,
+                                  input int clamps_expected, input string what);
+    logic [31:0] counter_before;
+    logic [31:0] data;
+    logic        error;
+    apb_write(MSA_REG_CTRL, ctrl);
+    apb_write(MSA_REG_MC_VEC, mc_word(dx, dy));
+    apb_read(13'h300 + 13'(4 * MSA_CNT_CFG), counter_before, error);
+    apb_write(MSA_REG_EVENT, 32'h1 << MSA_EV_CFG_ERR);
+    pulse_commit();
+    idle(1);
+    expect_equal(cfg_frame.mc_dx, 9'(dx_expected), {what, " DX"});
+    expect_equal(cfg_frame.mc_dy, 7'(dy_expected), {what, " DY"});
+    read_expect(MSA_REG_MC_VEC, mc_word(dx, dy), {what, " MC_VEC reads back the written value"});
+    apb_read(MSA_REG_EVENT, data, error);
+    expect_equal(data[MSA_EV_CFG_ERR], clamps_expected > 0, {what, " CFG_ERR"});
+    read_expect(13'h300 + 13'(4 * MSA_CNT_CFG), counter_before + 32'(clamps_expected), {
+                what, " clamp counter"});
+  endtask
+
+  // a frame with MC and TNR_EN: clamped in the front variant, taken as written in the companion
+  task automatic mc_clamp_expect(input logic [31:0] ctrl, input int dx, input int dy,
+                                 input int dx_front, input int dy_front, input int vector_clamps,
+                                 input string what, input int other_clamps = 0);
+    if (FRONT) begin
+      mc_commit_expect(ctrl, dx, dy, dx_front, dy_front, vector_clamps + other_clamps, what);
+    end else begin
+      mc_commit_expect(ctrl, dx, dy, dx, dy, other_clamps, {what, " in the companion"});
+    end
+  endtask
+
+  task automatic test_mc_clamps();
+    localparam logic [31:0] MC = 32'h0000_0205;
+    localparam logic [31:0] MC_NO_TNR = 32'h0000_0201;
+    localparam logic [31:0] TNR_NO_MC = 32'h0000_0005;
+    legal_geometry();
+    // DX at each end and just inside
+    mc_clamp_expect(MC, -129, 0, -128, 0, 1, "DX -129");
+    mc_clamp_expect(MC, -128, 0, -128, 0, 0, "DX -128");
+    mc_clamp_expect(MC, -127, 0, -127, 0, 0, "DX -127");
+    mc_clamp_expect(MC, 127, 0, 127, 0, 0, "DX 127");
+    mc_clamp_expect(MC, 128, 0, 128, 0, 0, "DX 128");
+    mc_clamp_expect(MC, 129, 0, 128, 0, 1, "DX 129");
+    mc_clamp_expect(MC, -256, 0, -128, 0, 1, "DX -256");
+    mc_clamp_expect(MC, 255, 0, 128, 0, 1, "DX 255");
+    // DY at each end and just inside
+    mc_clamp_expect(MC, 0, -33, 0, -32, 1, "DY -33");
+    mc_clamp_expect(MC, 0, -32, 0, -32, 0, "DY -32");
+    mc_clamp_expect(MC, 0, -31, 0, -31, 0, "DY -31");
+    mc_clamp_expect(MC, 0, 31, 0, 31, 0, "DY 31");
+    mc_clamp_expect(MC, 0, 32, 0, 32, 0, "DY 32");
+    mc_clamp_expect(MC, 0, 33, 0, 32, 1, "DY 33");
+    mc_clamp_expect(MC, 0, -64, 0, -32, 1, "DY -64");
+    mc_clamp_expect(MC, 0, 63, 0, 32, 1, "DY 63");
+    // both fields, each counted on its own
+    mc_clamp_expect(MC, -129, 33, -128, 32, 2, "DX -129 and DY 33");
+    mc_clamp_expect(MC, 255, -64, 128, -32, 2, "DX 255 and DY -64");
+    mc_clamp_expect(MC, 128, -33, 128, -32, 1, "DX 128 and DY -33");
+    mc_clamp_expect(MC, -200, 32, -128, 32, 1, "DX -200 and DY 32");
+    hit("mc_clamps");
+    // MC and TNR_EN decide, whatever the other CTRL bits
+    mc_clamp_expect(32'h0000_0204, 200, -40, 128, -32, 2, "MC and TNR_EN with ENABLE 0");
+    mc_clamp_expect(32'h0000_0285, 200, -40, 128, -32, 2, "MC in a split frame");
+    mc_clamp_expect(32'h0000_0207, -200, 40, -128, 32, 2, "MC in a forced linear frame");
+    mc_clamp_expect(32'h0000_0305, -256, 63, -128, 32, 2, "MC in a compressed frame");
+    // no clamp without MC or without TNR_EN
+    mc_commit_expect(TNR_NO_MC, 255, -64, 255, -64, 0, "TNR_EN without MC");
+    mc_commit_expect(TNR_NO_MC, -256, 63, -256, 63, 0, "TNR_EN without MC, other ends");
+    mc_commit_expect(MC_NO_TNR, 255, -64, 255, -64, 0, "MC without TNR_EN");
+    mc_commit_expect(MC_NO_TNR, -129, 33, -129, 33, 0, "MC without TNR_EN, just outside");
+    mc_commit_expect(32'h0000_0200, -256, 63, -256, 63, 0, "MC alone");
+    mc_commit_expect(32'h0, 129, -33, 129, -33, 0, "CTRL 0");
+    hit("mc_no_clamp");
+
+    // eight clamps in one commit: WIDTH, HEIGHT, STAGGER, RATIO, STAGGER_VS, RATIO_VS, DX, DY
+    apb_write(MSA_REG_WIDTH, 32'd4095);
+    apb_write(MSA_REG_HEIGHT, 32'd4095);
+    apb_write(MSA_REG_STAGGER, 32'd0);
+    apb_write(MSA_REG_STAGGER_VS, 32'd0);
+    apb_write(MSA_REG_RATIO, 32'h0000);
+    apb_write(MSA_REG_RATIO_VS, 32'hFFFF);
+    for (int round = 0; round < 2; round++) begin
+      mc_clamp_expect(32'h0000_0225, -256, 63, -128, 32, 2, "eight clamps", 6);
+      expect_equal(cfg_frame.width, 3840, "eight clamps WIDTH");
+      expect_equal(cfg_frame.height, 4094, "eight clamps HEIGHT");
+      expect_equal(cfg_frame.stagger, 1, "eight clamps STAGGER");
+      expect_equal(cfg_frame.ratio, 16'h0080, "eight clamps RATIO");
+      expect_equal(cfg_frame.stagger_vs, 1, "eight clamps STAGGER_VS");
+      expect_equal(cfg_frame.ratio_vs, 16'h8000, "eight clamps RATIO_VS");
+      expect_equal(cfg_frame.triple, 1, "eight clamps TRIPLE");
+    end
+    hit("mc_eight_clamps");
+
+    legal_geometry();
+    apb_write(MSA_REG_STAGGER_VS, 32'd8);
+    apb_write(MSA_REG_RATIO_VS, 32'h8000);
+    apb_write(MSA_REG_CTRL, 32'h0);
+    apb_write(MSA_REG_MC_VEC, 32'h0);
+    pulse_commit();
+    pulse_pipe_load();
+  endtask
+
+  // REF_BASE_B is part of the reference key, CTRL.MC and MC_VEC are not
+  task automatic test_mc_key();
+    legal_geometry();
+    apb_write(MSA_REG_CTRL, 32'h0000_0005);
+    pulse_commit();
+    pulse_pipe_load();
+    pulse_commit();
+    pulse_pipe_load();
+    idle(1);
+    expect_equal(ref_key_same, 1, "same key before REF_BASE_B changes");
+    apb_write(MSA_REG_REF_BASE_B, 32'h0010_0000);
+    load_expect_key(0, "REF_BASE_B changed");
+    load_expect_key(1, "REF_BASE_B kept");
+    apb_write(MSA_REG_REF_BASE_B, 32'h0010_00FF);
+    load_expect_key(1, "REF_BASE_B low byte written");
+    apb_write(MSA_REG_REF_BASE_B, 32'h8010_0000);
+    load_expect_key(0, "REF_BASE_B bit 31 changed");
+    apb_write(MSA_REG_REF_BASE_B, 32'h8010_0100);
+    load_expect_key(0, "REF_BASE_B bit 8 changed");
+    load_expect_key(1, "REF_BASE_B kept again");
+    hit("mc_key_ref_base_b");
+    apb_write(MSA_REG_CTRL, 32'h0000_0205);
+    load_expect_key(1, "MC set");
+    apb_write(MSA_REG_MC_VEC, mc_word(100, -20));
+    load_expect_key(1, "MC_VEC changed");
+    apb_write(MSA_REG_MC_VEC, mc_word(-256, 63));
+    load_expect_key(1, "MC_VEC changed and clamped");
+    apb_write(MSA_REG_CTRL, 32'h0000_0005);
+    load_expect_key(1, "MC cleared");
+    apb_write(MSA_REG_MC_VEC, 32'h0);
+    load_expect_key(1, "MC_VEC cleared");
+    apb_write(MSA_REG_CTRL, 32'h0000_0205);
+    apb_write(MSA_REG_MC_VEC, mc_word(1, 1));
+    apb_write(MSA_REG_REF_BASE_B, 32'h0);
+    load_expect_key(0, "REF_BASE_B changed with MC and MC_VEC");
+    hit("mc_key_vector");
+    apb_write(MSA_REG_CTRL, 32'h0);
+    apb_write(MSA_REG_MC_VEC, 32'h0);
+    pulse_commit();
+    pulse_pipe_load();
+  endtask
+
+  // STATUS.BUF adds 0x100 to every STATUS value in the front variant and reads 0 in the companion
+  task automatic test_mc_status();
+    logic [31:0] buffer;
+    buffer = FRONT ? 32'h100 : 32'h0;
+    status = '0;
+    status.ref_buffer = 1'b1;
+    read_expect(MSA_REG_STATUS, buffer, "STATUS.BUF alone");
+    status.blanking = 1'b1;
+    read_expect(MSA_REG_STATUS, buffer | 32'h04, "STATUS.BUF in blanking");
+    status.blanking     = 1'b0;
+    status.input_active = 1'b1;
+    status.head_active  = 1'b1;
+    read_expect(MSA_REG_STATUS, buffer | 32'h03, "STATUS.BUF with a frame in the input and head");
+    status.ref_valid = 1'b1;
+    status.triple    = 1'b1;
+    read_expect(MSA_REG_STATUS, buffer | 32'h53, "STATUS.BUF with REF_VALID and TRIPLE");
+    status.ref_buffer = 1'b0;
+    read_expect(MSA_REG_STATUS, 32'h53, "STATUS.BUF clear");
+    status = '0;
+    read_expect(MSA_REG_STATUS, 32'h0, "STATUS clear");
+    hit("mc_status");
   endtask
 
   task automatic test_events();
@@ -2216,6 +2524,17 @@ module tb;
     declare("ref_comp_run_enables");
     declare("ref_comp_key");
     declare("ref_fmt_event");
+    declare("mc_reset_values");
+    declare("mc_read_back");
+    declare("mc_byte_strobes");
+    declare("mc_travel");
+    declare("mc_resets");
+    declare("mc_clamps");
+    declare("mc_no_clamp");
+    declare("mc_eight_clamps");
+    declare("mc_key_ref_base_b");
+    declare("mc_key_vector");
+    declare("mc_status");
 
     for (int word = 0; word < WORDS; word++) begin
       info = reg_info(13'(word * 4));
@@ -2246,6 +2565,7 @@ module tb;
     reset_pulse(1'b1, 1'b0, 5);
     wait_released();
     test_split_registers();
+    test_mc_registers();
     test_errors();
     test_commit();
     test_ref_key();
@@ -2256,6 +2576,9 @@ module tb;
     test_split_clamps();
     test_split_status();
     test_ref_comp();
+    test_mc_clamps();
+    test_mc_key();
+    test_mc_status();
     test_events();
     test_ref_fmt_event();
     test_counters();
