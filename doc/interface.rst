@@ -1062,7 +1062,9 @@ Head and demand read
 While a frame with ``MC`` filters, an output pixel with a reference position enters the pipeline
 only when its reference burst has returned (uncompressed) or its decoded code is in the queue
 (compressed). A pixel without a reference position never waits for reference data. Every pixel
-waits for write-buffer room as in a frame without ``MC`` of the same format.
+waits for write-buffer room as in a frame without ``MC`` of the same format. The first pixel of a
+frame with ``MC`` enters no earlier than five clocks after the frame enters the pipeline, while the
+block works out the frame's window and its first read address from the vector.
 
 In an uncompressed frame the demand read is the burst that holds the reference of the next pixel
 that the head issues, when that pixel has a reference position and the burst is not yet requested.
