@@ -394,6 +394,8 @@ module msa_cover;
   `MSA_COVER(mc_window_empty, mc_filtering && `MSA_DMA.mc_empty)
   `MSA_COVER(mc_skip_row_start, mc_window && ar_take && !`MSA_DMA.comp_q && window_first_burst != '0)
   `MSA_COVER(mc_skip_row_end, mc_window && ar_take && !`MSA_DMA.comp_q && window_last_burst != `MSA_DMA.last_bcol_q)
+  `MSA_COVER(mc_drop_row_start, mc_window && `MSA_RD.drop_step && `MSA_RD.drop_code && `MSA_RD.drop_col < `MSA_DMA.mc_col_first)
+  `MSA_COVER(mc_drop_row_end, mc_window && `MSA_RD.drop_step && `MSA_RD.drop_code && `MSA_RD.drop_col > `MSA_DMA.mc_col_last)
   `MSA_COVER(mc_bank_1_read, dma_tick && `MSA_DMA.bank_ce[1] && !`MSA_DMA.table_write)
   `MSA_COVER(mc_bank_1_write, dma_tick && `MSA_DMA.bank_ce[1] && `MSA_DMA.table_write)
   `MSA_COVER(mc_burst_cut, mc_window && ar_take && !`MSA_DMA.comp_q && (`MSA_DMA.mc_col_first[6:0] != '0 || (`MSA_DMA.mc_col_last[6:0] != 7'h7F && `MSA_DMA.mc_col_last != `MSA_DMA.width_last_q)))
