@@ -12,6 +12,11 @@ comp_write dma
 comp_write_cover dma
 codec_trip codec
 codec_cover codec
+mc_progress dma
+mc_cover dma
+mc_comp_progress dma
+mc_comp_cover dma
+mc_write dma
 
 [options]
 track_safety: mode prove
@@ -40,6 +45,16 @@ codec_trip: mode bmc
 codec_trip: depth 43
 codec_cover: mode cover
 codec_cover: depth 43
+mc_progress: mode bmc
+mc_progress: depth 24
+mc_cover: mode cover
+mc_cover: depth 36
+mc_comp_progress: mode bmc
+mc_comp_progress: depth 26
+mc_comp_cover: mode cover
+mc_comp_cover: depth 26
+mc_write: mode bmc
+mc_write: depth 32
 
 [engines]
 track: smtbmc yices
@@ -51,6 +66,11 @@ comp_write: abc bmc3
 comp_write_cover: smtbmc boolector
 codec_trip: abc bmc3
 codec_cover: smtbmc boolector
+mc_progress: abc bmc3
+mc_cover: smtbmc boolector
+mc_comp_progress: abc bmc3
+mc_comp_cover: smtbmc boolector
+mc_write: abc bmc3
 
 [script]
 track_safety: read_slang -G ENTRIES=8 --top track_props msa_refdma_track.sv refdma_props.sv
@@ -66,6 +86,11 @@ comp_write: read_slang -U SYNTHESIS -D REFDMA -G COMP=1 -G WRITE_ONLY=1 -G POP_D
 comp_write_cover: read_slang -U SYNTHESIS -D REFDMA -G COMP=1 -G WRITE_ONLY=1 -G POP_DELAY=2 --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_mc.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
 codec_trip: read_slang -U SYNTHESIS -D CODEC -G ROWS=1 -G WIDE=0 -G STEADY=1 --top codec_props msa_pkg.sv msa_clk_gate.sv msa_refdma_dec.sv msa_refdma_enc.sv refdma_props.sv
 codec_cover: read_slang -U SYNTHESIS -D CODEC -G ROWS=1 -G WIDE=0 -G STEADY=1 --top codec_props msa_pkg.sv msa_clk_gate.sv msa_refdma_dec.sv msa_refdma_enc.sv refdma_props.sv
+mc_progress: read_slang -U SYNTHESIS -D REFDMA -G MC=1 --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_mc.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
+mc_cover: read_slang -U SYNTHESIS -D REFDMA -G MC=1 --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_mc.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
+mc_comp_progress: read_slang -U SYNTHESIS -D REFDMA -G COMP=1 -G MC=1 -G POP_DELAY=2 --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_mc.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
+mc_comp_cover: read_slang -U SYNTHESIS -D REFDMA -G COMP=1 -G MC=1 -G POP_DELAY=2 --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_mc.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
+mc_write: read_slang -U SYNTHESIS -D REFDMA -G MC=1 -G WRITE_ONLY=1 --top refdma_props msa_pkg.sv msa_fifo.sv msa_clk_gate.sv msa_refdma_track.sv msa_refdma_walk.sv msa_refdma_mc.sv msa_refdma_dec.sv msa_refdma_rd_rows.sv msa_refdma_rd_codes.sv msa_refdma_rd.sv msa_refdma_enc.sv msa_refdma_wr.sv msa_refdma.sv refdma_props.sv
 track_safety: prep -top track_props
 track_full: prep -top track_props
 track_progress: prep -top track_props

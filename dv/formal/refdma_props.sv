@@ -224,6 +224,7 @@ module refdma_props
   import msa_pkg::*;
 #(
     parameter int unsigned COMP         = 0,
+    parameter int unsigned MC           = 0,
     parameter int unsigned WRITE_ONLY   = 0,
     parameter int unsigned HEIGHT_MAX   = 3,
     parameter int unsigned POP_DELAY    = 8,
@@ -236,6 +237,10 @@ module refdma_props
     input logic                              frame_wide,
     input logic                              frame_end,
     input logic         [               1:0] frame_height,
+    input logic                              frame_mc,
+    input logic signed  [               4:0] frame_dx,
+    input logic signed  [               2:0] frame_dy,
+    input logic                              frame_swap,
     input logic         [               3:0] la_max,
     input logic         [               3:0] wr_max,
     input logic                              take,
@@ -255,10 +260,13 @@ module refdma_props
   localparam int unsigned ENTRIES = MSA_TRACKER_ENTRIES;
   localparam int unsigned ROWS = 4;
   localparam logic COMPRESSED = COMP != 0;
+  localparam logic MOTION = MC != 0;
+  localparam logic [31:0] BUFFER_SPAN = 32'h400;
 
   typedef logic [ENTRIES-1:0] mask_t;
   typedef logic [4:0] count_t;
   typedef logic [1:0] row_t;
+  typedef logic signed [7:0] pos_t;
 
   logic rst_n = 1'b0;
 
@@ -281,8 +289,10 @@ module refdma_props
   logic                              fmt_error;
   logic                              drained;
   logic                              busy;
+  logic                              ref_buffer;
 
-  // rows are one page apart from address 0, so address bits 9:8 give the row
+  // Rows are one page apart from address 0, so address bits 9:8 give the row. With MC the two
+  // buffers are 0x400 apart, in either order.
   always_comb begin
     cfg            = '0;
     cfg.width      = frame_wide ? MSA_COL_W'(16) : MSA_COL_W'(8);
@@ -291,6 +301,13 @@ module refdma_props
     cfg.la_max     = la_max;
     cfg.wr_max     = wr_max;
     cfg.ref_comp   = COMPRESSED;
+    if (MOTION) begin
+      cfg.mc         = frame_mc;
+      cfg.mc_dx      = MSA_MC_DX_W'(frame_dx);
+      cfg.mc_dy      = MSA_MC_DY_W'(frame_dy);
+      cfg.ref_base   = frame_swap ? BUFFER_SPAN : '0;
+      cfg.ref_base_b = frame_swap ? '0 : BUFFER_SPAN;
+    end
   end
 
   msa_refdma u_dut (
@@ -321,7 +338,8 @@ module refdma_props
       .wr_error     (wr_error),
       .fmt_error    (fmt_error),
       .drained      (drained),
-      .busy         (busy)
+      .busy         (busy),
+      .ref_buffer   (ref_buffer)
   );
 
   // frame and head
@@ -363,6 +381,64 @@ module refdma_props
         end
       end
     end
+  end
+
+  // motion compensation
+  // The harness keeps its own BUF, the buffers of each frame, and the reference position of the
+  // head's next pixel, all worked out from the vector as the specification gives them.
+  logic               buf_q;
+  logic               mc_q;
+  logic signed [ 4:0] dx_q;
+  logic signed [ 2:0] dy_q;
+  logic               rd_buffer_q;
+  logic               wr_buffer_q;
+  logic        [31:0] rd_base_q;
+  logic        [31:0] wr_base_q;
+  pos_t               ref_col;
+  pos_t               ref_row;
+  pos_t               col_first;
+  pos_t               col_last;
+  pos_t               row_first;
+  pos_t               row_last;
+  pos_t               col_shift;
+  pos_t               row_shift;
+  logic               has_ref;
+  logic               window_empty;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      buf_q       <= 1'b0;
+      mc_q        <= 1'b0;
+      dx_q        <= '0;
+      dy_q        <= '0;
+      rd_buffer_q <= 1'b0;
+      wr_buffer_q <= 1'b0;
+      rd_base_q   <= '0;
+      wr_base_q   <= '0;
+    end else if (frame_start) begin
+      buf_q       <= buf_q ^ cfg.mc;
+      mc_q        <= cfg.mc;
+      dx_q        <= frame_dx;
+      dy_q        <= frame_dy;
+      rd_buffer_q <= buf_q;
+      wr_buffer_q <= buf_q ^ cfg.mc;
+      rd_base_q   <= buf_q ? cfg.ref_base_b : cfg.ref_base;
+      wr_base_q   <= (buf_q ^ cfg.mc) ? cfg.ref_base_b : cfg.ref_base;
+    end
+  end
+
+  always_comb begin
+    col_shift = mc_q ? pos_t'(dx_q) <<< 1 : pos_t'(0);
+    row_shift = mc_q ? pos_t'(dy_q) <<< 1 : pos_t'(0);
+    ref_col = pos_t'({1'b0, col_q}) + col_shift;
+    ref_row = pos_t'({1'b0, row_q}) + row_shift;
+    has_ref      = ref_col >= 0 && ref_col <= pos_t'({1'b0, width_last_q}) && ref_row >= 0 &&
+        ref_row < pos_t'({1'b0, height_q});
+    col_first = col_shift > 0 ? col_shift : pos_t'(0);
+    col_last = pos_t'({1'b0, width_last_q}) + (col_shift < 0 ? col_shift : pos_t'(0));
+    row_first = row_shift > 0 ? row_shift : pos_t'(0);
+    row_last = pos_t'({1'b0, height_q}) - 1 + (row_shift < 0 ? row_shift : pos_t'(0));
+    window_empty = col_last < col_first || row_last < row_first;
   end
 
   // filter pipeline of fixed latency
@@ -451,6 +527,10 @@ module refdma_props
     if (rst_n) begin
       if (frame_start) assume (!busy && drained && !active_q);
       if (frame_start) assume (frame_height != '0 && 32'(frame_height) <= HEIGHT_MAX);
+      // the clamp range scaled to frames of 16 pixels by 3 rows, so that both edges of an empty
+      // window are reachable
+      if (frame_start) assume (frame_dx >= -5'sd8 && frame_dx <= 5'sd8);
+      if (frame_start) assume (frame_dy >= -3'sd2 && frame_dy <= 3'sd2);
       if (frame_end) assume (active_q && !ended_q && rows_done && pipe_take_q == '0);
       if (take) begin
         assume (active_q && !frame_start && !rows_done && wr_ready);
@@ -501,15 +581,23 @@ module refdma_props
   assign free_count = count_t'(ENTRIES) - held_count;
 
   // the demand read
-  // The head needs the burst of its row until that burst is granted. Every row is one burst at
-  // these widths, so the grants since the frame start number the bursts.
+  // The head needs the burst of its reference row until that burst is granted. Every row is one
+  // burst at these widths, and the frame reads its needed rows in order from the window's first
+  // row, so the grants since the frame start number the bursts from there.
   logic [1:0] granted_q;
   logic       need;
   logic       waiting;
   logic [4:0] demand_wait_q;
 
-  assign need = active_q && !frame_start && filter && !rows_done && granted_q == row_q;
-  assign waiting = active_q && !frame_start && filter && !rows_done && !ref_ready;
+  logic       pixel_filters;
+
+  // A frame with MC reads nothing before its descriptor is ready, which the specification lets
+  // the first pixel wait for, so its need starts there and follows the harness's reference
+  // position.
+  assign pixel_filters = mc_q ? u_dut.mc_ready && u_dut.filtering && has_ref : filter;
+  assign need = active_q && !frame_start && pixel_filters && !rows_done &&
+      pos_t'({1'b0, granted_q}) == ref_row - row_first;
+  assign waiting = active_q && !frame_start && pixel_filters && !rows_done && !ref_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -610,20 +698,113 @@ module refdma_props
       a_burst_beats :
       assert (!(ar_take && 32'(axi_req.ar.len) >= 32'(blocks)) &&
           !(aw_take && 32'(axi_req.aw.len) >= 32'(blocks)));
-      a_read_in_order : assert (!ar_take || (ar_row == ar_count_q && rd_issued_q[ar_row] == '0));
-      a_read_before_take : assert (!ar_take || !row_filtered_q[ar_row]);
-      a_read_before_write : assert (!ar_take || !aw_seen_q[ar_row]);
+      a_read_in_order :
+      assert (!ar_take || mc_q || (ar_row == ar_count_q && rd_issued_q[ar_row] == '0));
+      a_read_before_take : assert (!ar_take || mc_q || !row_filtered_q[ar_row]);
+      a_read_before_write : assert (!ar_take || mc_q || !aw_seen_q[ar_row]);
       a_row_start_read :
-      assert (!(take_filter && col_q == '0) ||
+      assert (!(take_filter && col_q == '0) || mc_q ||
           (rd_issued_q[row_q] != '0 && rd_returned_q[row_q] == rd_issued_q[row_q]));
       a_write_after_take : assert (!aw_take || row_taken_q[aw_row]);
       a_write_after_read :
-      assert (!aw_take || !row_filtered_q[aw_row] ||
+      assert (!aw_take || mc_q || !row_filtered_q[aw_row] ||
           (rd_issued_q[aw_row] != '0 && rd_returned_q[aw_row] == rd_issued_q[aw_row]));
     end
   end
 
+  // buffers
+  // Every frame reads the buffer named by BUF at its start. A frame with MC writes the other
+  // buffer and toggles BUF, and a frame without MC updates its buffer in place.
+  logic [31:0] buffer_bytes;
+
+  assign buffer_bytes = 32'(height_q) * 32'h100;
+
+  always_comb begin
+    if (rst_n && MOTION) begin
+      a_buffer_state : assert (ref_buffer == buf_q);
+      a_read_buffer :
+      assert (!ar_take || (axi_req.ar.addr >= rd_base_q &&
+          axi_req.ar.addr - rd_base_q < buffer_bytes));
+      a_write_buffer :
+      assert (!aw_take || (axi_req.aw.addr >= wr_base_q &&
+          axi_req.aw.addr - wr_base_q < buffer_bytes));
+      a_frame_buffers :
+      assert (!frame_start || (u_dut.rd_start_addr == (buf_q ? cfg.ref_base_b : cfg.ref_base) >> 8 &&
+          u_dut.wr_start_addr == ((buf_q ^ cfg.mc) ? cfg.ref_base_b : cfg.ref_base) >> 8));
+      a_table_bank_0 :
+      assert (!u_dut.u_length_table.ce || (u_dut.u_length_table.we ? !wr_buffer_q : !rd_buffer_q));
+      a_table_bank_1 :
+      assert (!u_dut.u_length_table_b.ce ||
+          (u_dut.u_length_table_b.we ? wr_buffer_q : rd_buffer_q));
+    end
+  end
+
+  // reads and head of frames with MC
+  // A pixel is filtered exactly when the frame filters and the pixel has a reference position.
+  // The frame reads its needed rows in order, each once, no further than two rows ahead of the
+  // head in output rows, and reads nothing when its window is empty.
+  always_comb begin
+    if (rst_n && MOTION) begin
+      a_mc_filter : assert (!(take && mc_q) || filter == (u_dut.filtering && has_ref));
+      a_mc_read_rows :
+      assert (!(ar_take && mc_q) || (!window_empty &&
+          pos_t'({1'b0, ar_row}) == row_first + pos_t'({1'b0, ar_count_q}) &&
+          pos_t'({1'b0, ar_row}) <= row_last && rd_issued_q[ar_row] == '0));
+      a_mc_read_ahead :
+      assert (!(u_dut.rd_grant && mc_q) ||
+          row_first + pos_t'({1'b0, granted_q}) - row_shift <= pos_t'({1'b0, row_q}) + 2);
+    end
+  end
+
+  if (MOTION && !COMPRESSED) begin : g_plain_reference
+    always_comb begin
+      if (rst_n) begin
+        a_mc_reference_returned :
+        assert (!(take_filter && mc_q) || (rd_issued_q[row_t'(ref_row)] != '0 &&
+            rd_returned_q[row_t'(ref_row)] == rd_issued_q[row_t'(ref_row)]));
+      end
+    end
+  end
+
   // reachability
+  // An uncompressed MC frame reaches its last pixel after it filtered at least one pixel, for each
+  // sign of each field of the vector, and a second MC frame reads buffer 1. Compressed MC frames
+  // are too deep for their last pixel and cover a filtered pixel of each sign.
+  logic filtered_q;
+  logic last_take;
+
+  assign last_take = take && row_end && int'(row_q) == int'(height_q) - 1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame_start) filtered_q <= 1'b0;
+    else if (take_filter) filtered_q <= 1'b1;
+  end
+
+  if (MOTION && !COMPRESSED) begin : g_mc_cover
+    always_comb begin
+      if (rst_n) begin
+        c_mc_last_dx_neg : cover (last_take && mc_q && dx_q < 0 && filtered_q);
+        c_mc_last_dx_pos : cover (last_take && mc_q && dx_q > 0 && filtered_q);
+        c_mc_last_dy_neg : cover (last_take && mc_q && dy_q < 0 && filtered_q);
+        c_mc_last_dy_pos : cover (last_take && mc_q && dy_q > 0 && filtered_q);
+        c_mc_last_empty : cover (last_take && mc_q && window_empty && u_dut.filtering);
+        c_mc_demand : cover (u_dut.rd_grant && u_dut.rd_demand && mc_q && dy_q != 0);
+        c_mc_buffer_1 : cover (ar_take && mc_q && rd_buffer_q);
+        c_mc_write : cover (aw_take && mc_q);
+      end
+    end
+  end else if (MOTION) begin : g_mc_comp_cover
+    always_comb begin
+      if (rst_n) begin
+        c_mc_comp_dx_neg : cover (take_filter && mc_q && dx_q < 0);
+        c_mc_comp_dx_pos : cover (take_filter && mc_q && dx_q > 0);
+        c_mc_comp_dy_neg : cover (take_filter && mc_q && dy_q < 0);
+        c_mc_comp_dy_pos : cover (take_filter && mc_q && dy_q > 0);
+        c_mc_comp_demand : cover (u_dut.rd_grant && u_dut.rd_demand && mc_q && dy_q != 0);
+      end
+    end
+  end
+
   if (!COMPRESSED) begin : g_plain_cover
     always_comb begin
       if (rst_n) begin

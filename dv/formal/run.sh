@@ -42,6 +42,11 @@ proofs=(
   "refdma comp_write_cover"
   "refdma codec_trip"
   "refdma codec_cover"
+  "refdma mc_progress"
+  "refdma mc_cover"
+  "refdma mc_comp_progress"
+  "refdma mc_comp_cover"
+  "refdma mc_write"
 )
 
 # proofs run side by side, JOBS at a time, and report in list order
