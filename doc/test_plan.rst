@@ -1165,39 +1165,64 @@ the frame's vector from frame to frame.
        same frames with ``MC`` clear, no ``CFG_ERR``, ``STATUS.BUF`` at 0
      - ``top_comp_mc_ignored``
 
+The proofs ``refdma mc_progress`` and ``refdma mc_comp_progress`` of ``make formal`` run the
+whole reference DMA with ``MC`` and a free vector at small sizes, uncompressed and compressed. They
+check that every read lies in the buffer named by ``BUF`` at the frame start and every write of a
+frame with ``MC`` in the other one, that look-ups and writes of the length table go to the banks
+of those buffers, that exactly the pixels with a reference position are filtered, that only the
+needed rows are read, in order and at most two rows ahead of the head, and that the demand read
+keeps the reserved tracker entry and its bound. ``refdma mc_cover`` and ``refdma mc_comp_cover``
+show frames with each sign of DX and DY reaching their last pixel (uncompressed) or a filtered
+pixel (compressed), an empty window and a demand read. The same properties, except the bound of
+the demand read, run in simulation as assertions bound into the reference DMA.
+
 .. list-table::
    :header-rows: 1
 
-   * - cover point (planned)
+   * - cover point
      - observes
-     - test
+     - test (planned)
+   * - ``mc_dx_negative``, ``mc_dx_positive``, ``mc_dy_negative``, ``mc_dy_positive``
+     - a frame entering the pipeline with ``MC`` and a field of its vector of each sign
+     - ``top_front_mc_signs``
    * - ``mc_dx_min``, ``mc_dx_max``, ``mc_dy_min``, ``mc_dy_max``
-     - a frame entering the pipeline with a field of its vector at a limit
+     - a frame entering the pipeline with ``MC`` and a field of its vector at a limit
      - ``top_front_mc_limits``
+   * - ``mc_buf_to_1``, ``mc_buf_to_0``
+     - ``BUF`` toggling in each direction
+     - ``top_front_mc_zero``
+   * - ``mc_turned_on``, ``mc_turned_off``
+     - a frame with ``MC`` after one without, and the reverse
+     - ``top_front_mc_zero``
    * - ``mc_outside_left``, ``mc_outside_right``, ``mc_outside_top``, ``mc_outside_bottom``
      - a pixel of a filtering frame without a reference position for each reason
      - ``top_front_mc_signs``
    * - ``mc_window_empty``
      - a filtering frame whose window is empty
      - ``top_front_mc_no_overlap``
-   * - ``mc_buf_to_1``, ``mc_buf_to_0``
-     - ``BUF`` toggling in each direction
-     - ``top_front_mc_zero``
+   * - ``mc_skip_row_start``, ``mc_skip_row_end``
+     - a read of an uncompressed frame whose window leaves out the first burst of each row (b0 above
+       0) or the last one (b1 below the last burst)
+     - ``top_front_mc_width_3840``
+   * - ``mc_burst_cut``
+     - a read of an uncompressed frame whose window edge cuts a burst
+     - ``top_front_mc_width_1000``
+   * - ``mc_drop_row_start``, ``mc_drop_row_end``
+     - the decoder dropping codes at the start of a row (DX above 0) and at its end (DX below 0) in
+       a filtering compressed frame
+     - ``top_front_mc_signs``
    * - ``mc_bank_1_read``, ``mc_bank_1_write``
      - a look-up and a write of an entry of table bank 1
      - ``top_front_mc_signs``
-   * - ``mc_burst_cut``
-     - an uncompressed read burst that holds needed and unneeded columns
-     - ``top_front_mc_width_1000``
-   * - ``mc_drop_row_start``, ``mc_drop_row_end``
-     - the decoder dropping codes at the start and at the end of a row
-     - ``top_front_mc_signs``
    * - ``mc_demand_reserved``
-     - a demand read of a frame with ``MC`` granted the last free tracker entry
+     - a demand read of a filtering frame with ``MC`` granted the last free tracker entry
      - ``top_front_mc_throughput``
    * - ``mc_reset_buf_1``
      - a core reset while ``BUF`` is 1
      - ``top_front_mc_reset_core``
+
+These points are in ``dv/tb/msa_cover.sv``. Until the tests above run in the coverage set, each is
+listed in ``dv/coverage/known_failures.txt``.
 
 Cover points
 ============
