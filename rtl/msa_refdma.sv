@@ -224,6 +224,7 @@ module msa_refdma
       .rst_n              (rst_n),
       .cfg_pipe           (cfg_pipe),
       .start              (frame_start),
+      .stop               (frame_on_q & (done_now | head_end)),
       .rd_base            (rd_start_addr),
       .take               (take),
       .head_col           (head_col),
@@ -345,14 +346,23 @@ module msa_refdma
   assign table_addr = len_req ? len_row : write_next.row;
 
   // one bank per buffer, a look-up in the read bank and a write in the write bank
+  // The read bank wakes only in a frame that starts filtering, and stays awake to the frame's end
+  // because a look-up can be in flight when filtering stops.
+  logic table_read_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) table_read_q <= 1'b0;
+    else if (frame_start) table_read_q <= frame_filters & ~frame_bad;
+  end
+
   logic               table_bank;
   logic         [1:0] bank_on;
   logic         [1:0] bank_ce;
   msa_ref_len_t       bank_entry [2];
 
   assign table_bank = len_req ? rd_bank_q : wr_bank_q;
-  assign bank_on[0] = table_on & (~rd_bank_q | ~wr_bank_q);
-  assign bank_on[1] = table_on & (rd_bank_q | wr_bank_q);
+  assign bank_on[0] = table_on & ((table_read_q & ~rd_bank_q) | ~wr_bank_q);
+  assign bank_on[1] = table_on & ((table_read_q & rd_bank_q) | wr_bank_q);
   assign bank_ce[0] = table_ce & ~table_bank;
   assign bank_ce[1] = table_ce & table_bank;
   assign len_entry  = rd_bank_q ? bank_entry[1] : bank_entry[0];

@@ -8,6 +8,7 @@ module msa_refdma_mc
     /* verilator lint_on SYNCASYNCNET */
     input  msa_cfg_t                 cfg_pipe,
     input  logic                     start,
+    input  logic                     stop,
     input  logic     [         23:0] rd_base,
     // head
     input  logic                     take,
@@ -56,6 +57,9 @@ module msa_refdma_mc
     end else if (start) begin
       mc_q   <= cfg_pipe.mc;
       step_q <= STEPS'(cfg_pipe.mc);
+    end else if (stop) begin
+      mc_q   <= 1'b0;
+      step_q <= '0;
     end else if (step_q != '0) begin
       step_q <= step_q << 1;
     end
@@ -87,8 +91,8 @@ module msa_refdma_mc
   span_t                 col_shift;
   span_t                 row_shift;
 
-  assign col_shift = span_t'({dx_q, 1'b0});
-  assign row_shift = span_t'({dy_q, 1'b0});
+  assign col_shift = span_t'($signed({dx_q, 1'b0}));
+  assign row_shift = span_t'($signed({dy_q, 1'b0}));
 
   always_ff @(posedge clk) begin
     if (step_q[0]) begin
@@ -134,7 +138,7 @@ module msa_refdma_mc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ready_q <= 1'b0;
-    else if (start) ready_q <= 1'b0;
+    else if (start || stop) ready_q <= 1'b0;
     else if (step_q[STEPS-1]) ready_q <= 1'b1;
   end
 
