@@ -108,7 +108,7 @@ module msa_refdma_rd
   logic                        mc_row_pass;
   logic                        mc_head_pass;
 
-  assign mc_load       = mc_ready & ~mc_on_q;
+  assign mc_load       = mc_ready & ~mc_on_q & ~start;
   assign mc_wait       = mc & ~mc_on_q;
   assign mc_bcol_first = mc_col_first[MSA_COL_W-1:7];
   assign mc_bcol_last  = mc_col_last[MSA_COL_W-1:7];
@@ -423,7 +423,7 @@ module msa_refdma_rd
   logic                  pop_free;
   logic                  pop_first_q;
 
-  assign pop_col_first       = mc_ready ? mc_col_first : '0;
+  assign pop_col_first       = (mc_load | mc_on_q) & ~start ? mc_col_first : '0;
   assign pop_col_before_last = mc_on_q ? mc_col_before_last_q : width_less2;
 
   msa_refdma_walk u_pop (

@@ -651,12 +651,13 @@ module tb_refdma_rd_mc;
     mc_frames += frame_mc;
     empty_frames += frame_mc && window_empty;
 
-    // mc and the window of the previous frame hold until its start, and mc_ready is low in it
+    // mc and the window of the previous frame hold through the start clock, and mc_ready may too
     @(negedge clk);
     start    = 1'b1;
     frame_on = 1'b1;
-    clear_window();
+    if (chance(50)) clear_window();
     @(negedge clk);
+    clear_window();
     start    = 1'b0;
     filter_q = frame_filters;
     comp     = frame_comp;
