@@ -182,14 +182,15 @@ module msa_refdma
   logic                 head_word_last;
 
   msa_refdma_walk u_head (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (frame_start),
-      .step       (take),
-      .width_less2(width_less2_q),
-      .col        (head_col),
-      .burst_last (head_burst_last),
-      .row_last   (head_row_last)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (frame_start),
+      .step           (take),
+      .col_first      ('0),
+      .col_before_last(width_less2_q),
+      .col            (head_col),
+      .burst_last     (head_burst_last),
+      .row_last       (head_row_last)
   );
 
   assign head_word_first = head_col[2:0] == 3'h0;

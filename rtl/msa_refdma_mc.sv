@@ -58,7 +58,6 @@ module msa_refdma_mc
       mc_q   <= cfg_pipe.mc;
       step_q <= STEPS'(cfg_pipe.mc);
     end else if (stop) begin
-      mc_q   <= 1'b0;
       step_q <= '0;
     end else if (step_q != '0) begin
       step_q <= step_q << 1;

@@ -12,7 +12,7 @@ build=$root/build/formal
 
 mkdir -p "$build/rtl"
 for unit in msa_pkg msa_fifo msa_clk_gate msa_stagger_order msa_stagger_slots msa_stagger_head \
-    msa_refdma_track msa_refdma_walk msa_refdma_dec msa_refdma_rd_rows msa_refdma_rd_codes msa_refdma_rd \
+    msa_refdma_track msa_refdma_walk msa_refdma_mc msa_refdma_dec msa_refdma_rd_rows msa_refdma_rd_codes msa_refdma_rd \
     msa_refdma_enc msa_refdma_wr msa_refdma; do
   if ! sed '/^  \/\/ assertions$/,/^endmodule/{/^endmodule/!d}' "$rtl_dir/$unit.sv" \
       > "$build/rtl/$unit.sv"; then
