@@ -1019,9 +1019,9 @@ the frame has its reference position there. The faulty point is column 0 of the 
 table entry, the first column of the faulty block for a width field or a row that needs more beats,
 and column 0 of the next row for a row that leaves a beat unused. Because the codes after column c1
 of the last needed row can still be in the decoder when the last output beat leaves, a compressed
-frame with ``MC`` that filters ends only once the decoder has taken the last beat of the last row
-that it reads, or has dropped the rest of the frame's data, in addition to the conditions of
-`DMA flow control`_.
+frame with ``MC`` that filters ends only once the decoder has decoded and checked every code of
+the last row that it reads, or has dropped the rest of the frame's data, in addition to the
+conditions of `DMA flow control`_.
 
 Traffic
 -------
