@@ -127,6 +127,7 @@ package msa_model_pkg;
         next.lfm = data[6];
         next.split = data[7];
         next.ref_comp = data[8];
+        next.mc = data[9];
       end
       MSA_REG_WIDTH: next.width = data[11:0];
       MSA_REG_HEIGHT: next.height = data[11:0];
@@ -175,6 +176,11 @@ package msa_model_pkg;
       MSA_REG_DMA_LIMIT: begin
         next.la_max = data[3:0];
         next.wr_max = data[11:8];
+      end
+      MSA_REG_REF_BASE_B: next.ref_base_b = {data[31:8], 8'h00};
+      MSA_REG_MC_VEC: begin
+        next.mc_dx = data[8:0];
+        next.mc_dy = data[22:16];
       end
       MSA_REG_STATS_ZONE: begin
         next.zone_width = data[11:0];
@@ -247,14 +253,18 @@ package msa_model_pkg;
     return cfg.split && !cfg.linear_force;
   endfunction
 
-  // commit clamps, counting the clamped values (up to six)
-  function automatic msa_cfg_t msa_model_commit_count(input msa_cfg_t pending, output int clamps);
+  // Commit clamps, counting the clamped values (up to six, eight with the vector). The vector is
+  // clamped only in the front variant.
+  function automatic msa_cfg_t msa_model_commit_count(input msa_cfg_t pending, output int clamps,
+                                                      input bit front = 1'b1);
     msa_cfg_t cfg;
     int       width;
     int       height;
     int       stagger;
     int       stagger_vs;
     int       limit;
+    int       dx;
+    int       dy;
 
     cfg = pending;
     clamps = 0;
@@ -275,6 +285,20 @@ package msa_model_pkg;
     if (height > int'(MSA_MAX_HEIGHT)) height = int'(MSA_MAX_HEIGHT);
     cfg.height = MSA_ROW_W'(height);
     if (cfg.height != pending.height) clamps++;
+
+    // motion vector
+    if (front && pending.mc && pending.tnr_en) begin
+      dx = int'($signed(pending.mc_dx));
+      dy = int'($signed(pending.mc_dy));
+      if (dx < -MSA_MC_DX_MAX) dx = -MSA_MC_DX_MAX;
+      if (dx > MSA_MC_DX_MAX) dx = MSA_MC_DX_MAX;
+      if (dy < -MSA_MC_DY_MAX) dy = -MSA_MC_DY_MAX;
+      if (dy > MSA_MC_DY_MAX) dy = MSA_MC_DY_MAX;
+      cfg.mc_dx = MSA_MC_DX_W'(dx);
+      cfg.mc_dy = MSA_MC_DY_W'(dy);
+      if (cfg.mc_dx != pending.mc_dx) clamps++;
+      if (cfg.mc_dy != pending.mc_dy) clamps++;
+    end
 
     // split frames have no stagger, so STAGGER and STAGGER_VS pass unclamped
     if (msa_model_is_split(pending)) begin
@@ -317,10 +341,10 @@ package msa_model_pkg;
     return cfg;
   endfunction
 
-  function automatic msa_cfg_t msa_model_commit(input msa_cfg_t pending, output bit cfg_err);
+  function automatic msa_cfg_t msa_model_commit(input msa_cfg_t pending, output bit cfg_err, input bit front = 1'b1);
     int clamps;
     msa_cfg_t cfg;
-    cfg = msa_model_commit_count(pending, clamps);
+    cfg = msa_model_commit_count(pending, clamps, front);
     cfg_err = (clamps != 0);
     return cfg;
   endfunction
@@ -1064,6 +1088,10 @@ package msa_model_pkg;
     bit       write_error;
     bit       in_frame;
     msa_cfg_t current;
+    // BUF, and the buffers that the frame in the pipeline fixed at its entry
+    bit       buffer;
+    bit       read_buffer;
+    bit       write_buffer;
   } msa_model_ref_state_t;
 
   function automatic void msa_model_ref_reset(inout msa_model_ref_state_t state);
@@ -1075,13 +1103,16 @@ package msa_model_pkg;
     state.write_error = 1'b0;
     state.in_frame = 1'b0;
     state.current = '0;
+    state.buffer = 1'b0;
+    state.read_buffer = 1'b0;
+    state.write_buffer = 1'b0;
   endfunction
 
   // fields that must match the frame before for the reference to be reused
   function automatic bit msa_model_ref_key_same(input msa_cfg_t a, input msa_cfg_t b);
     return a.width == b.width && a.height == b.height && a.ref_base == b.ref_base &&
            a.ref_stride == b.ref_stride && a.ref_nseg == b.ref_nseg && a.refc == b.refc &&
-           a.ref_comp == b.ref_comp;
+           a.ref_comp == b.ref_comp && a.ref_base_b == b.ref_base_b;
   endfunction
 
   // entry of a frame into the pipeline, returns whether it filters
@@ -1091,6 +1122,9 @@ package msa_model_pkg;
     if (state.in_frame) $error("msa_model_ref_start: a frame entered before the previous one ended");
     filter = cfg.enable && cfg.tnr_en && state.valid && !bad_at_start && state.have_prev &&
              msa_model_ref_key_same(cfg, state.prev);
+    state.read_buffer = state.buffer;
+    if (cfg.enable && cfg.tnr_en && cfg.mc) state.buffer = !state.buffer;
+    state.write_buffer = state.buffer;
     state.prev = cfg;
     state.have_prev = 1'b1;
     state.current = cfg;
@@ -1127,6 +1161,15 @@ package msa_model_pkg;
 
   function automatic bit msa_model_ref_valid(input msa_model_ref_state_t state);
     return state.valid;
+  endfunction
+
+  // STATUS.BUF
+  function automatic bit msa_model_ref_buffer(input msa_model_ref_state_t state);
+    return state.buffer;
+  endfunction
+
+  function automatic logic [MSA_AXI_ADDR_W-1:0] msa_model_buffer_base(input msa_cfg_t cfg, input bit buffer);
+    return buffer ? cfg.ref_base_b : cfg.ref_base;
   endfunction
 
   // largest drop on a static ramp: ceil(E^2 / W_c + E / 256) for a short step of E long LSB
@@ -1546,6 +1589,229 @@ package msa_model_pkg;
     return (block + 1 < kept) ? block + 1 : kept;
   endfunction
 
+
+  // motion compensation
+
+  // the vector in pixels, zero in a frame without MC
+  function automatic int msa_model_mc_dx(input msa_cfg_t cfg);
+    return cfg.mc ? 2 * int'($signed(cfg.mc_dx)) : 0;
+  endfunction
+
+  function automatic int msa_model_mc_dy(input msa_cfg_t cfg);
+    return cfg.mc ? 2 * int'($signed(cfg.mc_dy)) : 0;
+  endfunction
+
+  // needed rows r0 to r1 and columns c0 to c1 of the reference
+  function automatic void msa_model_mc_window(input msa_cfg_t cfg, output int r0, output int r1, output int c0,
+                                              output int c1, output bit empty);
+    int width;
+    int height;
+    int dx;
+    int dy;
+    width = int'(cfg.width);
+    height = int'(cfg.height);
+    dx = msa_model_mc_dx(cfg);
+    dy = msa_model_mc_dy(cfg);
+    r0 = (dy > 0) ? dy : 0;
+    r1 = (dy < 0) ? height - 1 + dy : height - 1;
+    c0 = (dx > 0) ? dx : 0;
+    c1 = (dx < 0) ? width - 1 + dx : width - 1;
+    empty = (dx >= width || -dx >= width || dy >= height || -dy >= height);
+  endfunction
+
+  function automatic bit msa_model_mc_has_ref(input msa_cfg_t cfg, input int x, input int y);
+    int col;
+    int row;
+    col = x + msa_model_mc_dx(cfg);
+    row = y + msa_model_mc_dy(cfg);
+    return col >= 0 && col < int'(cfg.width) && row >= 0 && row < int'(cfg.height);
+  endfunction
+
+  // uncompressed bursts b0 to b1 of each needed row
+  function automatic void msa_model_mc_bursts(input msa_cfg_t cfg, output int b0, output int b1);
+    int r0;
+    int r1;
+    int c0;
+    int c1;
+    bit empty;
+    msa_model_mc_window(cfg, r0, r1, c0, c1, empty);
+    b0 = c0 / 128;
+    b1 = c1 / 128;
+  endfunction
+
+  // Read bursts and bytes of reference row r of a frame that filters. lengths holds the read
+  // bank's L(r) of a compressed frame and is empty for an uncompressed one.
+  function automatic int msa_model_mc_row_bursts(input msa_cfg_t cfg, input int row, input int lengths[]);
+    int r0;
+    int r1;
+    int c0;
+    int c1;
+    bit empty;
+    msa_model_mc_window(cfg, r0, r1, c0, c1, empty);
+    if (empty || row < r0 || row > r1) return 0;
+    if (lengths.size() != 0) return msa_model_ref_bursts(lengths[row]);
+    return c1 / 128 - c0 / 128 + 1;
+  endfunction
+
+  function automatic longint msa_model_mc_row_read_bytes(input msa_cfg_t cfg, input int row, input int lengths[]);
+    int r0;
+    int r1;
+    int c0;
+    int c1;
+    int end_col;
+    bit empty;
+    msa_model_mc_window(cfg, r0, r1, c0, c1, empty);
+    if (empty || row < r0 || row > r1) return 0;
+    if (lengths.size() != 0) return 16 * longint'(lengths[row]);
+    end_col = 128 * (c1 / 128 + 1);
+    if (end_col > int'(cfg.width)) end_col = int'(cfg.width);
+    return 2 * longint'(end_col - 128 * (c0 / 128));
+  endfunction
+
+  function automatic longint msa_model_mc_read_bytes(input msa_cfg_t cfg, input int lengths[]);
+    longint total;
+    total = 0;
+    for (int row = 0; row < int'(cfg.height); row++) total += msa_model_mc_row_read_bytes(cfg, row, lengths);
+    return total;
+  endfunction
+
+  // Temporal filter of a frame against the read buffer's W x H codes. Pixel i is filtered when the
+  // frame filters, i is below filtered_pixels and the pixel has a reference position.
+  function automatic void msa_model_mc_tnr_frame(input msa_cfg_t cfg, input logic [31:0] merged[],
+                                                 input logic [15:0] prev_ref[], input bit filters,
+                                                 input int filtered_pixels, output logic [31:0] beats[],
+                                                 output logic [15:0] ref_out[]);
+    int             count;
+    int             width;
+    int             dx;
+    int             dy;
+    bit             filter;
+    logic [15:0]    prev;
+    logic [7:0]     side;
+    msa_model_tnr_t result;
+
+    count = merged.size();
+    width = int'(cfg.width);
+    dx = msa_model_mc_dx(cfg);
+    dy = msa_model_mc_dy(cfg);
+    beats = new[count];
+    ref_out = new[count];
+    if (filters && filtered_pixels > 0 && prev_ref.size() != width * int'(cfg.height)) begin
+      $error("msa_model_mc_tnr_frame: %0d reference codes for a %0dx%0d frame", prev_ref.size(), width, cfg.height);
+      beats.delete();
+      ref_out.delete();
+      return;
+    end
+
+    for (int i = 0; i < count; i++) begin
+      filter = filters && i < filtered_pixels && msa_model_mc_has_ref(cfg, i % width, i / width);
+      prev = filter ? prev_ref[(i / width + dy) * width + i % width + dx] : 16'h0000;
+      result = msa_model_tnr_pixel(cfg, merged[i][23:0], prev, filter);
+      side = merged[i][31:24];
+      side[MSA_SIDE_BYPASS] = result.bypass;
+      beats[i] = {side, result.value};
+      ref_out[i] = result.ref_code;
+    end
+  endfunction
+
+  // the two reference buffers in DRAM and their banks of the length table
+
+  typedef enum int {
+    MSA_MODEL_BUF_BLANK   = 0,
+    MSA_MODEL_BUF_HELD    = 1,
+    MSA_MODEL_BUF_UNKNOWN = 2
+  } msa_model_buf_e;
+
+  // Codes, and for compressed contents the rows of W/8 beats with zero beats after L(r). known
+  // marks the pixels (uncompressed) or rows (compressed) whose contents are predicted.
+  typedef struct {
+    msa_model_buf_e state;
+    bit             comp;
+    int             width;
+    int             height;
+    logic [15:0]    codes[];
+    bit             known[];
+    logic [127:0]   rows[];
+    int             lengths[];
+    int             raw_starts[];
+  } msa_model_ref_buffer_t;
+
+  typedef struct {msa_model_ref_buffer_t buffer[2];} msa_model_dram_t;
+
+  function automatic void msa_model_dram_reset(inout msa_model_dram_t dram);
+    foreach (dram.buffer[b]) begin
+      dram.buffer[b].state = MSA_MODEL_BUF_BLANK;
+      dram.buffer[b].comp = 1'b0;
+      dram.buffer[b].width = 0;
+      dram.buffer[b].height = 0;
+      dram.buffer[b].codes.delete();
+      dram.buffer[b].known.delete();
+      dram.buffer[b].rows.delete();
+      dram.buffer[b].lengths.delete();
+      dram.buffer[b].raw_starts.delete();
+    end
+  endfunction
+
+  // A frame's writes to its write buffer: the codes of its first pixels, whole rows in a compressed
+  // frame. A compressed frame rewrites the bank entries of the rows it writes.
+  function automatic void msa_model_dram_store(inout msa_model_dram_t dram, input bit buffer, input msa_cfg_t cfg,
+                                               input logic [15:0] codes[], input int pixels);
+    int           width;
+    int           height;
+    int           blocks;
+    int           rows_written;
+    logic [15:0]  row_codes[];
+    logic [127:0] beats[];
+    msa_model_ref_buffer_t b;
+
+    b = dram.buffer[buffer];
+    width = int'(cfg.width);
+    height = int'(cfg.height);
+    blocks = width / MSA_MODEL_BLOCK;
+    if (pixels > width * height) pixels = width * height;
+    if (b.width != width || b.height != height || b.comp != cfg.ref_comp) begin
+      b.codes = new[width * height];
+      b.known = new[cfg.ref_comp ? height : width * height];
+      b.rows = new[cfg.ref_comp ? blocks * height : 0];
+      foreach (b.known[i]) b.known[i] = 1'b0;
+    end
+    if (b.lengths.size() != height) begin
+      b.lengths = new[height] (b.lengths);
+      b.raw_starts = new[height] (b.raw_starts);
+    end
+    b.width = width;
+    b.height = height;
+    b.comp = cfg.ref_comp;
+    for (int i = 0; i < pixels; i++) begin
+      b.codes[i] = codes[i];
+      if (!cfg.ref_comp) b.known[i] = 1'b1;
+    end
+    if (cfg.ref_comp) begin
+      rows_written = pixels / width;
+      row_codes = new[width];
+      for (int row = 0; row < rows_written; row++) begin
+        for (int col = 0; col < width; col++) row_codes[col] = codes[row*width+col];
+        msa_model_ref_encode_row(row_codes, beats, b.lengths[row], b.raw_starts[row]);
+        for (int j = 0; j < blocks; j++) b.rows[row*blocks+j] = (j < beats.size()) ? beats[j] : '0;
+        b.known[row] = 1'b1;
+      end
+    end
+    b.state = MSA_MODEL_BUF_HELD;
+    foreach (b.known[i]) if (!b.known[i]) b.state = MSA_MODEL_BUF_UNKNOWN;
+    dram.buffer[buffer] = b;
+  endfunction
+
+  // a frame cut by a core reset leaves its write buffer unknown
+  function automatic void msa_model_dram_lose(inout msa_model_dram_t dram, input bit buffer);
+    dram.buffer[buffer].state = MSA_MODEL_BUF_UNKNOWN;
+    foreach (dram.buffer[buffer].known[i]) dram.buffer[buffer].known[i] = 1'b0;
+  endfunction
+
+  // bank entries of a buffer, as msa_model_mc_read_bytes takes them; empty when not compressed
+  function automatic void msa_model_dram_lengths(input msa_model_dram_t dram, input bit buffer, output int lengths[]);
+    if (dram.buffer[buffer].comp) lengths = dram.buffer[buffer].lengths;
+    else lengths.delete();
+  endfunction
 
   // scene files: a 'WIDTH HEIGHT' line, then one hex value per line, row-major
   function automatic bit msa_model_read_hex(input string path, output int width, output int height,

@@ -2,6 +2,9 @@ package msa_tb_pkg;
   import msa_pkg::*;
   import msa_model_pkg::*;
 
+  // the variant under test, which the commit of the motion vector depends on
+  bit tb_front = 1'b1;
+
   // run status
   int unsigned errors;
   int unsigned checks;
@@ -200,7 +203,7 @@ package msa_tb_pkg;
       bit err;
       this.name = name;
       this.pending = pending;
-      cfg = msa_model_commit(pending, err);
+      cfg = msa_model_commit(pending, err, tb_front);
       cfg_err = err;
       width = int'(cfg.width);
       height = int'(cfg.height);
@@ -916,12 +919,26 @@ package msa_tb_pkg;
     return cfg;
   endfunction
 
+  // Release 1.4 registers go into a register image only with MC set or values away from reset, as
+  // the release 1.1 registers do. A test that sets REF_BASE_B keeps it in every later frame, because
+  // it is part of the reference key.
+  function automatic bit uses_mc_regs(msa_cfg_t cfg);
+    return cfg.mc || cfg.mc_dx != 0 || cfg.mc_dy != 0 || cfg.ref_base_b != 0;
+  endfunction
+
+  function automatic void mc_regs(msa_cfg_t cfg, ref int unsigned addr[$], ref int unsigned data[$]);
+    addr.push_back(MSA_REG_REF_BASE_B);
+    data.push_back({cfg.ref_base_b[31:8], 8'd0});
+    addr.push_back(MSA_REG_MC_VEC);
+    data.push_back({9'd0, cfg.mc_dy, 7'd0, cfg.mc_dx});
+  endfunction
+
   // register image of a configuration, in address order with the release 1.1 registers last
   function automatic void cfg_regs(msa_cfg_t cfg, ref int unsigned addr[$], ref int unsigned data[$]);
     addr.delete();
     data.delete();
     addr.push_back(MSA_REG_CTRL);
-    data.push_back({23'd0, cfg.ref_comp, cfg.split, cfg.lfm, cfg.triple, cfg.motion_en, cfg.stats_en, cfg.tnr_en,
+    data.push_back({22'd0, cfg.mc, cfg.ref_comp, cfg.split, cfg.lfm, cfg.triple, cfg.motion_en, cfg.stats_en, cfg.tnr_en,
                     cfg.linear_force, cfg.enable});
     addr.push_back(MSA_REG_WIDTH);
     data.push_back({20'd0, cfg.width});
@@ -995,6 +1012,7 @@ package msa_tb_pkg;
     end
     if (uses_triple_regs(cfg)) triple_regs(cfg, addr, data);
     if (uses_split_regs(cfg)) split_regs(cfg, addr, data);
+    if (uses_mc_regs(cfg)) mc_regs(cfg, addr, data);
   endfunction
 
   // output checking

@@ -608,4 +608,6 @@ module tb;
   `include "tb_top_comp_power.svh"
   `include "tb_top_qch_bad.svh"
   `include "tb_top_comp_table.svh"
+
+  initial tb_front = FRONT;
 endmodule
