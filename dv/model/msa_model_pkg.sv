@@ -1722,10 +1722,13 @@ package msa_model_pkg;
     MSA_MODEL_BUF_UNKNOWN = 2
   } msa_model_buf_e;
 
-  // Codes, and for compressed contents the rows of W/8 beats with zero beats after L(r). known
-  // marks the pixels (uncompressed) or rows (compressed) whose contents are predicted.
+  // Where the buffer was last written, its codes, and for compressed contents the rows of W/8 beats
+  // with zero beats after L(r). known marks the pixels (uncompressed) or rows (compressed) whose
+  // contents are predicted.
   typedef struct {
     msa_model_buf_e state;
+    longint         base;
+    longint         stride;
     bit             comp;
     int             width;
     int             height;
@@ -1741,6 +1744,8 @@ package msa_model_pkg;
   function automatic void msa_model_dram_reset(inout msa_model_dram_t dram);
     foreach (dram.buffer[b]) begin
       dram.buffer[b].state = MSA_MODEL_BUF_BLANK;
+      dram.buffer[b].base = 0;
+      dram.buffer[b].stride = 0;
       dram.buffer[b].comp = 1'b0;
       dram.buffer[b].width = 0;
       dram.buffer[b].height = 0;
@@ -1769,7 +1774,8 @@ package msa_model_pkg;
     height = int'(cfg.height);
     blocks = width / MSA_MODEL_BLOCK;
     if (pixels > width * height) pixels = width * height;
-    if (b.width != width || b.height != height || b.comp != cfg.ref_comp) begin
+    if (b.width != width || b.height != height || b.comp != cfg.ref_comp ||
+        b.base != longint'(msa_model_buffer_base(cfg, buffer)) || b.stride != longint'(cfg.ref_stride)) begin
       b.codes = new[width * height];
       b.known = new[cfg.ref_comp ? height : width * height];
       b.rows = new[cfg.ref_comp ? blocks * height : 0];
@@ -1779,6 +1785,8 @@ package msa_model_pkg;
       b.lengths = new[height] (b.lengths);
       b.raw_starts = new[height] (b.raw_starts);
     end
+    b.base = longint'(msa_model_buffer_base(cfg, buffer));
+    b.stride = longint'(cfg.ref_stride);
     b.width = width;
     b.height = height;
     b.comp = cfg.ref_comp;

@@ -103,21 +103,22 @@ module msa_axi_mem (
   function automatic void snapshot(msa_ref_frame frame, output logic [15:0] codes[]);
     codes = new[frame.width * frame.height];
     for (int row = 0; row < frame.height; row++)
-      for (int col = 0; col < frame.width; col++) codes[row*frame.width+col] = peek_code(frame.pixel_addr(row, col));
+      for (int col = 0; col < frame.width; col++)
+        codes[row*frame.width+col] = peek_code(frame.read_base + longint'(row) * frame.stride + 2 * longint'(col));
   endfunction
 
   // compressed frames
 
-  function automatic void take_rows(msa_ref_frame frame, output logic [127:0] rows[]);
+  function automatic void take_rows(msa_ref_frame frame, longint unsigned base, output logic [127:0] rows[]);
     int beats = frame.row_beats();
     rows = new[frame.height * beats];
     for (int row = 0; row < frame.height; row++)
-      for (int j = 0; j < beats; j++) rows[row*beats+j] = peek_word(frame.base + longint'(row) * frame.stride + 16 * j);
+      for (int j = 0; j < beats; j++) rows[row*beats+j] = peek_word(base + longint'(row) * frame.stride + 16 * j);
   endfunction
 
   // the rows a compressed frame left, once its traffic has ended
   function automatic void comp_take_image(msa_ref_frame frame);
-    take_rows(frame, frame.image);
+    take_rows(frame, frame.base, frame.image);
     frame.image_taken = 1;
   endfunction
 
@@ -131,7 +132,7 @@ module msa_axi_mem (
     int last_row = f.comp_next_row - 1;
     check_sequence(f, "read", row, burst, last_row, f.comp_next_burst,
                         burst == 0 || f.row_read_beats[row] == 16 * burst);
-    if (f.row_writes[row] != 0) order_violation(f, $sformatf("reads row %0d after a write to it", row));
+    if (!f.mc && f.row_writes[row] != 0) order_violation(f, $sformatf("reads row %0d after a write to it", row));
     f.comp_next_row = row + 1;
     f.comp_next_burst = burst + 1;
     f.row_reads[row]++;
@@ -200,6 +201,9 @@ module msa_axi_mem (
                          "not yet known to the model"));
       return null;
     end
+    if (frames[index-1].base != f.read_base)
+      tb_error($sformatf("%s reads the buffer at %08h, but %s before it wrote the one at %08h", f.name, f.read_base,
+                         frames[index-1].name, frames[index-1].base));
     return frames[index-1];
   endfunction
 
@@ -309,9 +313,9 @@ module msa_axi_mem (
     end else begin
       stored = comp_stored(f);
       if (stored != null) begin
-        read_expected = msa_model_ref_bytes(stored.lengths);
         for (int row = 0; row < f.height; row++) begin
-          int old_length = stored.lengths[row];
+          int old_length = f.reads_burst(row, 0) ? stored.lengths[row] : 0;
+          read_expected += 16 * old_length;
           bit ok = (filter == FILTER_ALL) ?
               (f.row_read_beats[row] == old_length && f.row_reads[row] == msa_model_ref_bursts(old_length)) :
               (f.row_read_beats[row] <= old_length);
@@ -369,11 +373,8 @@ module msa_axi_mem (
   function automatic int frame_of(bit write, logic [31:0] addr);
     bit open_next;
     msa_ref_frame frame;
-    if (axi_frames.size() != 0 && longint'(addr) == axi_frames[0].base) begin
-      if (current < 0 || current_closed) open_next = 1;
-      else if (write) open_next = frames[current].seen_write0;
-      else open_next = frames[current].seen_read0 || frames[current].seen_write0;
-    end
+    if (axi_frames.size() != 0 && longint'(addr) == first_address(axi_frames[0], write))
+      open_next = current < 0 || current_closed || !owns(frames[current], write, addr);
     if (!open_next) begin
       if (current < 0 || current_closed) begin
         violation($sformatf("AXI %s at %08h with no frame expected to access the reference", write ? "write" : "read",
@@ -392,7 +393,7 @@ module msa_axi_mem (
     end
     frame = axi_frames.pop_front();
     snapshot(frame, frame.prev_ref);
-    if (frame.comp) take_rows(frame, frame.prev_rows);
+    if (frame.comp) take_rows(frame, frame.read_base, frame.prev_rows);
     frame.started = 1;
     frame.start_cycle = cycle;
     frames.push_back(frame);
@@ -402,15 +403,40 @@ module msa_axi_mem (
     return current;
   endfunction
 
+  // the first burst a frame writes, or reads when it filters
+  function automatic longint unsigned first_address(msa_ref_frame frame, bit write);
+    if (write) return frame.base;
+    return frame.read_base + longint'(frame.r0) * frame.stride + (frame.comp ? 0 : 256 * longint'(frame.b0));
+  endfunction
+
+  // a burst that the frame has still to request in that direction; an in-place frame never reads a
+  // burst after writing it
+  function automatic bit owns(msa_ref_frame frame, bit write, logic [31:0] addr);
+    longint unsigned base = write ? frame.base : frame.read_base;
+    longint offset = longint'(addr) - longint'(base);
+    int row;
+    int burst;
+    int index;
+    if (offset < 0 || frame.stride == 0 || offset % 256 != 0) return 0;
+    row = int'(offset / longint'(frame.stride));
+    burst = int'((offset % longint'(frame.stride)) / 256);
+    if (row >= frame.height || burst >= frame.bursts) return 0;
+    index = row * frame.bursts + burst;
+    if (write) return !frame.write_issued[index];
+    if (!frame.reads_burst(row, burst) || frame.read_issued[index]) return 0;
+    return frame.mc || !frame.write_issued[index];
+  endfunction
+
   // position of a burst in its frame: raster index, or -1
   function automatic int locate(msa_ref_frame frame, msa_axi_ax_t ax, string channel, output int row,
                                 output int burst);
-    longint offset = longint'(ax.addr) - longint'(frame.base);
+    longint unsigned base = (channel == "read") ? frame.read_base : frame.base;
+    longint offset = longint'(ax.addr) - longint'(base);
     longint in_row;
     row = -1;
     burst = -1;
     if (offset < 0 || frame.stride == 0) begin
-      violation($sformatf("AXI %s at %08h below REF_BASE %08h of %s", channel, ax.addr, frame.base, frame.name));
+      violation($sformatf("AXI %s at %08h below the buffer at %08h of %s", channel, ax.addr, base, frame.name));
       return -1;
     end
     row = int'(offset / longint'(frame.stride));
@@ -419,6 +445,11 @@ module msa_axi_mem (
     if (row >= frame.height || in_row % 256 != 0 || burst >= frame.bursts) begin
       violation($sformatf("AXI %s at %08h is not a burst start of %s (row %0d, offset %0d in the row)", channel,
                           ax.addr, frame.name, row, in_row));
+      return -1;
+    end
+    if (channel == "read" && !frame.reads_burst(row, burst)) begin
+      violation($sformatf("AXI read of %s row %0d burst %0d outside its needed rows %0d to %0d and bursts %0d to %0d",
+                          frame.name, row, burst, frame.r0, frame.r1, frame.b0, frame.b1));
       return -1;
     end
     if (!frame.comp)
@@ -488,7 +519,7 @@ module msa_axi_mem (
     if (burst.frame >= 0) begin
       automatic msa_ref_frame f = frames[burst.frame];
       index = locate(f, ax, "read", burst.row, burst.burst);
-      if (index == 0) f.seen_read0 = 1;
+      if (index >= 0 && index == f.first_read_index()) f.seen_read0 = 1;
       if (index >= 0 && f.comp) comp_read(f, burst.row, burst.burst, burst.len + 1);
       if (index >= 0) begin
         if (!f.comp)
@@ -496,10 +527,11 @@ module msa_axi_mem (
                                                    f.name, burst.row, burst.burst, f.next_read));
         tb_check(!f.read_issued[index], $sformatf("AXI: %s row %0d burst %0d read twice", f.name, burst.row,
                                                   burst.burst));
-        tb_check(!f.write_issued[index], $sformatf("AXI: %s row %0d burst %0d read after its write", f.name, burst.row,
-                                                   burst.burst));
+        if (!f.mc)
+          tb_check(!f.write_issued[index], $sformatf("AXI: %s row %0d burst %0d read after its write", f.name,
+                                                     burst.row, burst.burst));
         f.read_issued[index] = 1;
-        f.next_read = index + 1;
+        f.next_read = f.read_after(burst.row, burst.burst);
         burst.error = (burst.row == f.read_error_row && burst.burst == f.read_error_burst);
       end
       f.reads++;

@@ -1223,6 +1223,21 @@ package msa_tb_pkg;
     int bursts;
     bit abandoned;
 
+    // Buffers and needed window. base is the write buffer's; an in-place frame reads there too,
+    // and a frame with MC reads read_base in rows r0 to r1 and, uncompressed, bursts b0 to b1.
+    longint unsigned read_base;
+    bit mc;
+    bit read_buffer;
+    bit write_buffer;
+    int r0;
+    int r1;
+    int b0;
+    int b1;
+    bit window_empty;
+    // the model's reads of a frame with this frame's filtering, set when the frame is checked
+    longint model_read_bytes;
+    int model_row_bursts[];
+
     // error injection, by row and burst index
     int read_error_row = -1;
     int read_error_burst = -1;
@@ -1295,6 +1310,11 @@ package msa_tb_pkg;
       la_limit = (cfg.la_max == 0) ? 1 : int'(cfg.la_max);
       wr_limit = (cfg.wr_max == 0) ? 1 : int'(cfg.wr_max);
       bursts = (width + 127) / 128;
+      read_base = base;
+      r0 = 0;
+      r1 = height - 1;
+      b0 = 0;
+      b1 = bursts - 1;
       written = new[width * height];
       written_mask = new[width * height];
       read_issued = new[bursts * height];
@@ -1313,6 +1333,40 @@ package msa_tb_pkg;
         foreach (row_last_return[i]) row_last_return[i] = -1;
         foreach (row_first_write[i]) row_first_write[i] = -1;
       end
+    endfunction
+
+    // the buffers fixed at the frame's entry, and the window of a frame with MC
+    function void set_buffers(msa_cfg_t cfg, bit read_buffer, bit write_buffer);
+      int c0;
+      int c1;
+      this.read_buffer = read_buffer;
+      this.write_buffer = write_buffer;
+      read_base = longint'(msa_model_buffer_base(cfg, read_buffer)) & ~longint'(255);
+      base = longint'(msa_model_buffer_base(cfg, write_buffer)) & ~longint'(255);
+      mc = cfg.mc;
+      msa_model_mc_window(cfg, r0, r1, c0, c1, window_empty);
+      b0 = c0 / 128;
+      b1 = c1 / 128;
+      // writes and reads go to different buffers, so their order is free
+      if (mc) order_relaxed = 1;
+      next_read = window_empty ? 0 : r0 * bursts + b0;
+      comp_next_row = window_empty ? 0 : r0;
+    endfunction
+
+    function int first_read_index();
+      return r0 * bursts + (comp ? 0 : b0);
+    endfunction
+
+    // does the frame read burst b of row r, if it filters
+    function bit reads_burst(int row, int burst);
+      if (window_empty || row < r0 || row > r1) return 0;
+      return comp || (burst >= b0 && burst <= b1);
+    endfunction
+
+    // raster position of the read after burst b of row r
+    function int read_after(int row, int burst);
+      if (!comp && burst >= b1) return (row + 1) * bursts + b0;
+      return row * bursts + burst + 1;
     endfunction
 
     // beats of a compressed row, W/8 at most
