@@ -8,7 +8,7 @@ localparam logic [31:0] MC_BUFFER_B_OFFSET = 32'h0080_0000;
 
 function automatic bit is_mc_test(string name);
   case (name)
-    "mc_equal", "mc_alternate", "mc_vectors", "mc_base_b", "mc_first", "mc_clamp": return 1;
+    "mc_equal", "mc_alternate", "mc_vectors", "mc_no_overlap", "mc_base_b", "mc_first", "mc_clamp": return 1;
     default: return 0;
   endcase
 endfunction
@@ -531,6 +531,28 @@ task automatic test_mc_vectors();
   mc_end();
 endtask
 
+// Windows empty in columns and in rows, at each sign: no read, every pixel its own value with
+// BYPASS, the reference written all the same, and the next frame filtering against it
+task automatic test_mc_no_overlap();
+  bit comp = $test$plusargs("comp");
+  int width = 256;
+  int height = 16;
+  int dx[7] = '{0, 128, 1, 0, 0, -128, -1};
+  int dy[7] = '{0, 0, 1, 8, -8, 0, -1};
+  int shift_x = 0;
+  int shift_y = 0;
+  mc_begin();
+  $display("MC without overlap: %0d x %0d, %s", width, height, comp ? "compressed" : "uncompressed");
+  for (int i = 0; i < 7; i++) begin
+    msa_cfg_t cfg = mc_cfg(width, height, dx[i], dy[i], comp);
+    shift_x += 2 * dx[i];
+    shift_y += 2 * dy[i];
+    mc_run(mc_frame($sformatf("n%0d_%0d_%0d", i, dx[i], dy[i]), cfg, shift_x, shift_y,
+                    i == 0 ? FILTER_NONE : FILTER_ALL, 1));
+  end
+  mc_end();
+endtask
+
 // REF_BASE_B in the reference key, with BUF 0 and 1, and frames with MC clear in place on buffer 1
 task automatic test_mc_base_b();
   int width;
@@ -631,6 +653,7 @@ task automatic test_mc_clamp();
              mc_vector_text(f.cfg), clamps);
     clear_events();
     mc_run(f);
+    u_apb.read_expect(MSA_REG_MC_VEC, {9'd0, pending.mc_dy, 7'd0, pending.mc_dx});
     if (clamps != 0) expect_events(event_bit(MSA_EV_CFG_ERR), 0);
     else expect_events(0, event_bit(MSA_EV_CFG_ERR));
     expect_counter(MSA_CNT_CFG, clamped_total, clamped_total);
@@ -645,6 +668,7 @@ task automatic run_mc_test(string name);
     "mc_equal": test_mc_equal();
     "mc_alternate": test_mc_alternate();
     "mc_vectors": test_mc_vectors();
+    "mc_no_overlap": test_mc_no_overlap();
     "mc_base_b": test_mc_base_b();
     "mc_first": test_mc_first();
     "mc_clamp": test_mc_clamp();
