@@ -1089,35 +1089,76 @@ The Q-channel between compressed frames is tested by ``top_front_refcomp_q`` and
 Motion compensation (planned)
 =============================
 
-These tests are planned for release 1.4 and none of them is written yet, so none is a line of a
-``*.tests`` file or runs in ``make test``. They will run frames of the front variant with
-``CTRL.MC`` set against the bit-exact model, which follows interface "Motion compensation
-(front)". The AXI memory model will count the bytes read from each buffer and written to each and
-compare them with interface "Traffic", flag any access outside the buffer that the frame fixed at
-its entry, and flag a read of a row whose write by the frame before has no response yet. Unless a
-case says otherwise, each case runs uncompressed and compressed, and the scenes are translated by
-the frame's vector from frame to frame.
+These tests run frames of the front variant with ``CTRL.MC`` set against the bit-exact model, which
+follows interface "Motion compensation (front)". The model keeps ``BUF`` with the reference
+validity and fixes each frame's read and write buffer at its entry. It filters pixel (x, y) against
+the read buffer's code at (x + 2 DX, y + 2 DY) where that position lies in the frame and passes the
+other pixels with BYPASS, and it holds the contents of both buffers, with the length-table bank of
+each in compressed frames. Its read bytes and bursts per row follow interface "Traffic". The tests
+translate the scene by each frame's vector, so that the filter smooths it.
+
+The AXI memory model takes the buffers and the window of every frame from the test. It flags a
+write outside the write buffer, a read outside the read buffer's needed rows (and, uncompressed,
+its bursts b0 to b1), a read out of raster order within the window and a burst read twice. After
+every frame the test compares the output with the model, the codes or compressed rows written, the
+bursts read of each reference row and the bytes read and written, then reads ``STATUS.REF_VALID``
+and ``STATUS.BUF`` and compares both buffers in memory with the model. A buffer that the model
+holds no frame in must hold no written word. Back-to-back runs compare the buffers after the last
+frame only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - tests
+   * - registers, the vector clamp (front only, frames with ``MC`` and ``TNR_EN``, each field one
+       count, ``ENABLE`` not needed, split frames included), ``BUF`` and the buffers of each frame
+       through bad, disabled and TNR_EN-clear frames, ``REF_BASE_B`` in the key, the window at its
+       edges and empty in each direction, the traffic table (28 bursts a row at W = 3840 and
+       DX = 128 uncompressed, 30 compressed with random codes), the displaced filter against
+       hand-picked pixels, and both buffers with their banks
+     - ``model_mc``
+   * - six frames with ``MC`` clear, then the same six with ``MC`` set and a zero vector in other
+       buffers (TNR_EN cleared in one): the same output, bytes and bursts read and written, frame by
+       frame, 384 pixels wide, and 1000 wide compressed
+     - ``top_front_mc_zero``, ``top_front_mc_zero_comp``
+   * - ``MC`` switched on and off over eight frames, with a vector also in the frames without
+       ``MC``: every frame after the first filters, ``BUF`` toggles only with ``MC``
+     - ``top_front_mc_zero_alternate``, ``top_front_mc_zero_alternate_comp``
+   * - a new vector in every frame: zero, one step of each sign on both axes, the four corners
+       (DX of 128 and -128 with DY of 32 and -32), and a vector that leaves no overlap, at
+       256 x 16 back to back, 3840 x 8, 384 x 72 (where the corners leave a window) and 1000 x 24
+       (where the window edges cut bursts), also back to back at 1000 uncompressed. At 384 x 72 no
+       vector in range leaves the frame without overlap
+     - ``top_front_mc_signs``, ``top_front_mc_signs_comp``, ``top_front_mc_width_3840``,
+       ``top_front_mc_width_3840_comp``, ``top_front_mc_width_384``,
+       ``top_front_mc_width_384_comp``, ``top_front_mc_width_1000``,
+       ``top_front_mc_width_1000_comp``, ``top_front_mc_width_1000_sequence``
+   * - windows empty in columns (DX of 128 and -128 at W = 256) and in rows (DY of 8 and -8 at
+       H = 16): no read, every pixel its own value with BYPASS, the reference written, and the next
+       frame filtering against it
+     - ``top_front_mc_no_overlap``, ``top_front_mc_no_overlap_comp``
+   * - ``MC_VEC`` beyond its range in each direction with ``MC`` and ``TNR_EN`` (200, -40 and -129,
+       33): the clamped vector filters, ``CFG_ERR`` and counter 14 at two a frame, ``MC_VEC``
+       reading back as written; no clamp and no ``CFG_ERR`` with ``TNR_EN`` clear or ``MC`` clear
+     - ``top_front_mc_limits``
+   * - ``REF_BASE_B`` changed with ``MC`` set and with ``MC`` clear and ``BUF`` at 1: one frame
+       without filtering, then filtering again; frames with ``MC`` clear in place on each buffer
+     - ``top_front_mc_base_b``, ``top_front_mc_base_b_comp``
+   * - the first frame with ``MC`` after the start and after a core reset in blanking with ``BUF``
+       at 1: no filtering, buffer 1 written, ``BUF`` 1; a frame with ``TNR_EN`` clear keeps ``BUF``
+     - ``top_front_mc_first``, ``top_front_mc_first_comp``
+
+The cases below are planned and not yet written, so none is a line of a ``*.tests`` file or runs
+in ``make test``. The AXI memory model will also flag a read of a row whose write by the frame
+before has no response yet. Unless a case says otherwise, each case runs uncompressed and
+compressed.
 
 .. list-table::
    :header-rows: 1
 
    * - case (planned, not yet written)
      - tests
-   * - a zero vector gives the output, stored codes and bytes read of the same frames with ``MC``
-       clear, and ``MC`` turned on and off between frames costs no frame
-     - ``top_front_mc_zero``
-   * - vectors of each sign of DX and DY and on each axis, with pixels without a reference position
-       on every border
-     - ``top_front_mc_signs``
-   * - DX of -128 and 128 and DY of -32 and 32, and fields beyond the range in each direction:
-       ``CFG_ERR``, counter 14 counting each field, ``MC_VEC`` reading back as written, and no clamp
-       with ``MC`` or ``TNR_EN`` clear
-     - ``top_front_mc_limits``
-   * - a window empty in columns and one empty in rows: no read, every pixel equal to its value with
-       BYPASS, no wait of the head, the reference written and the next frame filtering
-     - ``top_front_mc_no_overlap``
-   * - widths of 3840, 384 and 1000 pixels, with vectors whose window edges cut bursts
-     - ``top_front_mc_width_3840``, ``top_front_mc_width_384``, ``top_front_mc_width_1000``
    * - throughput target with ``MC`` set at 3840 wide, STAGGER 32, read latency 50 to 1,000 clocks
        and sink ready 95%, at the four corner vectors and a small one: no ready clock without a pixel
        inside a row and no input beat lost
