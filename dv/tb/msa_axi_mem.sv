@@ -315,10 +315,10 @@ module msa_axi_mem (
       if (stored != null) begin
         for (int row = 0; row < f.height; row++) begin
           int old_length = f.reads_burst(row, 0) ? stored.lengths[row] : 0;
-          read_expected += 16 * old_length;
           bit ok = (filter == FILTER_ALL) ?
               (f.row_read_beats[row] == old_length && f.row_reads[row] == msa_model_ref_bursts(old_length)) :
               (f.row_read_beats[row] <= old_length);
+          read_expected += 16 * old_length;
           if (!ok) begin
             wrong_reads++;
             if (wrong_reads <= 6)
