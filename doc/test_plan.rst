@@ -1118,6 +1118,12 @@ frame only.
        DX = 128 uncompressed, 30 compressed with random codes), the displaced filter against
        hand-picked pixels, and both buffers with their banks
      - ``model_mc``
+   * - the memory model's checks against a scripted AXI master: the first frame writing buffer 1
+       only, reads of a window with writes of the other buffer before and between them, a burst
+       left of the window and a row below it, two bursts swapped, a burst read twice, a frame in
+       place on buffer 1, an empty window, and a compressed frame reading rows 2 to 5 whole, each
+       raising exactly its errors and reading the model's bytes
+     - ``axi_mem_mc``
    * - six frames with ``MC`` clear, then the same six with ``MC`` set and a zero vector in other
        buffers (TNR_EN cleared in one): the same output, bytes and bursts read and written, frame by
        frame, 384 pixels wide, and 1000 wide compressed
