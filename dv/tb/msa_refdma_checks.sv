@@ -5,6 +5,9 @@ module msa_refdma_checks
     input logic                                   rst_n,
     input logic                                   frame_start,
     input logic         [     MSA_AXI_ADDR_W-1:0] ref_base,
+    input logic         [     MSA_AXI_ADDR_W-1:0] ref_base_b,
+    input logic                                   mc,
+    input logic                                   tnr_en,
     input logic         [                   15:0] stride,
     input logic                                   comp,
     input logic                                   take,
@@ -29,9 +32,23 @@ module msa_refdma_checks
   typedef logic [$clog2(KEYS+1)-1:0] key_t;
 
   logic [23:0] base_q;
+  logic        buffer_q;
+  logic        mc_q;
+
+  // A frame with MC reads one buffer and writes the other, so the in-place checks skip it. The
+  // others run on the buffer that BUF names.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_q <= 1'b0;
+      mc_q     <= 1'b0;
+    end else if (frame_start) begin
+      if (tnr_en && mc) buffer_q <= !buffer_q;
+      mc_q <= tnr_en && mc;
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (frame_start) base_q <= ref_base[31:8];
+    if (frame_start) base_q <= buffer_q ? ref_base_b[31:8] : ref_base[31:8];
   end
 
   function automatic key_t key_of(logic [31:0] addr);
@@ -108,16 +125,16 @@ module msa_refdma_checks
 
   // in-place order
   a_burst_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || mc_q)
       (ar_take |-> ar_key != key_t'(KEYS)) and (aw_take |-> aw_key != key_t'(KEYS)))
   else $error("%m: burst outside the frame's rows");
 
   a_read_before_write :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_take |-> !aw_seen[ar_key])
+  assert property (@(posedge clk) disable iff (!rst_n || mc_q) ar_take |-> !aw_seen[ar_key])
   else $error("%m: read of %08h after its write", axi_req.ar.addr);
 
   a_write_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || mc_q)
       aw_take && head_seen[aw_key] |-> rd_issued[aw_key] != '0 &&
       rd_returned[aw_key] == rd_issued[aw_key])
   else
@@ -145,6 +162,9 @@ bind msa_refdma msa_refdma_checks u_refdma_checks (
     .rst_n        (rst_n),
     .frame_start  (frame_start),
     .ref_base     (cfg_pipe.ref_base),
+    .ref_base_b   (cfg_pipe.ref_base_b),
+    .mc           (cfg_pipe.mc),
+    .tnr_en       (cfg_pipe.tnr_en),
     .stride       (stride_q),
     .comp         (comp_q),
     .take         (take),
