@@ -373,8 +373,13 @@ module msa_axi_mem (
   function automatic int frame_of(bit write, logic [31:0] addr);
     bit open_next;
     msa_ref_frame frame;
-    if (axi_frames.size() != 0 && longint'(addr) == first_address(axi_frames[0], write))
-      open_next = current < 0 || current_closed || !owns(frames[current], write, addr);
+    if (axi_frames.size() != 0 && (current < 0 || current_closed || !owns(frames[current], write, addr))) begin
+      if (longint'(addr) == first_address(axi_frames[0], write)) open_next = 1;
+      // around frames with MC, a first access elsewhere in the next frame's buffer is that frame's
+      // fault, which locate then reports against it
+      else if ((axi_frames[0].mc || (current >= 0 && frames[current].mc)) && in_buffer(axi_frames[0], write, addr))
+        open_next = 1;
+    end
     if (!open_next) begin
       if (current < 0 || current_closed) begin
         violation($sformatf("AXI %s at %08h with no frame expected to access the reference", write ? "write" : "read",
@@ -407,6 +412,11 @@ module msa_axi_mem (
   function automatic longint unsigned first_address(msa_ref_frame frame, bit write);
     if (write) return frame.base;
     return frame.read_base + longint'(frame.r0) * frame.stride + (frame.comp ? 0 : 256 * longint'(frame.b0));
+  endfunction
+
+  function automatic bit in_buffer(msa_ref_frame frame, bit write, logic [31:0] addr);
+    longint unsigned base = write ? frame.base : frame.read_base;
+    return longint'(addr) >= longint'(base) && longint'(addr) < longint'(base + longint'(frame.height) * frame.stride);
   endfunction
 
   // a burst that the frame has still to request in that direction; an in-place frame never reads a
