@@ -18,6 +18,10 @@ module msa_axi_mem (
   bit comp_order_check = 1;
   // AWREADY and WREADY low while set
   bit hold_writes;
+  // flag a read that overlaps a write burst accepted and not yet answered; +read_over_write_allowed
+  // turns it off for a test whose buffers overlap on purpose
+  bit read_over_write_check = 1;
+  int read_over_write_hits;
 
   typedef struct {
     logic [MSA_AXI_ID_W-1:0] id;
@@ -473,10 +477,39 @@ module msa_axi_mem (
     return responses.urange(low, high);
   endfunction
 
+  // write bursts from their address handshake to their response, whether or not their data is in
+  function automatic bit write_outstanding_over(logic [31:0] addr, int beats, output burst_t hit);
+    longint unsigned first = longint'(addr);
+    longint unsigned last = first + 16 * beats - 1;
+    burst_t pending[$];
+    pending = aw_q;
+    foreach (b_q[id]) foreach (b_q[id][n]) pending.push_back(b_q[id][n]);
+    foreach (pending[n]) begin
+      longint unsigned start = longint'(pending[n].addr);
+      longint unsigned stop = start + 16 * (pending[n].len + 1) - 1;
+      if (first <= stop && start <= last) begin
+        hit = pending[n];
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic void check_read_over_write(msa_axi_ax_t ax);
+    burst_t hit;
+    if (!read_over_write_check) return;
+    if (write_outstanding_over(ax.addr, int'(ax.len) + 1, hit)) begin
+      read_over_write_hits++;
+      violation($sformatf("AXI read at %08h of %0d beats overlaps the write at %08h of %0d beats (ID %0d), which has no response yet",
+                          ax.addr, ax.len + 1, hit.addr, hit.len + 1, hit.id));
+    end
+  endfunction
+
   function automatic void accept_read(msa_axi_ax_t ax);
     burst_t burst;
     int index;
     check_ax(ax, "read");
+    check_read_over_write(ax);
     burst.id = ax.id;
     burst.addr = ax.addr;
     burst.len = int'(ax.len);
@@ -602,7 +635,10 @@ module msa_axi_mem (
     end
   endfunction
 
-  initial rsp = '0;
+  initial begin
+    rsp = '0;
+    if ($test$plusargs("read_over_write_allowed")) read_over_write_check = 0;
+  end
 
   always @(posedge clk) begin
     msa_axi_rsp_t next;
