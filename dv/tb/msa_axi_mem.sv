@@ -22,6 +22,10 @@ module msa_axi_mem (
   // turns it off for a test whose buffers overlap on purpose
   bit read_over_write_check = 1;
   int read_over_write_hits;
+  // Tests with a reference monitor of their own clear track_frames, which leaves every request
+  // without a frame here. error_at gives the next burst at an address an error response.
+  bit track_frames = 1;
+  longint unsigned error_addresses[2][$];
 
   typedef struct {
     logic [MSA_AXI_ID_W-1:0] id;
@@ -483,7 +487,7 @@ module msa_axi_mem (
     longint unsigned last = first + 16 * beats - 1;
     burst_t pending[$];
     pending = aw_q;
-    foreach (b_q[id]) foreach (b_q[id][n]) pending.push_back(b_q[id][n]);
+    foreach (b_q[id, n]) pending.push_back(b_q[id][n]);
     foreach (pending[n]) begin
       longint unsigned start = longint'(pending[n].addr);
       longint unsigned stop = start + 16 * (pending[n].len + 1) - 1;
@@ -505,6 +509,20 @@ module msa_axi_mem (
     end
   endfunction
 
+  function void error_at(bit write, longint unsigned addr);
+    error_addresses[write].push_back(addr);
+  endfunction
+
+  function automatic bit take_error_address(bit write, longint unsigned addr);
+    for (int n = 0; n < error_addresses[write].size(); n++) begin
+      if (error_addresses[write][n] == addr) begin
+        error_addresses[write].delete(n);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   function automatic void accept_read(msa_axi_ax_t ax);
     burst_t burst;
     int index;
@@ -514,10 +532,10 @@ module msa_axi_mem (
     burst.addr = ax.addr;
     burst.len = int'(ax.len);
     burst.due = cycle + longint'(response_range(read_latency_min, read_latency_max));
-    burst.frame = frame_of(0, ax.addr);
+    burst.frame = track_frames ? frame_of(0, ax.addr) : -1;
     burst.row = -1;
     burst.burst = -1;
-    burst.error = 0;
+    burst.error = take_error_address(0, longint'(ax.addr));
     if (burst.frame >= 0) begin
       automatic msa_ref_frame f = frames[burst.frame];
       index = locate(f, ax, "read", burst.row, burst.burst);
@@ -556,10 +574,10 @@ module msa_axi_mem (
     burst.id = ax.id;
     burst.addr = ax.addr;
     burst.len = int'(ax.len);
-    burst.frame = frame_of(1, ax.addr);
+    burst.frame = track_frames ? frame_of(1, ax.addr) : -1;
     burst.row = -1;
     burst.burst = -1;
-    burst.error = 0;
+    burst.error = take_error_address(1, longint'(ax.addr));
     if (burst.frame >= 0) begin
       automatic msa_ref_frame f = frames[burst.frame];
       index = locate(f, ax, "write", burst.row, burst.burst);
