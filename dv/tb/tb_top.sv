@@ -593,6 +593,8 @@ module tb;
     else if (is_status_test(name)) run_status_test(name);
     else if (is_qch_bad_test(name)) run_qch_bad_test(name);
     else if (is_comp_table_test(name)) run_comp_table_test(name);
+    else if (is_mc_review_test(name)) run_mc_review_test(name);
+    else if (is_mc_err_test(name)) run_mc_err_test(name);
     else run_test(name);
     test_done = 1;
     finish_test();
@@ -608,6 +610,8 @@ module tb;
   `include "tb_top_comp_power.svh"
   `include "tb_top_qch_bad.svh"
   `include "tb_top_comp_table.svh"
+  `include "tb_top_mc_review.svh"
+  `include "tb_top_mc_err.svh"
 
   initial tb_front = FRONT;
 endmodule
