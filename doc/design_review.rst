@@ -391,3 +391,40 @@ beyond two rows in uncompressed frames (the buffer keeps its 60 places).
        data, and it can then be a look-ahead burst (interface "Flow control").
      - The compressed tasks of the reference DMA proof in ``make formal`` and their assertions in
        simulation.
+
+Motion compensation
+===================
+
+The architecture of motion compensation was reviewed in the same way. Rows 36 to 38 are the cases
+of that review that concern the reads of the reference, where they are rows 27 to 29.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 32 26
+
+   * - #
+     - failing case
+     - fix
+     - test or run
+   * - 36
+     - Reads started at the start of frame, so a frame whose start of frame arrived while the frame
+       before still drained read with the vector and ``BUF`` of the next frame.
+     - Reads start when the frame enters the pipeline, after the frame before has ended, with the
+       vector, buffers and table banks that the frame fixed at its entry (interface "Buffers").
+     - ``top_front_mc_vector_change``, ``top_front_mc_vector_change_comp`` (DY from 0 to +10 and
+       both signs flipped, every start of frame while the frame before drains)
+   * - 37
+     - DY = +30 at H = 64 with short blanking. A frame's first reads are rows 60 to 63, which the
+       frame before writes last, and their writes could still wait for their responses.
+     - Falls away with row 36. A frame enters the pipeline only after every write response of the
+       frame before (interface "DMA flow control").
+     - ``top_front_mc_entry_order``, ``top_front_mc_entry_order_comp`` (in place and with ``MC``).
+       The memory model flags a read that overlaps a write without its response in every test.
+   * - 38
+     - A compressed frame with ``MC`` reads each needed row whole and can read up to two bursts per
+       row more than the same frame uncompressed, so a bound on the frame's traffic taken from
+       uncompressed frames does not hold.
+     - The bound is stated per row: no needed row is read with more than W/8 beats (interface
+       "Traffic").
+     - ``top_front_mc_raw_rows``, ``top_front_mc_raw_rows_comp`` (random codes at 3840 wide,
+       DX of +128 and -128, the bursts of every row against the model)

@@ -1126,20 +1126,6 @@ the frame's vector from frame to frame.
        vector set, within the bound of the static scene over the pixels whose 16 frames of history
        lie inside the frame, and the same scene with ``MC`` clear, whose residual is printed
      - ``top_front_mc_denoise``
-   * - DY changed from 0 to 10 and the signs of DX and DY flipped between frames while the frame
-       before still drains: output, stored rows and traffic equal to the model, no hang
-     - ``top_front_mc_vector_change``
-   * - 64 rows with DY of 30 and the shortest blanking, in place and with ``MC``: no read of a row
-       before the write of that row by the frame before has its response
-     - ``top_front_mc_entry_order``
-   * - random codes with DX of 128 and -128: the bursts read of each row equal to the model's
-       figure, and no row read or stored above W / 8 beats
-     - ``top_front_mc_raw_rows``
-   * - a read error, a write error, a format error in the dropped codes at the end of the last
-       needed row (raised before the frame ends), and a bad frame, each in a frame with ``MC``:
-       events, counters, the first BYPASS pixel, ``BUF`` toggled and the next frame reading the
-       buffer that was written
-     - ``top_front_mc_errors``
    * - ``MC`` with ``TNR_EN`` cleared for one frame (``BUF`` kept), a frame with ``ENABLE`` 0, a
        change of ``REF_BASE_B`` costing one frame, ``SHADOW.HOLD``, and linear, triple and split
        frames with ``MC``
@@ -1147,16 +1133,6 @@ the frame's vector from frame to frame.
    * - ``STATUS.BUF`` read in the clock in which ``HEAD_ACTIVE`` rises for each frame, with the
        frame before still draining
      - ``top_front_mc_status``
-   * - a core reset in mid-frame with ``BUF`` at 1 and bursts outstanding (``BUF`` 0 after it, the
-       next frame not filtering and writing buffer 1), an APB reset while a frame with ``MC``
-       filters, and an access in the first clock after each
-     - ``top_front_mc_reset_core``, ``top_front_mc_reset_apb``
-   * - Q-channel requests between frames with ``MC``: accepted, ``BUF`` and both table banks kept,
-       the next frame filtering
-     - ``top_front_mc_q``
-   * - buffers made to overlap: no hang and every frame ends with FRAME_DONE, while the output
-       values and stored rows are not checked
-     - ``top_front_mc_overlap``
    * - power: no enable of the vector logic in frames without ``MC`` or ``TNR_EN``, no access of the
        other table bank in compressed frames with ``MC`` clear, no decoder enable in a frame whose
        window is empty, and no SRAM access or enable in blanking
@@ -1198,6 +1174,78 @@ the frame's vector from frame to frame.
    * - ``mc_reset_buf_1``
      - a core reset while ``BUF`` is 1
      - ``top_front_mc_reset_core``
+
+Motion compensation: review rows, errors and modes
+==================================================
+
+These tests run frames of the front variant with ``CTRL.MC`` set against the bit-exact model, which
+follows interface "Motion compensation (front)". A reference monitor of the testbench gives every
+AXI request to the frame that makes it, and for each frame compares with the model the bursts read
+of every row of its read buffer, the rows written to its write buffer with their lengths, the bytes
+moved, the raster order of reads and of writes, and the ``LA_MAX`` and ``WR_MAX`` limits. After
+every frame both buffers in memory are compared with the model's two buffers, and ``STATUS.BUF`` and
+``STATUS.REF_VALID`` with its reference state. In every test of the front variant the memory model
+flags a read whose bytes overlap a write burst that has been accepted and has no response yet,
+except where a test line switches that check off with ``+read_over_write_allowed``. Frames are
+384 or 256 pixels wide and 12 to 28 rows high unless a case says otherwise, and every case runs
+uncompressed and compressed unless it names one format.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - tests
+   * - six frames back to back with a blanking of 64 clocks, every start of frame arriving while the
+       frame before still sends output or waits for write responses: DY from 0 to +10, then
+       (+6, +3), (-6, -3) and (+5, -4), output, both buffers and the traffic of each frame equal to
+       the model (design review row 36)
+     - ``top_front_mc_vector_change``, ``top_front_mc_vector_change_comp``
+   * - 64 rows with DY of +30, a blanking of 8 clocks and write latency of 500 to 1,000 clocks,
+       three frames in place and then three with ``MC``, so that each frame with ``MC`` reads first
+       the rows that the frame before wrote last (design review row 37)
+     - ``top_front_mc_entry_order``, ``top_front_mc_entry_order_comp``
+   * - random codes at 3840 x 6 with k fixed at 0, DX of +128, -128 and +128: every needed row read
+       in the model's bursts, 28 uncompressed and 30 compressed, and no row read with more than
+       W / 8 beats (design review row 38)
+     - ``top_front_mc_raw_rows``, ``top_front_mc_raw_rows_comp``
+   * - a read error and a write error in a frame with ``MC``: ``AXI_ERR`` and its counter, the first
+       BYPASS pixel with a reference position no earlier than the output at the response and, for
+       a read error, no later than the first pixel whose reference lies in the failed burst, no
+       read requested after the response, ``BUF`` toggled, and the next frame reading the buffer
+       that the faulty frame wrote (filtering after a read error, not after a write error)
+     - ``top_front_mc_read_error``, ``top_front_mc_read_error_comp``, ``top_front_mc_write_error``,
+       ``top_front_mc_write_error_comp``
+   * - a width field above 16 in a coded block of the codes dropped at the end of the last needed row
+       (DX of -8): ``REF_FMT`` counted once and seen in ``EVENT`` no later than ``FRAME_DONE``, read
+       back without a break from the last output beat, no BYPASS before the head reaches two rows
+       ahead of the faulty row, and the next two frames filtering (compressed only)
+     - ``top_front_mc_format_error``
+   * - a frame with ``MC`` made bad by a truncated last line while reads are stalled: fill from a
+       pixel inside a row, the rows sent stored with fill codes, ``REF_VALID`` clear, the next
+       frame writing without filtering and the one after filtering
+     - ``top_front_mc_bad_mid_row``, ``top_front_mc_bad_mid_row_comp``
+   * - a core reset with two or more bursts outstanding in a frame that set ``BUF``: ``STATUS`` read in
+       the first clock after the release with ``BUF`` and ``REF_VALID`` 0, the next frame reading
+       nothing and writing buffer 1, the one after filtering against it
+     - ``top_front_mc_reset_core``, ``top_front_mc_reset_core_comp``
+   * - ``presetn`` pulsed while a frame with ``MC`` filters: the frame keeps its vector and buffers,
+       ``BUF`` unchanged, ``CTRL`` read in the first clock after the release as 0 and ``MC_VEC`` and
+       ``REF_BASE_B`` as 0, the next frame dropped with ``ENABLE`` 0 and ``REF_VALID`` clear
+       (uncompressed only)
+     - ``top_front_mc_reset_apb``
+   * - two Q-channel requests between frames with ``MC``: accepted, no access while stopped,
+       ``BUF`` and ``REF_VALID`` the same after the wake-up, the next frame filtering against the
+       buffer and table bank written before the request
+     - ``top_front_mc_q``, ``top_front_mc_q_comp``
+   * - ``LA_MAX`` and ``WR_MAX`` at 1 and at 15 with vectors of both signs, with write latency of 500
+       to 2,000 clocks
+     - ``top_front_mc_dma_limits_1``, ``top_front_mc_dma_limits_15``, ``top_front_mc_dma_limits_1_comp``,
+       ``top_front_mc_dma_limits_15_comp``
+   * - ``REF_BASE_B`` four rows after ``REF_BASE``, so that the buffers share all but four rows, over five
+       frames with changing vectors: every frame ends with its whole output and ``FRAME_DONE``, and
+       ``STATUS`` reads blanking after it. Output values, stored rows and format errors are not
+       checked, and the check of reads over outstanding writes is off.
+     - ``top_front_mc_overlap``, ``top_front_mc_overlap_comp``
 
 Cover points
 ============
