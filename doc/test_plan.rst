@@ -1262,18 +1262,18 @@ uncompressed and compressed unless it names one format.
        that the faulty frame wrote (filtering after a read error, not after a write error)
      - ``top_front_mc_read_error``, ``top_front_mc_read_error_comp``, ``top_front_mc_write_error``,
        ``top_front_mc_write_error_comp``
-   * - a width field above 16 in a coded block of the codes dropped at the end of the last needed row
-       (DX of -8): ``REF_FMT`` counted once and seen in ``EVENT`` no later than ``FRAME_DONE``, read
-       back without a break from the last output beat, no BYPASS before the head reaches two rows
-       ahead of the faulty row, and the next two frames filtering (compressed only)
+   * - a width field above 16 in a coded block of the codes dropped at the end of the last needed
+       row (DX of -8): ``REF_FMT`` counted once and seen in ``EVENT`` no later than ``FRAME_DONE``,
+       read back without a break from the last output beat, no BYPASS before the head reaches two
+       rows ahead of the faulty row, and the next two frames filtering (compressed only)
      - ``top_front_mc_format_error``
-   * - a frame with ``MC`` made bad by a truncated last line while reads are stalled: fill from a
-       pixel inside a row, the rows sent stored with fill codes, ``REF_VALID`` clear, the next
-       frame writing without filtering and the one after filtering
+   * - a frame with ``MC`` made bad by a lost line while the sink holds the output inside a row:
+       ``ORDER_ERR``, fill from a pixel inside a row, the rows sent stored with fill codes,
+       ``REF_VALID`` clear, the next frame writing without filtering and the one after filtering
      - ``top_front_mc_bad_mid_row``, ``top_front_mc_bad_mid_row_comp``
-   * - a core reset with two or more bursts outstanding in a frame that set ``BUF``: ``STATUS`` read in
-       the first clock after the release with ``BUF`` and ``REF_VALID`` 0, the next frame reading
-       nothing and writing buffer 1, the one after filtering against it
+   * - a core reset with two or more bursts outstanding in a frame that set ``BUF``: ``STATUS``
+       read in the first clock after the release with ``BUF`` and ``REF_VALID`` 0, the next frame
+       reading nothing and writing buffer 1, the one after filtering against it
      - ``top_front_mc_reset_core``, ``top_front_mc_reset_core_comp``
    * - ``presetn`` pulsed while a frame with ``MC`` filters: the frame keeps its vector and buffers,
        ``BUF`` unchanged, ``CTRL`` read in the first clock after the release as 0 and ``MC_VEC`` and
@@ -1284,14 +1284,15 @@ uncompressed and compressed unless it names one format.
        ``BUF`` and ``REF_VALID`` the same after the wake-up, the next frame filtering against the
        buffer and table bank written before the request
      - ``top_front_mc_q``, ``top_front_mc_q_comp``
-   * - ``LA_MAX`` and ``WR_MAX`` at 1 and at 15 with vectors of both signs, with write latency of 500
-       to 2,000 clocks
-     - ``top_front_mc_dma_limits_1``, ``top_front_mc_dma_limits_15``, ``top_front_mc_dma_limits_1_comp``,
-       ``top_front_mc_dma_limits_15_comp``
-   * - ``REF_BASE_B`` four rows after ``REF_BASE``, so that the buffers share all but four rows, over five
-       frames with changing vectors: every frame ends with its whole output and ``FRAME_DONE``, and
-       ``STATUS`` reads blanking after it. Output values, stored rows and format errors are not
-       checked, and the check of reads over outstanding writes is off.
+   * - ``LA_MAX`` and ``WR_MAX`` at 1 and at 15 with vectors of both signs and write latency of
+       500 to 2,000 clocks: outstanding reads and writes within the limits, no write in the last free
+       tracker entry, and every frame as the model gives it
+     - ``top_front_mc_dma_limits_1``, ``top_front_mc_dma_limits_15``,
+       ``top_front_mc_dma_limits_1_comp``, ``top_front_mc_dma_limits_15_comp``
+   * - ``REF_BASE_B`` four rows after ``REF_BASE``, so that the buffers share all but four rows,
+       over five frames with changing vectors: every frame ends with its whole output and
+       ``FRAME_DONE``, and ``STATUS`` reads blanking after it. Output values, stored rows and format
+       errors are not checked, and the check of reads over outstanding writes is off.
      - ``top_front_mc_overlap``, ``top_front_mc_overlap_comp``
 
 Cover points
