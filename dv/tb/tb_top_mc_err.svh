@@ -303,7 +303,7 @@ task automatic test_mc_reset_apb();
     begin
       logic [31:0] data;
       bit slverr;
-      while (out_frame_beats < 4 * 256) @(posedge aclk);
+      while (out_beats.size() - out_consumed < 4 * 256) @(posedge aclk);
       read_reg(MSA_REG_STATUS, status_before);
       presetn <= 1'b0;
       repeat (6) @(posedge aclk);
