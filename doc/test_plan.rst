@@ -1242,6 +1242,11 @@ uncompressed and compressed unless it names one format.
 
    * - case
      - tests
+   * - the memory model's check of reads over outstanding writes against a scripted AXI master: a
+       read of the last beat of a burst whose response has not come, a read of a burst whose data
+       has not come, reads that end just before and start just after a burst, a read after the
+       response, and the check switched off, each raising exactly its errors
+     - ``axi_mem_overlap``
    * - six frames back to back with a blanking of 64 clocks, every start of frame arriving while the
        frame before still sends output or waits for write responses: DY from 0 to +10, then
        (+6, +3), (-6, -3) and (+5, -4), output, both buffers and the traffic of each frame equal to
