@@ -36,6 +36,8 @@ class mctest_frame extends msa_tnr_frame;
   int max_reads;
   int max_writes;
   int max_total;
+  longint first_request = -1;
+  longint last_response = -1;
 
   // error responses, injected by address and seen at the ports
   longint error_read_addr = -1;
@@ -211,6 +213,7 @@ function automatic void mctest_take_read(msa_axi_ax_t ax);
   mctest_reads_out++;
   if (f != null) begin
     longint index;
+    if (f.first_request < 0) f.first_request = cycle;
     void'(mctest_locate(f, longint'(ax.addr), buffer, row, burst, beat));
     index = longint'(row) * 4096 + burst;
     if (index <= f.last_read) begin
@@ -248,6 +251,7 @@ function automatic void mctest_take_write(msa_axi_ax_t ax);
   mctest_writes_out++;
   if (f != null) begin
     longint index;
+    if (f.first_request < 0) f.first_request = cycle;
     void'(mctest_locate(f, longint'(ax.addr), buffer, row, burst, beat));
     index = longint'(row) * 4096 + burst;
     if (index <= f.last_write) begin
@@ -298,6 +302,7 @@ always @(posedge aclk) begin
           end
           mctest_reads[id].beat++;
           if (axi_rsp.r.last) begin
+            if (f != null) f.last_response = cycle;
             mctest_read_open[id] = 0;
             mctest_reads_out--;
           end
@@ -315,6 +320,7 @@ always @(posedge aclk) begin
               f.out_total_at_write_error = out_beats.size();
             end
           end
+          if (f != null) f.last_response = cycle;
           mctest_write_open[id] = 0;
           mctest_writes_out--;
         end
@@ -441,6 +447,18 @@ function automatic void mctest_check_traffic(mctest_frame f, int sent);
   if (!f.entered || !f.cfg.tnr_en) return;
   foreach (codes[i]) codes[i] = (f.fill_from >= 0 && i >= f.fill_from) ? fill_code : f.ref_expected[i];
   checks++;
+  // a frame enters the pipeline, and so makes its first request, only after the frame before has
+  // ended with its last response
+  foreach (mctest_frames[i]) begin
+    if (mctest_frames[i] == f && i > 0 && f.first_request >= 0 && !mctest_frames[i-1].cut) begin
+      mctest_frame earlier = mctest_frames[i-1];
+      $display("%s: first request at cycle %0d, last response of %s at cycle %0d", f.name, f.first_request,
+               earlier.name, earlier.last_response);
+      tb_check(f.first_request > earlier.last_response,
+               $sformatf("%s: first request at cycle %0d, not after the last response of %s at cycle %0d", f.name,
+                         f.first_request, earlier.name, earlier.last_response));
+    end
+  end
   tb_check(f.stray_requests == 0 && f.order_faults == 0,
            $sformatf("%s: %0d requests outside its buffers, %0d out of order", f.name, f.stray_requests,
                      f.order_faults));
