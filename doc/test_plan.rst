@@ -1229,12 +1229,13 @@ These tests run frames of the front variant with ``CTRL.MC`` set against the bit
 follows interface "Motion compensation (front)". A reference monitor of the testbench gives every
 AXI request to the frame that makes it, and for each frame compares with the model the bursts read
 of every row of its read buffer, the rows written to its write buffer with their lengths, the bytes
-moved, the raster order of reads and of writes, and the ``LA_MAX`` and ``WR_MAX`` limits. After
-every frame both buffers in memory are compared with the model's two buffers, and ``STATUS.BUF`` and
+moved, the raster order of reads and of writes, the ``LA_MAX`` and ``WR_MAX`` limits, and that the
+frame's first request comes after the last response of the frame before. After every frame both
+buffers in memory are compared with the model's two buffers, and ``STATUS.BUF`` and
 ``STATUS.REF_VALID`` with its reference state. In every test of the front variant the memory model
 flags a read whose bytes overlap a write burst that has been accepted and has no response yet,
-except where a test line switches that check off with ``+read_over_write_allowed``. Frames are
-384 or 256 pixels wide and 12 to 28 rows high unless a case says otherwise, and every case runs
+except where a test line switches that check off with ``+read_over_write_allowed``. Frames are 256
+to 1,024 pixels wide and 12 to 28 rows high unless a case says otherwise, and every case runs
 uncompressed and compressed unless it names one format.
 
 .. list-table::
