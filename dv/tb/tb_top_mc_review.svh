@@ -682,7 +682,7 @@ task automatic mctest_end(bit allow_loss = 0);
   mctest_watch = 0;
 endtask
 
-// review row 27: the vector and BUF of the next frame never reach the reads of the frame before,
+// design review row 36: the vector and BUF of the next frame never reach the reads of the frame before,
 // and the next frame's reads use its own vector, with every start of frame arriving while the frame
 // before still drains
 task automatic test_mc_vector_change(bit comp);
@@ -710,7 +710,7 @@ task automatic test_mc_vector_change(bit comp);
   mctest_end();
 endtask
 
-// review row 28: 64 rows with DY = +30 read rows 60 to 63 first, which the frame before writes
+// design review row 37: 64 rows with DY = +30 read rows 60 to 63 first, which the frame before writes
 // last, with the shortest blanking; in place and with MC
 task automatic test_mc_entry_order(bit comp);
   msa_cfg_t cfg = mctest_cfg(256, 64, 2, comp, 0, 30);
@@ -736,7 +736,7 @@ task automatic test_mc_entry_order(bit comp);
   mctest_end();
 endtask
 
-// review row 29: random codes, DX of +128 and -128; the bursts of each row as the model gives
+// design review row 38: random codes, DX of +128 and -128; the bursts of each row as the model gives
 // them, and no row read with more than W/8 beats
 task automatic test_mc_raw_rows(bit comp);
   msa_cfg_t cfg = mctest_cfg(3840, 6, 3, comp, 0, 0);
