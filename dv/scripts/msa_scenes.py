@@ -34,6 +34,12 @@ above and then one 6-digit hex word per pixel, the short code in bits 23:12 and 
 in the layout of scenes.txt. The scene stays below the clip ramp with motion detection off, so the
 merge passes the long pixel through and the clean merge equals the noise-free linear value exactly.
 
+The mc_denoise folder holds the same kind of sequence for motion compensation: frame n shows the scene
+moved by n times the vector in MC_VEC, so that every reference position holds the same scene point as
+its output pixel. frame_NN.hex and clean_NN.hex hold the noisy and the noise-free codes of each frame,
+registers.txt sets CTRL.MC, MC_VEC and REF_BASE_B, and README reads 'mc_denoise noisy RATIO WIDTH
+HEIGHT DX DY'.
+
 Everything is drawn from fixed seeds, so two runs write identical files.
 """
 
@@ -343,6 +349,107 @@ def write_denoise(folder):
     print(f"denoise: input noise sigma {np.std(merged[0] - clean):.2f} LSB linear (rms over the frame)")
     print(f"denoise: double model residual {residual:.4f}, sqrt(k / (2 - k)) = {expected:.4f}, "
           f"ratio {residual / expected:.4f}")
+
+
+# the denoise scene translated by a whole vector every frame, filtered with CTRL.MC
+MC_DENOISE_WIDTH = 3840
+MC_DENOISE_HEIGHT = 64
+MC_DENOISE_VECTOR = (3, -1)
+MC_REF_BASE_B = 0x0020_0000
+
+
+def mc_vector_field(dx, dy):
+    return (dx & 0x1FF) | (dy & 0x7F) << 16
+
+
+def mc_history_region(width, height, dx, dy, frames):
+    """Rows and columns of the last frame whose reference positions stay inside every earlier frame."""
+    span_x, span_y = 2 * dx * (frames - 1), 2 * dy * (frames - 1)
+    rows = slice(max(0, -span_y), min(height, height - span_y))
+    cols = slice(max(0, -span_x), min(width, width - span_x))
+    return rows, cols
+
+
+def mc_tnr_sequence(cfg, values, dx, dy, compensate):
+    """Double-precision outputs with prev taken at (x + 2 DX, y + 2 DY), or in place without MC.
+
+    A pixel without a reference position passes unfiltered."""
+    outputs = [np.asarray(values[0], dtype=np.float64)]
+    height, width = outputs[0].shape
+    sx, sy = (2 * dx, 2 * dy) if compensate else (0, 0)
+    rows = np.arange(height)[:, None] + sy + np.zeros((1, width), dtype=np.int64)
+    cols = np.arange(width)[None, :] + sx + np.zeros((height, 1), dtype=np.int64)
+    inside = (rows >= 0) & (rows < height) & (cols >= 0) & (cols < width)
+    for value in values[1:]:
+        value = np.asarray(value, dtype=np.float64)
+        previous = outputs[-1][np.clip(rows, 0, height - 1), np.clip(cols, 0, width - 1)]
+        outputs.append(np.where(inside, msa_double.tnr(cfg, value, previous), value))
+    return outputs
+
+
+def write_mc_denoise(folder):
+    """Frame n shows the scene at (x + 2 DX n, y + 2 DY n), so that the reference pixel that the vector
+    points to holds the same scene point. The scene is drawn on a canvas large enough for all frames."""
+    folder = Path(folder)
+    folder.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(20261222)
+    width, height, frames = MC_DENOISE_WIDTH, MC_DENOISE_HEIGHT, DENOISE_FRAMES
+    dx, dy = MC_DENOISE_VECTOR
+    regs = registers(width, height, DENOISE_RATIO, motion=False, tnr=True)
+    regs[0x004] |= 1 << 9
+    regs[0x09C] = MC_REF_BASE_B
+    regs[0x0A4] = mc_vector_field(dx, dy)
+    cfg = msa_double.Config(regs)
+    if (cfg.k_min, cfg.k_max) != (DENOISE_K, DENOISE_K) or cfg.stagger != 32:
+        raise SystemExit("MC denoise registers do not hold K = 64 and STAGGER 32")
+    if MC_REF_BASE_B < REF_BASE + height * regs[0x094]:
+        raise SystemExit("MC denoise: the two reference buffers overlap")
+    span_x, span_y = 2 * abs(dx) * (frames - 1), 2 * abs(dy) * (frames - 1)
+    if span_x >= width or span_y >= height:
+        raise SystemExit("MC denoise: no pixel keeps its history inside the frame")
+
+    # canvas, with the first frame at canvas row top and column left
+    radiance, signal = denoise_radiance(cfg, height + span_y, width + span_x)
+    top = span_y if dy < 0 else 0
+    left = span_x if dx < 0 else 0
+    ratio = RATIOS[DENOISE_RATIO] / 128.0
+
+    def window(image, frame):
+        row = top + 2 * dy * frame
+        col = left + 2 * dx * frame
+        return image[row:row + height, col:col + width]
+
+    merged = []
+    cleans = []
+    for frame in range(frames):
+        frame_radiance = window(radiance, frame)
+        clean_long = expose(cfg, frame_radiance, 1.0)
+        clean_short = expose(cfg, frame_radiance, ratio)
+        clean = msa_double.merge(cfg, clean_long, clean_short)["value"]
+        if not np.array_equal(clean, window(signal, frame)) or signal.max() >= cfg.clip_lo:
+            raise SystemExit(f"MC denoise frame {frame}: the clean merge is not the noise-free linear value")
+        long_codes = expose(cfg, frame_radiance, 1.0, rng)
+        short_codes = expose(cfg, frame_radiance, ratio, rng)
+        msa_double.write_hex(folder / f"frame_{frame:02d}.hex", short_codes << 12 | long_codes, 6)
+        msa_double.write_hex(folder / f"clean_{frame:02d}.hex", clean_short << 12 | clean_long, 6)
+        merged.append(msa_double.merge(cfg, long_codes, short_codes)["value"])
+        cleans.append(clean)
+    msa_double.write_config(folder / "registers.txt", regs)
+    (folder / "README").write_text(f"mc_denoise noisy {DENOISE_RATIO} {width} {height} {dx} {dy}\n")
+
+    # residual over the pixels with a full history, against the same scene points in the first frame
+    rows, cols = mc_history_region(width, height, dx, dy, frames)
+    first_rows = slice(rows.start + 2 * dy * (frames - 1), rows.stop + 2 * dy * (frames - 1))
+    first_cols = slice(cols.start + 2 * dx * (frames - 1), cols.stop + 2 * dx * (frames - 1))
+    expected = msa_double.residual_ratio(DENOISE_K / 256.0)
+    first_noise = np.std((merged[0] - cleans[0])[first_rows, first_cols])
+    print(f"mc denoise: {width}x{height}, vector DX {dx} DY {dy}, {frames} frames, k = {DENOISE_K}/256, "
+          f"rows {rows.start} to {rows.stop - 1} and columns {cols.start} to {cols.stop - 1} measured")
+    for compensate in (True, False):
+        outputs = mc_tnr_sequence(cfg, merged, dx, dy, compensate)
+        residual = np.std((outputs[-1] - cleans[-1])[rows, cols]) / first_noise
+        print(f"mc denoise: double model with MC {'set' if compensate else 'clear'}, residual {residual:.4f}, "
+              f"sqrt(k / (2 - k)) = {expected:.4f}, ratio {residual / expected:.4f}")
 
 
 def triple_registers(width, height, ratio, ratio_vs, lfm=False, motion=True, clip=(0xE000, 0xF000, 1, 4),
@@ -662,6 +769,7 @@ def write_main(folder):
     out.close()
 
     write_denoise(Path(folder) / "denoise")
+    write_mc_denoise(Path(folder) / "mc_denoise")
     write_triple(Path(folder) / "triple")
     write_split(Path(folder) / "split")
 
