@@ -71,3 +71,22 @@ module msa_clk_gate_mon (
     end
   end
 endmodule
+
+// An enable of plain registers, counted like a clock gate. It is sampled on the testbench clock,
+// because the bound module's own clock name is not part of the top's interface.
+module msa_enable_mon (
+    input logic clk,
+    input logic en
+);
+  import msa_tb_pkg::*;
+
+  int index = -1;
+
+  initial index = power_register($sformatf("%m"), POWER_CLK_GATE);
+
+  always @(posedge clk) begin
+    if (en === 1'b1) begin
+      power_count(index);
+    end
+  end
+endmodule

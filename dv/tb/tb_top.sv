@@ -150,6 +150,11 @@ module tb;
       .clk(clk),
       .en (en)
   );
+  // vector logic of motion compensation
+  bind msa_refdma_mc msa_enable_mon u_vector_mon (
+      .clk(tb.aclk),
+      .en (vector_en)
+  );
 `endif
 
   // clock, cycle count and watchdog
