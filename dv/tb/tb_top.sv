@@ -579,7 +579,9 @@ module tb;
     $asserton;
     powered_up = 1'b1;
     reset_all();
-    if (is_full_test(name)) run_full_test(name);
+    if (is_mc_rate_test(name)) run_mc_rate_test(name);
+    else if (is_mc_power_test(name)) run_mc_power_test(name);
+    else if (is_full_test(name)) run_full_test(name);
     else if (is_tnr_test(name)) run_tnr_test(name);
     else if (is_cover_test(name)) run_cover_test(name);
     else if (is_stress_test(name)) run_stress_test(name);
@@ -613,4 +615,6 @@ module tb;
   `include "tb_top_comp_power.svh"
   `include "tb_top_qch_bad.svh"
   `include "tb_top_comp_table.svh"
+  `include "tb_top_mc_rate.svh"
+  `include "tb_top_mc_power.svh"
 endmodule
