@@ -617,4 +617,6 @@ module tb;
   `include "tb_top_comp_table.svh"
   `include "tb_top_mc_rate.svh"
   `include "tb_top_mc_power.svh"
+
+  initial tb_front = FRONT;
 endmodule
