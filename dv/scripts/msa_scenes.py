@@ -352,7 +352,7 @@ def write_denoise(folder):
 
 
 # the denoise scene translated by a whole vector every frame, filtered with CTRL.MC
-MC_DENOISE_WIDTH = 3840
+MC_DENOISE_WIDTH = 1920
 MC_DENOISE_HEIGHT = 64
 MC_DENOISE_VECTOR = (3, -1)
 MC_REF_BASE_B = 0x0020_0000

@@ -116,6 +116,7 @@ task automatic test_mc_denoise();
   int dx;
   int dy;
   int fd;
+  int slot;
   int span_x;
   int span_y;
   int row_first;
@@ -155,6 +156,8 @@ task automatic test_mc_denoise();
            $sformatf("MC denoise registers give MC %0d, DX %0d, DY %0d, the scene moves by DX %0d, DY %0d", pending.mc,
                      pending.mc_dx, pending.mc_dy, dx, dy));
   pending.mc = mc;
+  // the line slot of the static test, scaled to the width
+  slot = (int'(pending.width) * 4259) / 3840;
   tnr_begin(950);
   for (int n = 0; n < 16; n++) begin
     msa_tnr_frame f = new($sformatf("mc_denoise%02d", n), pending);
@@ -170,8 +173,8 @@ task automatic test_mc_denoise();
       f.long_px[i] = values[i][11:0];
       f.short_px[i] = values[i][23:12];
     end
-    build_lines(f, 4259, 4, 0);
-    f.vblank = 4259;
+    build_lines(f, slot, 4, 0);
+    f.vblank = slot;
     f.filter = (n == 0) ? FILTER_NONE : FILTER_ALL;
     f.ref_valid_after = 1;
     frames.push_back(f);
