@@ -25,6 +25,30 @@ typedef struct {
   bit vector_used;
 } mc_power_step_t;
 
+// output, written codes, traffic, BUF and both buffers of frames sent one at a time
+task automatic mc_power_check_sequence(msa_tnr_frame frames[$]);
+  int starts[$];
+  int counts[$];
+  int next = 0;
+  msa_frame all[$];
+  tnr_output_frames(out_consumed, out_beats.size(), starts, counts);
+  foreach (frames[i]) begin
+    mc_enter(frames[i]);
+    if (next < starts.size()) mc_expect(frames[i], starts[next], counts[next]);
+    else tb_error($sformatf("%s: no output frame", frames[i].name));
+    next++;
+    all.push_back(frames[i]);
+    tnr_leave(frames[i], 1'b0, frames[i].ref_frame != null && frames[i].ref_frame.write_errors != 0);
+  end
+  void'(check_output(all, FRONT));
+  foreach (frames[i]) begin
+    mc_check_written(frames[i]);
+    tnr_frames_checked++;
+  end
+  mc_check_buf(frames[frames.size()-1].name);
+  mc_check_dram(frames[frames.size()-1].cfg);
+endtask
+
 // Frames of 256 x 12 with BUF followed by hand: in-place compressed frames on buffer 0, a frame with
 // TNR_EN clear and MC set, uncompressed frames with and without MC, compressed frames with MC that
 // write and read buffer 1, a compressed frame with MC clear on buffer 1, and a frame with DX 128,
@@ -46,12 +70,12 @@ task automatic test_mc_power();
   steps.push_back('{1, 1, 0, 0, 0, FILTER_ALL, 1, 0});
   steps.push_back('{1, 1, 1, 128, 0, FILTER_ALL, -1, 0});
   steps.push_back('{1, 0, 1, 2, 1, FILTER_NONE, 0, 0});
-  tnr_begin(950);
+  mc_begin(950);
   vector = refcomp_power_index("u_mc.u_vector_mon");
   mc_power_bank_b = refcomp_power_index("u_length_table_b.");
   decoder = refcomp_power_index("u_refdma.u_rd.u_dec_gate.");
   if (vector < 0 || mc_power_bank_b < 0 || decoder < 0) begin
-    tnr_end();
+    mc_end();
     return;
   end
   $display("MC power: vector logic %s, second table bank %s, decoder gate %s", power_name[vector],
@@ -71,7 +95,7 @@ task automatic test_mc_power();
     frames.push_back(f);
     power_sizes.push_back(f.width * f.height);
   end
-  foreach (frames[i]) tnr_prepare(frames[i]);
+  foreach (frames[i]) mc_prepare(frames[i]);
   write_cfg(frames[0].pending);
 
   foreach (frames[i]) begin
@@ -117,7 +141,7 @@ task automatic test_mc_power();
   end
   drain(tnr_good_beats(frames), 500);
   tnr_settle();
-  tnr_check_sequence(frames);
+  mc_power_check_sequence(frames);
 
   // blanking: every SRAM asleep and untouched, no clock gate or vector load of the filter and the DMA
   power_report("motion compensation power");
@@ -131,7 +155,7 @@ task automatic test_mc_power();
                                               power_blank[i]));
     end
   end
-  tnr_end();
+  mc_end();
 endtask
 
 task automatic run_mc_power_test(string name);

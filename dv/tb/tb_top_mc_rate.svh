@@ -4,43 +4,17 @@ function automatic bit is_mc_rate_test(string name);
   return name inside {"mc_throughput", "mc_denoise"};
 endfunction
 
-function automatic void mc_rate_set_vector(ref msa_cfg_t cfg, input int dx, input int dy);
-  cfg.mc = 1'b1;
-  cfg.mc_dx = MSA_MC_DX_W'(dx);
-  cfg.mc_dy = MSA_MC_DY_W'(dy);
-endfunction
-
-// buffer 1 right after buffer 0, each of HEIGHT x REF_STRIDE bytes
-function automatic void mc_rate_set_buffers(ref msa_cfg_t cfg);
-  longint unsigned span = longint'(cfg.height) * longint'(cfg.ref_stride);
-  cfg.ref_base_b = 32'(cfg.ref_base + ((span + 255) / 256) * 256);
-endfunction
-
-// bytes read by an uncompressed filtering frame with MC, from the window of its vector
-function automatic longint mc_rate_read_bytes(msa_cfg_t cfg);
-  int w = int'(cfg.width);
-  int h = int'(cfg.height);
-  int dx = int'(cfg.mc_dx);
-  int dy = int'(cfg.mc_dy);
-  int r0 = (2 * dy > 0) ? 2 * dy : 0;
-  int r1 = (2 * dy < 0) ? h - 1 + 2 * dy : h - 1;
-  int c0 = (2 * dx > 0) ? 2 * dx : 0;
-  int c1 = (2 * dx < 0) ? w - 1 + 2 * dx : w - 1;
-  int b0 = c0 / 128;
-  int b1 = c1 / 128;
-  int end_col = (128 * (b1 + 1) < w) ? 128 * (b1 + 1) : w;
-  if (r1 < r0 || c1 < c0) return 0;
-  return longint'(r1 - r0 + 1) * 2 * longint'(end_col - 128 * b0);
-endfunction
-
 // One pixel per ready clock on every output row at 3840 wide, STAGGER 32, latency 50 to 1,000 and
-// sink ready 95%, with the vector of +dx and +dy. The first frame after reset writes buffer 1 and
-// does not filter, and the two after it filter against the buffer written before. The default
-// height gives 40 rows with a reference position, as the targets without MC measure.
+// sink ready 95%, with the vector of +dx and +dy, on the moving noisy scene or on random codes. The
+// first frame after reset writes buffer 1 and does not filter, and the two after it filter against
+// the buffer written before. The default height gives 40 rows with a reference position, as the
+// targets without MC measure.
 task automatic test_mc_throughput();
   int dx;
   int dy;
   int height;
+  int shift_x = 0;
+  int shift_y = 0;
   bit comp;
   string scene;
   string label;
@@ -50,28 +24,33 @@ task automatic test_mc_throughput();
   if (!$value$plusargs("dx=%d", dx)) dx = 0;
   if (!$value$plusargs("dy=%d", dy)) dy = 0;
   if (!$value$plusargs("comp=%d", comp)) comp = 0;
-  if (!$value$plusargs("scene=%s", scene)) scene = "natural";
+  if (!$value$plusargs("scene=%s", scene)) scene = "noisy";
   if (!$value$plusargs("height=%d", height)) height = 40 + 2 * (dy < 0 ? -dy : dy);
   cfg = comp ? comp_cfg(3840, height, 32) : tnr_cfg(3840, height, 32);
-  mc_rate_set_vector(cfg, dx, dy);
-  mc_rate_set_buffers(cfg);
+  cfg.mc = 1'b1;
+  cfg.mc_dx = MSA_MC_DX_W'(dx);
+  cfg.mc_dy = MSA_MC_DY_W'(dy);
+  cfg.ref_base_b = cfg.ref_base + MC_BUFFER_B_OFFSET;
   label = $sformatf("mc_%s_%s", comp ? "comp" : "plain", scene);
-  tnr_begin(950);
+  mc_begin(950);
   u_mem.set_latency(50, 1000, 50, 1000);
-  $display("MC throughput, %s scene, REF_COMP %0d, DX %0d DY %0d: 3840x%0d (height cut from 2160 for run time), STAGGER 32, latency 50 to 1,000, sink ready 95%%",
-           scene, comp, dx, dy, height);
+  $display("MC throughput, %s scene, REF_COMP %0d, %s: 3840x%0d (height cut from 2160 for run time), STAGGER 32, latency 50 to 1,000, sink ready 95%%",
+           scene, comp, mc_vector_text(cfg), height);
   for (int i = 0; i < 3; i++) begin
-    msa_tnr_frame f = comp_frame($sformatf("tput%0d", i), cfg, scene, i, 4259, i == 0 ? FILTER_NONE : FILTER_ALL,
-                                 -1);
+    msa_tnr_frame f = new($sformatf("tput%0d", i), cfg);
+    if (scene == "random") fill_random(f, 100);
+    else mc_fill(f, shift_x, shift_y);
+    build_lines(f, 4259, 4, 0);
     f.vblank = 8 * 4259;
+    f.filter = (i == 0) ? FILTER_NONE : FILTER_ALL;
+    f.ref_valid_after = -1;
     frames.push_back(f);
+    shift_x += 2 * dx;
+    shift_y += 2 * dy;
   end
   throughput_enable = 1;
-  tnr_send_sequence(frames);
-  drain(tnr_good_beats(frames), 64);
+  mc_run_sequence(frames);
   throughput_enable = 0;
-  tnr_settle();
-  tnr_check_sequence(frames);
   rate = throughput_ready_cycles == 0 ? 0.0 : real'(throughput_beats) / real'(throughput_ready_cycles);
   $display("a bubble is a clock inside an output row in which the sink is ready and no pixel is offered");
   $display("FIGURE %s_rows %0d", label, throughput_rows);
@@ -83,18 +62,8 @@ task automatic test_mc_throughput();
   tb_check(throughput_rows == 3 * height, $sformatf("%0d rows measured", throughput_rows));
   tb_check(throughput_bubbles == 0, $sformatf("%0d ready clocks without a pixel inside rows", throughput_bubbles));
   foreach (frames[i]) tb_check(frames[i].out_count == 3840 * height, $sformatf("%s incomplete", frames[i].name));
-
-  // uncompressed reads against the window; the compressed figure depends on the stored lengths
-  foreach (frames[i]) begin
-    msa_ref_frame r = frames[i].ref_frame;
-    longint expected = (frames[i].filter == FILTER_ALL) ? mc_rate_read_bytes(frames[i].cfg) : 0;
-    if (r == null || comp) continue;
-    tb_check(r.read_bytes == expected, $sformatf("%s: %0d bytes read, the window of DX %0d DY %0d gives %0d",
-                                                 frames[i].name, r.read_bytes, dx, dy, expected));
-  end
   expect_events(event_bit(MSA_EV_FRAME_DONE), ERROR_EVENTS);
-  if (comp) comp_end();
-  else tnr_end();
+  mc_end();
 endtask
 
 // Denoising of the translated scene of the scene generator (folder mc_denoise) at K_MIN = K_MAX = 64,
@@ -158,7 +127,7 @@ task automatic test_mc_denoise();
   pending.mc = mc;
   // the line slot of the static test, scaled to the width
   slot = (int'(pending.width) * 4259) / 3840;
-  tnr_begin(950);
+  mc_begin(950);
   for (int n = 0; n < 16; n++) begin
     msa_tnr_frame f = new($sformatf("mc_denoise%02d", n), pending);
     int w;
@@ -181,7 +150,7 @@ task automatic test_mc_denoise();
   end
   $display("MC denoise: %0dx%0d, CTRL.MC %0d, scene moving by DX %0d DY %0d a frame, STAGGER %0d, 16 frames, K_MIN %0d K_MAX %0d, latency 50 to 1,000, sink ready 95%%",
            width, height, mc, dx, dy, pending.stagger, pending.k_min, pending.k_max);
-  foreach (frames[i]) tnr_run(frames[i]);
+  foreach (frames[i]) mc_run(frames[i]);
 
   // noise-free merge of the first and the last frame
   for (int n = 0; n < 16; n += 15) begin
@@ -260,7 +229,7 @@ task automatic test_mc_denoise();
     tb_check(residual > 1.1 * target,
              $sformatf("with MC clear the residual %0.4f meets the bound %0.4f of the frames with MC", residual,
                        1.1 * target));
-  tnr_end();
+  mc_end();
 endtask
 
 task automatic run_mc_rate_test(string name);
