@@ -553,6 +553,13 @@ Targets
    * - power of the filter and the DMA in frames without TNR_EN, in blanking and in the companion
      - ``top_front_tnr_power``, ``top_comp_tnr_power``, ``tnr_*`` (stage registers hold while
        their stage is empty)
+   * - throughput with motion compensation at the corner vectors, read latency 50 to 1,000 clocks
+     - ``top_front_mc_throughput_*``, ``top_front_mc_comp_throughput_*``,
+       ``top_front_mc_comp_random_*``
+   * - denoising of a scene moved by the frame's vector, residual within 10% of sqrt(k / (2 - k))
+     - ``top_front_mc_denoise``, with ``top_front_mc_denoise_off`` printing the residual without MC
+   * - power of the vector logic and the second length-table bank
+     - ``top_front_mc_power``
 
 Temporal filter and reference DMA
 =================================
@@ -1148,6 +1155,36 @@ frame only.
    * - the first frame with ``MC`` after the start and after a core reset in blanking with ``BUF``
        at 1: no filtering, buffer 1 written, ``BUF`` 1; a frame with ``TNR_EN`` clear keeps ``BUF``
      - ``top_front_mc_first``, ``top_front_mc_first_comp``
+   * - throughput target with ``MC`` set at 3840 wide, STAGGER 32, read and write latency uniform in
+       50 to 1,000 clocks and sink ready 95%, over three frames of 40 + 2 abs(DY) rows (40 rows with
+       a reference position), the first of which does not filter: no ready clock without a pixel
+       inside an output row and no input beat lost. Uncompressed at the four corner vectors, at
+       DX 3 DY -1 and at a zero vector, and compressed at DX 128 DY 32, DX -128 DY -32 and a zero
+       vector, on the moving noisy scene and on random codes
+     - ``top_front_mc_throughput_pp``, ``top_front_mc_throughput_mm``,
+       ``top_front_mc_throughput_pm``, ``top_front_mc_throughput_mp``,
+       ``top_front_mc_throughput_small``, ``top_front_mc_throughput_zero``,
+       ``top_front_mc_comp_throughput_pp``, ``top_front_mc_comp_throughput_mm``,
+       ``top_front_mc_comp_throughput_zero``, ``top_front_mc_comp_random_pp``,
+       ``top_front_mc_comp_random_mm``, ``top_front_mc_comp_random_zero``
+   * - denoising: 16 frames of 1920 x 64 of the scene generator's noisy scene moved by DX 3, DY -1
+       every frame, with that vector in ``MC_VEC`` and ``K_MIN`` = ``K_MAX`` = 64 (k = 1/4). The
+       standard deviation of output minus clean merge of the last frame, over rows 30 to 63 and
+       columns 0 to 1829 (the pixels whose 15 earlier reference positions lie inside the frame),
+       divided by that of the first frame at the same scene points, must lie within 10% of
+       sqrt(k / (2 - k)) = 0.378. The same frames with ``MC`` clear print their residual and must
+       miss 1.1 times that bound. The double-precision model gives 0.379 with ``MC`` and 8.21
+       without
+     - ``top_front_mc_denoise``, ``top_front_mc_denoise_off``
+   * - power over ten frames of 256 x 12: the vector logic (its load enable, bound as
+       ``u_vector_mon``) never enabled in frames without ``MC`` or ``TNR_EN`` and enabled in
+       filtering frames with both; the second length-table bank neither accessed nor awake in
+       frames that do not use buffer 1 (uncompressed frames, ``TNR_EN`` clear, and compressed
+       frames that read and write buffer 0) and accessed in compressed frames that write or read
+       it, with ``MC`` set and clear; no decoder enable in a compressed frame with DX 128, whose
+       window is empty; and no SRAM access, awake SRAM or enable of the filter's and the DMA's
+       clock gates in blanking
+     - ``top_front_mc_power``
 
 The cases below are planned and not yet written, so none is a line of a ``*.tests`` file or runs
 in ``make test``. The AXI memory model will also flag a read of a row whose write by the frame
@@ -1159,14 +1196,6 @@ compressed.
 
    * - case (planned, not yet written)
      - tests
-   * - throughput target with ``MC`` set at 3840 wide, STAGGER 32, read latency 50 to 1,000 clocks
-       and sink ready 95%, at the four corner vectors and a small one: no ready clock without a pixel
-       inside a row and no input beat lost
-     - ``top_front_mc_throughput``
-   * - denoising at k = 1/4 over 16 frames of a noisy scene translated by a known vector, with that
-       vector set, within the bound of the static scene over the pixels whose 16 frames of history
-       lie inside the frame, and the same scene with ``MC`` clear, whose residual is printed
-     - ``top_front_mc_denoise``
    * - DY changed from 0 to 10 and the signs of DX and DY flipped between frames while the frame
        before still drains: output, stored rows and traffic equal to the model, no hang
      - ``top_front_mc_vector_change``
@@ -1198,10 +1227,6 @@ compressed.
    * - buffers made to overlap: no hang and every frame ends with FRAME_DONE, while the output
        values and stored rows are not checked
      - ``top_front_mc_overlap``
-   * - power: no enable of the vector logic in frames without ``MC`` or ``TNR_EN``, no access of the
-       other table bank in compressed frames with ``MC`` clear, no decoder enable in a frame whose
-       window is empty, and no SRAM access or enable in blanking
-     - ``top_front_mc_power``
    * - the companion variant with ``CTRL.MC`` set and ``MC_VEC`` out of range: output equal to the
        same frames with ``MC`` clear, no ``CFG_ERR``, ``STATUS.BUF`` at 0
      - ``top_comp_mc_ignored``
@@ -1235,7 +1260,7 @@ compressed.
      - ``top_front_mc_signs``
    * - ``mc_demand_reserved``
      - a demand read of a frame with ``MC`` granted the last free tracker entry
-     - ``top_front_mc_throughput``
+     - ``top_front_mc_throughput_pp``
    * - ``mc_reset_buf_1``
      - a core reset while ``BUF`` is 1
      - ``top_front_mc_reset_core``
