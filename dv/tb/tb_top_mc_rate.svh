@@ -76,6 +76,8 @@ task automatic test_mc_denoise();
   string word;
   msa_cfg_t pending;
   msa_tnr_frame frames[$];
+  int starts[16];
+  int counts[16];
   logic [31:0] values[];
   logic [31:0] clean_first[];
   logic [31:0] clean_last[];
@@ -150,7 +152,13 @@ task automatic test_mc_denoise();
   end
   $display("MC denoise: %0dx%0d, CTRL.MC %0d, scene moving by DX %0d DY %0d a frame, STAGGER %0d, 16 frames, K_MIN %0d K_MAX %0d, latency 50 to 1,000, sink ready 95%%",
            width, height, mc, dx, dy, pending.stagger, pending.k_min, pending.k_max);
-  foreach (frames[i]) mc_run(frames[i]);
+  // output segments of their own, so that the figure is measured even when the model check fails
+  foreach (frames[i]) begin
+    int first = out_beats.size();
+    mc_run(frames[i]);
+    starts[i] = first;
+    counts[i] = out_beats.size() - first;
+  end
 
   // noise-free merge of the first and the last frame
   for (int n = 0; n < 16; n += 15) begin
@@ -180,8 +188,8 @@ task automatic test_mc_denoise();
   col_first = span_x < 0 ? -span_x : 0;
   col_last = span_x > 0 ? width - 1 - span_x : width - 1;
   foreach (frames[n]) begin
-    if (frames[n].out_start < 0 || frames[n].out_count != width * height) begin
-      tb_error($sformatf("%s: no complete output to measure", frames[n].name));
+    if (counts[n] != width * height) begin
+      tb_error($sformatf("%s: %0d output beats, no complete frame to measure", frames[n].name, counts[n]));
       return;
     end
   end
@@ -192,7 +200,8 @@ task automatic test_mc_denoise();
 
   // population standard deviation of out - clean
   for (int pass = 0; pass < 2; pass++) begin
-    msa_tnr_frame f = frames[pass == 0 ? 0 : 15];
+    int n = (pass == 0) ? 0 : 15;
+    msa_tnr_frame f = frames[n];
     real sum = 0.0;
     real squares = 0.0;
     longint count = 0;
@@ -201,7 +210,7 @@ task automatic test_mc_denoise();
       for (int col = col_first; col <= col_last; col++) begin
         // the first frame is measured at the scene points of the last frame's pixels
         int index = (pass == 0) ? (row + span_y) * width + col + span_x : row * width + col;
-        real diff = real'(out_beats[f.out_start+index].data[23:0]) -
+        real diff = real'(out_beats[starts[n]+index].data[23:0]) -
             real'(pass == 0 ? clean_first[index][23:0] : clean_last[index][23:0]);
         sum += diff;
         squares += diff * diff;
