@@ -31,7 +31,8 @@ task automatic test_mc_throughput();
   cfg.mc_dx = MSA_MC_DX_W'(dx);
   cfg.mc_dy = MSA_MC_DY_W'(dy);
   cfg.ref_base_b = cfg.ref_base + MC_BUFFER_B_OFFSET;
-  label = $sformatf("mc_%s_%s", comp ? "comp" : "plain", scene);
+  label = $sformatf("mc_%s_%s_dx%s%0d_dy%s%0d", comp ? "comp" : "plain", scene, dx < 0 ? "m" : "", dx < 0 ? -dx : dx,
+                    dy < 0 ? "m" : "", dy < 0 ? -dy : dy);
   mc_begin(950);
   u_mem.set_latency(50, 1000, 50, 1000);
   $display("MC throughput, %s scene, REF_COMP %0d, %s: 3840x%0d (height cut from 2160 for run time), STAGGER 32, latency 50 to 1,000, sink ready 95%%",
