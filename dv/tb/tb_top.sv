@@ -150,6 +150,11 @@ module tb;
       .clk(clk),
       .en (en)
   );
+  // vector logic of motion compensation
+  bind msa_refdma_mc msa_enable_mon u_vector_mon (
+      .clk(tb.aclk),
+      .en (vector_en)
+  );
 `endif
 
   // clock, cycle count and watchdog
@@ -574,7 +579,9 @@ module tb;
     $asserton;
     powered_up = 1'b1;
     reset_all();
-    if (is_full_test(name)) run_full_test(name);
+    if (is_mc_rate_test(name)) run_mc_rate_test(name);
+    else if (is_mc_power_test(name)) run_mc_power_test(name);
+    else if (is_full_test(name)) run_full_test(name);
     else if (is_tnr_test(name)) run_tnr_test(name);
     else if (is_cover_test(name)) run_cover_test(name);
     else if (is_stress_test(name)) run_stress_test(name);
@@ -614,6 +621,8 @@ module tb;
   `include "tb_top_mc.svh"
   `include "tb_top_mc_review.svh"
   `include "tb_top_mc_err.svh"
+  `include "tb_top_mc_rate.svh"
+  `include "tb_top_mc_power.svh"
 
   initial tb_front = FRONT;
 endmodule
