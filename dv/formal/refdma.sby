@@ -12,11 +12,11 @@ comp_write dma
 comp_write_cover dma
 codec_trip codec
 codec_cover codec
-mc_progress dma
-mc_cover dma
-mc_comp_progress dma
-mc_comp_cover dma
-mc_write dma
+mc_progress mcdma
+mc_cover mcdma
+mc_comp_progress mcdma
+mc_comp_cover mcdma
+mc_write mcdma
 
 [options]
 track_safety: mode prove
@@ -100,6 +100,10 @@ dma: prep -flatten -top refdma_props
 dma: formalff -declockgate
 dma: setundef -init -zero
 dma: opt -sat
+mcdma: prep -flatten -top refdma_props
+mcdma: formalff -declockgate
+mcdma: setundef -init -zero
+mcdma: opt
 codec: prep -flatten -top codec_props
 codec: formalff -declockgate
 codec: setundef -init -zero
