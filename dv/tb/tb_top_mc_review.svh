@@ -128,9 +128,10 @@ endfunction
 
 // bursts that the frame may read of a reference row
 function automatic int mctest_row_bursts(mctest_frame f, int row);
-  int none[];
+  int lengths[];
   if (!f.filters) return 0;
-  return msa_model_mc_row_bursts(f.cfg, row, f.cfg.ref_comp ? f.read_lengths : none);
+  if (f.cfg.ref_comp) lengths = f.read_lengths;
+  return msa_model_mc_row_bursts(f.cfg, row, lengths);
 endfunction
 
 function automatic bit mctest_read_fits(mctest_frame f, longint addr);
@@ -438,7 +439,7 @@ endfunction
 function automatic void mctest_check_traffic(mctest_frame f, int sent);
   int rows_sent = sent / f.width;
   bit exact = (f.filter == FILTER_ALL && !f.cut);
-  int none[];
+  int lengths[];
   int wrong = 0;
   longint read_expected = 0;
   longint write_expected = 0;
@@ -483,10 +484,11 @@ function automatic void mctest_check_traffic(mctest_frame f, int sent);
                            filter_name(f.filter)));
     end
   end
+  if (f.cfg.ref_comp) lengths = f.read_lengths;
   if (f.filters)
-    tb_check(read_expected == msa_model_mc_read_bytes(f.cfg, f.cfg.ref_comp ? f.read_lengths : none),
+    tb_check(read_expected == msa_model_mc_read_bytes(f.cfg, lengths),
              $sformatf("%s: the rows' read figures add up to %0d bytes, the model's traffic to %0d", f.name,
-                       read_expected, msa_model_mc_read_bytes(f.cfg, f.cfg.ref_comp ? f.read_lengths : none)));
+                       read_expected, msa_model_mc_read_bytes(f.cfg, lengths)));
   if (exact)
     tb_check(f.read_bytes == read_expected, $sformatf("%s: %0d bytes read, expected %0d", f.name, f.read_bytes,
                                                       read_expected));
