@@ -873,10 +873,6 @@ sleeps in blanking like every SRAM.
 Motion compensation (front)
 ===========================
 
-This section specifies release 1.4, which the RTL of this tree does not yet implement, so until it
-does ``MC_VEC`` and ``REF_BASE_B`` answer as unmapped addresses and ``CTRL.MC`` and ``STATUS.BUF``
-read as zero.
-
 A camera that moves shifts the whole scene between frames, and a filter that compares each pixel
 with the same position of the reference then blurs moving edges or stops filtering where the noise
 model sees the difference. With ``CTRL.MC`` set, a frame takes one global vector from software (for
