@@ -16,3 +16,5 @@ rtl/msa_refdma_enc.sv
 rtl/msa_refdma_wr.sv
 rtl/msa_refdma.sv
 dv/unit/refdma/tb_refdma_mc.sv
+dv/tb/msa_refdma_checks.sv
+dv/tb/msa_refdma_rd_checks.sv
