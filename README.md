@@ -8,7 +8,8 @@ piecewise-linear companding of each, and merges each pixel by saturation, motion
 into 24-bit linear, one pixel per clock at 575 MHz. The design is written in
 SystemVerilog for the ASAP7 reference flow. In the front variant each merged pixel is then filtered
 recursively against a 16-bit reference frame in DRAM, which an AXI4 master reads ahead and writes
-back in place.
+back in place, or, with motion compensation, reads at a global vector's displacement from one of
+two buffers and writes to the other.
 
 ```
                      +--------------------------------- msa_core ---------------------------------+
@@ -27,7 +28,8 @@ back in place.
    front:      -> msa_tnr (reference decode, gain, blend, reference encode) -> output FIFO -> m_axis
                      ^ reference codes        | codes to write                      (32b: side byte,
                      |                        v                                      24-bit value)
-                  msa_refdma (16-entry tracker, read buffer of two rows, write buffer) <-> AXI4 (128b)
+                  msa_refdma (16-entry tracker, read buffer of two rows, write buffer,  <-> AXI4 (128b)
+                              MC window and reference position, two length-table banks)
    companion:  -> msa_pwl_enc (12-bit PWL) -> output FIFO -> m_axis (16b: 4 flags, 12-bit code)
 ```
 
@@ -71,11 +73,21 @@ back in place.
   of 4,094 rows, and is decoded back at one code per clock, so the output is the same as with the
   uncompressed reference. A corrupt row raises a reference format error and stops filtering for
   the rest of the frame.
+- Motion compensation in the front variant (`CTRL.MC`, release 1.4): each frame filters every pixel
+  against the reference pixel that a global vector from software points to (`MC_VEC`, steps of two
+  pixels, DX -128 to 128 and DY -32 to 32), reading one of two reference buffers (`REF_BASE` and
+  `REF_BASE_B`) and writing the other, with the buffer that holds the reference shown in
+  `STATUS.BUF`. Only the needed rows are read, uncompressed frames skip bursts that hold no needed
+  column, compressed frames read needed rows whole and drop the codes outside the window, and
+  pixels without a reference position pass unfiltered with BYPASS. Turning MC on or off costs no
+  frame, and frames with `CTRL.MC` clear behave as in release 1.3.
 - AMBA Q-channel for quiescence between frames.
 - A clock gate per unit, and enables on every pipeline register. The very-short plane, stage 2
   and the very-short histogram's update path stop outside triple and split triple frames, both
   motion detectors stop in split frames, and the reference encoder, decoder and length table stop
-  in frames without `REF_COMP` (the decoder also in frames that do not filter).
+  in frames without `REF_COMP` (the decoder also in frames that do not filter). The vector logic
+  stops in frames without MC, and each length-table bank sleeps unless the frame reads or writes
+  its buffer.
 
 The specification of the ports, registers and arithmetic is [doc/interface.rst](doc/interface.rst),
 and the review of the architecture with the test of each finding is
@@ -83,12 +95,12 @@ and the review of the architecture with the test of each finding is
 
 ## Release
 
-This tree is release 1.3 with the fixes that follow it, on the way to release 1.4. Release 1.3
-(lossless compression of the front's reference frame) was signed off on the RTL of commit
-`b0526f7` with the layout settings of commit `5940dbb`: `make synth` three times, `make pnr`,
-`make lec` and `make gates` on the synthesized and the routed netlists of both tops, and
-`make fullframe` (on commit `ccea860`), each passing, with the figures below that name no later
-revision.
+This tree is release 1.4 before its sign-off: release 1.3 with the fixes that follow it, and
+motion compensation. Release 1.3 (lossless compression of the front's reference frame) was signed
+off on the RTL of commit `b0526f7` with the layout settings of commit `5940dbb`: `make synth` three
+times, `make pnr`, `make lec` and `make gates` on the synthesized and the routed netlists of both
+tops, and `make fullframe` (on commit `ccea860`), each passing, with the figures below that name no
+later revision.
 
 Since then the RTL has changed, and those sign-off figures do not cover it. A bad frame of every
 cause now ends its input activity when `FRAME_BAD` is raised, so the block can be quiesced in the
@@ -96,13 +108,18 @@ blanking after it. A length-table entry is checked at its look-up. The reference
 waiting write ahead of a look-ahead read, which changes only the order of AXI address requests.
 The reference decoder and encoder stop their clocks while they wait, and the DMA's hand-written
 queues now use `msa_fifo`, which gained a synchronous flush. Output, DRAM contents and byte counts
-of every test of release 1.3 are unchanged. The changed RTL passes `make ci` and one run of
-`make synth` on the front (figures below naming commit 8b64e0a). Layout, equivalence and gate-level
-runs were not repeated and are left for the sign-off of release 1.4.
+of every test of release 1.3 are unchanged.
 
-The specification already holds the section "Motion compensation (front)" of release 1.4, with
-planned tests in the test plan. Its RTL is not written yet, so `CTRL.MC`, `MC_VEC`, `REF_BASE_B`
-and `STATUS.BUF` do not exist in this tree (see the known issues).
+Motion compensation (specification section "Motion compensation (front)") is built in the RTL of
+commit `125b0f7`: `CTRL.MC`, `MC_VEC` with its clamp, `REF_BASE_B`, `STATUS.BUF`, a descriptor that
+each frame fixes at its entry (vector, read and write buffer, table banks), the window read
+sequence with skipped bursts and the row limit, the head's reference position with unfiltered
+pixels outside the frame, the decoder's drop of codes outside the window, and a second bank of the
+length table. The temporal filter itself needed no change, because the filter bit that travels with
+each pixel already gives k = 256 and BYPASS. Every test of release 1.3 passes unchanged. This RTL
+passes `make ci` and one run of `make synth` on each top (figures below naming commit `125b0f7`).
+Layout, equivalence, gate-level and full-frame runs of it have not been made; they are the
+sign-off of release 1.4.
 
 ## Repository
 
@@ -183,11 +200,16 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
 | compressed reference traffic, bytes per pixel read and written in a filtering frame (reported, no target) | at most 2 each, the uncompressed figure | flat 0.079 and 0.079, ramp 0.685 and 0.685, noisy static scene after 16 frames 0.609 and 0.609, natural moving scene 1.608 and 1.608, random codes 2.000 and 2.000 | `make test TESTS='top_front_comp_traffic_flat top_front_comp_traffic_ramp top_front_comp_denoise top_front_comp_throughput top_front_comp_traffic_random'` |
 | compressed reference, DRAM contents and traffic | every stored row bit for bit equal to the model's encoding, padding included; 16 x sum of row lengths read and written | equal in every compressed frame of every test, checked by the memory model | `make test TESTS='top_front_comp_* top_front_refcomp_*'` |
 | output with REF_COMP set and clear | the same output stream | identical over eight frames at widths 384, 8 and 1,000 | `make test TESTS='top_front_comp_equal*'` |
+| motion compensation, throughput, 3840 wide, STAGGER 32, three frames of 40 rows with a reference position plus 2 abs(DY), read and write latency uniform in 50 to 1,000 clocks, sink ready 95% (RTL of commit 125b0f7) | one pixel per clock on every active line, no input loss | 1.0000 pixel per ready clock, no bubble inside a row, 0 beats lost: uncompressed at (DX, DY) = (128, 32), (-128, -32), (128, -32), (-128, 32), (3, -1) and (0, 0); compressed at (128, 32), (-128, -32) and (0, 0) on the noisy scene and on random reference codes | `make test TESTS='top_front_mc_throughput_* top_front_mc_comp_throughput_* top_front_mc_comp_random_*'` |
+| motion compensation, bytes per pixel read in a filtering frame of the throughput runs (reported, no target) | per needed row at most its uncompressed length | uncompressed 0.718 at the corners (28 of 30 bursts of each of the 40 needed rows of 104), 1.905 at (3, -1), 2.000 at (0, 0); compressed noisy 0.616 at the corners and 1.602 at (0, 0); compressed random codes 0.769 at the corners (30 bursts a needed row) and 1.925 at (0, 0) | as above |
+| motion compensation, denoising, noisy scene moved by DX 3, DY -1 every frame, k = 1/4, 16 frames, 1920 x 64, over rows 30 to 63 and columns 0 to 1829 (RTL of commit 125b0f7) | residual within 10% of sqrt(k / (2 - k)) = 0.378 of the input noise, as the static scene | 0.3823 (ratio 1.012) with the matching vector; 8.209 (21.7 times the target) with `CTRL.MC` clear | `make test TESTS='top_front_mc_denoise top_front_mc_denoise_off'` |
+| motion compensation, output, both buffers and traffic against the model, and frames with MC set at a zero vector against the same frames with MC clear (RTL of commit 125b0f7) | equal, bit for bit | equal in every frame of the 65 MC tests, including vectors of each sign, zero, the limits and no overlap at widths 256, 384, 1,000 and 3,840, compressed and uncompressed; zero-vector frames give the output, bytes and bursts of the same frames without MC | `make test TESTS='top_front_mc_*'` |
 | power, decoder of the compressed reference waiting for read beats at a constant 1,000-clock latency (RTL of commit 8b64e0a) | zero enables in a clock with nothing to move | 0 of 1,014 waiting clocks with the decoder's clock gate enabled (1,014 of 1,014 on the RTL of release 1.3) | `make test TESTS=top_front_comp_power` |
 | power, stopped units in linear, dual and split frames, and the filter and DMA in frames without TNR_EN and in the companion | zero enables and SRAM accesses | zero, including the very-short plane, stage 2 and the very-short histogram in dual, split dual and linear frames fed three exposures, and both motion detectors in split frames | `make test TESTS='top_*_power top_*_tnr_power top_*_triple_scene_power top_*_triple_vs_in_dual top_*_split_power top_*_split_targets'` |
 | planted faults (RTL of commit 8b64e0a) | every fault killed or proved equivalent, at most two waived | 51 rows (53 of release 1.3, less M33, M57 and M58 whose lines are gone, and M64 on the tracker's grant order): 46 killed, 3 proved equivalent, 2 waived; M64 killed | `make mutants` |
 | RTL line and branch coverage in Verilator, both variants, 85 top-level tests (RTL of commit 8b64e0a) | 90% each | line 97.4% (892 of 916 points), branch 97.0% (1,640 of 1,690), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
 | cover points of the test plan (RTL of commit 8b64e0a) | every point hit | 196 of 196 hit | `make coverage` |
+| synthesis at 575 MHz, ASAP7 slow corner, ideal clock, one run of each top (RTL of commit 125b0f7, with motion compensation) | no negative slack | front +331.4 ps (195,105 cells), worst path from the reference decoder's state into the DMA's clock gate; companion +312.1 ps (146,938 cells), worst path from the Q-channel state to `s_axis_tready` | `make synth` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, front only, one run (RTL of commit 8b64e0a) | no negative slack | front +353.9 ps (189,738 cells), worst path from `m_axis_tready` into the statistics unit | `make synth TOPS=msa_front_top` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, with buffer trees of signals that reach 16 or more data pins, three runs | no negative slack | front +332.8 ps in each run (194,716 cells, 77 SRAM macros), worst path from WREADY (bit 144 of the AXI response port) into the write-data skid buffer; companion +361.5 ps in each run (148,286 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit; the three netlists of each top byte-identical | `make synth` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, release 1.2 RTL, three runs | no negative slack | front +350.0 ps in each run (174,444 cells, 75 SRAM macros), worst path the stagger RAM's write enable; companion +305.8 ps in each run (145,853 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit | `make synth` |
@@ -224,10 +246,27 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
 - The RTL of this tree has not been laid out, proved equivalent to a netlist or run at gate level
   since the sign-off of release 1.3. Only `make synth` on the front was run on it, once (+353.9 ps).
   The companion was not synthesized after the change of the intake.
-- The section "Motion compensation (front)" of the specification describes release 1.4, which is
-  not built: the registers `MC_VEC` and `REF_BASE_B`, `CTRL.MC` and `STATUS.BUF` do not exist
-  in the RTL, the reference model does not filter against a displaced reference, and the tests of
-  the section "Motion compensation (planned)" of the test plan are not written.
+- Motion compensation has no layout, equivalence, gate-level or full-frame run yet (the sign-off of
+  release 1.4), and its throughput and denoising figures come from frames cut to 40 or 64 rows.
+- The proofs of motion compensation are bounded (depth 24 to 32) on frames of one to three rows of
+  8 or 16 pixels, so a frame with a vertical vector is proved only to its third row and a
+  compressed frame with MC does not reach its writes. At these sizes every row is one burst, so a
+  burst skipped at either end of a row, a burst cut by the window and a demand read in the last free
+  tracker entry are reached only in simulation. The bound on the wait for a demand read is checked
+  in the proofs only, because in simulation a read-buffer place can wait for the filter's latency.
+  The proofs of frames with MC build their model without the `-sat` option of the optimizer, with
+  which the prover's front end crashed in 5 of 10 builds (dv/formal/README.rst).
+- A compressed frame with MC that filters and whose window is empty keeps the bank of its read
+  buffer awake for the frame although it makes no access to it (about 20,000 clocks at 256 x 12).
+  The specification only rules out accesses, so the power test does not decide this frame.
+- The rule that the first pixel of a frame with MC enters no earlier than five clocks after the
+  frame enters the pipeline is not checked by a test.
+- The back-to-back MC tests (`top_front_mc_signs*`, `top_front_mc_width_1000_sequence`) compare
+  the two buffers in DRAM only after the last frame, and the testbench writes the MC registers into
+  its register image only once a test uses them, so a test must keep `REF_BASE_B` in every later
+  frame because it is part of the reference key.
+- The unit bench of the read side alone (`tb_refdma_rd_mc`, tests `refdma_mc_seed*` and others) does not bind the DMA's bound
+  checks, which run in the bench of the whole DMA and at the top level.
 - The hold-buffer counts of release 1.0 (34,981 and 34,659) were read from that release's layout
   as timing-repair buffers, and the later counts are the instances named `hold*` in the routed
   netlist, so the comparison is not strictly like for like.
