@@ -265,6 +265,12 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
   the two buffers in DRAM only after the last frame, and the testbench writes the MC registers into
   its register image only once a test uses them, so a test must keep `REF_BASE_B` in every later
   frame because it is part of the reference key.
+- `top_front_tnr_reset_apb` and `top_front_tnr_reset_core` wait for the running frame's output by a
+  count that still holds the frame before's, so the `presetn` pulse or the cut can land before the
+  running frame sends any output. The MC reset tests wait on the frame's own count.
+- The register test's commit model (`regs_commit` in `dv/tb/tb_top_regs.svh`) clamps as the front
+  does, so a companion register test that set `CTRL.MC`, `TNR_EN` and an out-of-range `MC_VEC`
+  would be predicted wrongly; none does.
 - The unit bench of the read side alone (`tb_refdma_rd_mc`, tests `refdma_mc_seed*` and others) does not bind the DMA's bound
   checks, which run in the bench of the whole DMA and at the top level.
 - The hold-buffer counts of release 1.0 (34,981 and 34,659) were read from that release's layout
