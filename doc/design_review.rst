@@ -395,20 +395,26 @@ beyond two rows in uncompressed frames (the buffer keeps its 60 places).
 Motion compensation
 ===================
 
-The architecture of motion compensation was reviewed in the same way. Rows 36 to 38 are the cases
-of that review that concern the reads of the reference, where they are rows 27 to 29.
+One reviewer who had no part in the plan read the requirements and the plan with its section on
+motion compensation. The buffer toggle and the table banks with MC turned on and off, vectors of
+each sign, zero and at the limits, the decoder's pace at row changes for each sign of DX, the read
+buffer, the demand read and the reserved entry, write room, the four error kinds, both resets
+alone, the Q-channel and the budgets were recomputed without fault. Rows 36 to 38 are that
+review's rows 27 to 29.
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 38 32 26
+   :widths: 4 34 8 30 24
 
    * - #
      - failing case
+     - severity
      - fix
      - test or run
    * - 36
      - Reads started at the start of frame, so a frame whose start of frame arrived while the frame
        before still drained read with the vector and ``BUF`` of the next frame.
+     - serious
      - Reads start when the frame enters the pipeline, after the frame before has ended, with the
        vector, buffers and table banks that the frame fixed at its entry (interface "Buffers").
      - ``top_front_mc_vector_change``, ``top_front_mc_vector_change_comp`` (DY from 0 to +10 and
@@ -416,6 +422,7 @@ of that review that concern the reads of the reference, where they are rows 27 t
    * - 37
      - DY = +30 at H = 64 with short blanking. A frame's first reads are rows 60 to 63, which the
        frame before writes last, and their writes could still wait for their responses.
+     - serious
      - Falls away with row 36. A frame enters the pipeline only after every write response of the
        frame before (interface "DMA flow control").
      - ``top_front_mc_entry_order``, ``top_front_mc_entry_order_comp`` (in place and with ``MC``).
@@ -424,6 +431,7 @@ of that review that concern the reads of the reference, where they are rows 27 t
      - A compressed frame with ``MC`` reads each needed row whole and can read up to two bursts per
        row more than the same frame uncompressed, so a bound on the frame's traffic taken from
        uncompressed frames does not hold.
+     - minor
      - The bound is stated per row: no needed row is read with more than W/8 beats (interface
        "Traffic").
      - ``top_front_mc_raw_rows``, ``top_front_mc_raw_rows_comp`` (random codes at 3840 wide,
