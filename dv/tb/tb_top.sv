@@ -603,6 +603,7 @@ module tb;
     else if (is_mc_review_test(name)) run_mc_review_test(name);
     else if (is_mc_err_test(name)) run_mc_err_test(name);
     else if (is_mc_test(name)) run_mc_test(name);
+    else if (is_mc_modes_test(name)) run_mc_modes_test(name);
     else run_test(name);
     test_done = 1;
     finish_test();
@@ -623,6 +624,7 @@ module tb;
   `include "tb_top_mc_err.svh"
   `include "tb_top_mc_rate.svh"
   `include "tb_top_mc_power.svh"
+  `include "tb_top_mc_modes.svh"
 
   initial tb_front = FRONT;
 endmodule
