@@ -1191,6 +1191,28 @@ frame only.
        window is empty; and no SRAM access, awake SRAM or enable of the filter's and the DMA's
        clock gates in blanking
      - ``top_front_mc_power``
+   * - frames of 256 x 16 with ``MC`` one at a time: one frame with ``TNR_EN`` clear (no access,
+       ``BUF`` kept, the next frame writing without filtering), one committed with ``ENABLE`` 0
+       (``BUF`` kept, ``REF_VALID`` clear), two frames under ``SHADOW.HOLD`` that reuse the held
+       vector while the pending set has ``MC`` clear and another vector, then forced linear, triple,
+       split dual and split triple frames, each filtering against the displaced reference and
+       toggling ``BUF``, and a change of ``REF_BASE_B`` costing one frame. ``MC_VEC`` and ``CTRL``
+       read back the pending set under ``SHADOW.HOLD``, and no value is clamped
+     - ``top_front_mc_modes``, ``top_front_mc_modes_comp``
+   * - eight frames of 256 x 12 back to back, uncompressed, with ``MC`` set and clear and one with
+       ``TNR_EN`` clear, sink always ready. The last output beat of each frame is held until the next
+       start of frame has been taken and the frame's write responses have returned, and is then let
+       go in a chosen clock e. ``STATUS`` is read back to back and exactly in clock e + 2, where
+       ``HEAD_ACTIVE`` rises for the next frame, and in e - 1 (in s + 4 for the first frame, which
+       starts from blanking). Every read must show the ``BUF`` of the last frame whose rise came at
+       or before it, and the read at the rise ``HEAD_ACTIVE`` set. This test fails on the RTL of
+       this tree and is listed with the known failures
+     - ``top_front_mc_status``
+   * - the companion variant with ``CTRL.MC`` and ``TNR_EN`` set, ``MC_VEC`` at DX 200 and DY -40
+       and ``REF_BASE_B`` not 0: three frames equal at the port to the same frames with ``MC``
+       clear and to the model, ``STATUS.BUF`` 0 in every read during and after them, no
+       ``CFG_ERR``, counter 14 at 0, and ``MC_VEC`` and ``CTRL`` reading back as written
+     - ``top_comp_mc_ignored``
 
 The cases below are planned and not yet written, so none is a line of a ``*.tests`` file or runs
 in ``make test``. The AXI memory model will also flag a read of a row whose write by the frame
@@ -1224,13 +1246,6 @@ compressed.
        events, counters, the first BYPASS pixel, ``BUF`` toggled and the next frame reading the
        buffer that was written
      - ``top_front_mc_errors``
-   * - ``MC`` with ``TNR_EN`` cleared for one frame (``BUF`` kept), a frame with ``ENABLE`` 0, a
-       change of ``REF_BASE_B`` costing one frame, ``SHADOW.HOLD``, and linear, triple and split
-       frames with ``MC``
-     - ``top_front_mc_modes``
-   * - ``STATUS.BUF`` read in the clock in which ``HEAD_ACTIVE`` rises for each frame, with the
-       frame before still draining
-     - ``top_front_mc_status``
    * - power: no enable of the vector logic in frames without ``MC`` or ``TNR_EN``, no access of the
        other table bank in compressed frames with ``MC`` clear, no decoder enable in a frame whose
        window is empty, and no SRAM access or enable in blanking
@@ -1245,9 +1260,6 @@ compressed.
    * - buffers made to overlap: no hang and every frame ends with FRAME_DONE, while the output
        values and stored rows are not checked
      - ``top_front_mc_overlap``
-   * - the companion variant with ``CTRL.MC`` set and ``MC_VEC`` out of range: output equal to the
-       same frames with ``MC`` clear, no ``CFG_ERR``, ``STATUS.BUF`` at 0
-     - ``top_comp_mc_ignored``
 
 The proofs ``refdma mc_progress`` and ``refdma mc_comp_progress`` of ``make formal`` run the
 whole reference DMA with ``MC`` and a free vector at small sizes, uncompressed and compressed. They
