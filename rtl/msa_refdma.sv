@@ -148,7 +148,8 @@ module msa_refdma
     else if (frame_start && cfg_pipe.mc) ref_buffer_q <= ~ref_buffer_q;
   end
 
-  assign ref_buffer = ref_buffer_q;
+  // STATUS shows the new value from the frame's first clock in the pipeline, as HEAD_ACTIVE does.
+  assign ref_buffer = ref_buffer_q ^ (frame_start & cfg_pipe.mc);
 
   // buffers and table banks of the frame, fixed at its start
   logic rd_bank_q;

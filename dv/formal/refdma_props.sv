@@ -721,7 +721,7 @@ module refdma_props
 
   always_comb begin
     if (rst_n && MOTION) begin
-      a_buffer_state : assert (ref_buffer == buf_q);
+      a_buffer_state : assert (ref_buffer == (buf_q ^ (frame_start & cfg.mc)));
       a_read_buffer :
       assert (!ar_take || (axi_req.ar.addr >= rd_base_q &&
           axi_req.ar.addr - rd_base_q < buffer_bytes));

@@ -375,8 +375,8 @@ module msa_cover;
   `MSA_COVER(mc_dx_max, mc_entering && 32'(entering_dx) == MSA_MC_DX_MAX)
   `MSA_COVER(mc_dy_min, mc_entering && 32'(entering_dy) == -MSA_MC_DY_MAX)
   `MSA_COVER(mc_dy_max, mc_entering && 32'(entering_dy) == MSA_MC_DY_MAX)
-  `MSA_COVER(mc_buf_to_1, mc_entering && !`MSA_DMA.ref_buffer)
-  `MSA_COVER(mc_buf_to_0, mc_entering && `MSA_DMA.ref_buffer)
+  `MSA_COVER(mc_buf_to_1, mc_entering && !`MSA_DMA.ref_buffer_q)
+  `MSA_COVER(mc_buf_to_0, mc_entering && `MSA_DMA.ref_buffer_q)
   `MSA_COVER(mc_turned_on, mc_entering && !`MSA_DMA.mc)
   `MSA_COVER(mc_turned_off, dma_tick && `MSA_DMA.frame_start && !`MSA_DMA.cfg_pipe.mc && `MSA_DMA.mc)
 
@@ -418,7 +418,7 @@ module msa_cover;
   // a core reset that clears BUF from 1
   logic buffer_before_q;
 
-  always_ff @(posedge clk) buffer_before_q <= `MSA_DMA.ref_buffer;
+  always_ff @(posedge clk) buffer_before_q <= `MSA_DMA.ref_buffer_q;
 
   `MSA_COVER_RESET(mc_reset_buf_1, $fell(tb.u_dut.aresetn) && buffer_before_q)
 `endif

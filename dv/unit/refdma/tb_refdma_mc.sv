@@ -368,6 +368,8 @@ module tb_refdma_mc;
     @(negedge clk);
     frame_start   = 1'b0;
     frame_filters = 1'b0;
+    // BUF reads through the start pulse, so it is sampled once the pulse has dropped
+    #1;
     check(ref_buffer == (frame_mc ? !buffer_state : buffer_state), $sformatf(
           "frame %0d: BUF %0d after entry", index, ref_buffer));
 
