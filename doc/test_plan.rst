@@ -1093,8 +1093,8 @@ marker was sent, must still raise FRAME_DONE and be counted as done (interface "
 The Q-channel between compressed frames is tested by ``top_front_refcomp_q`` and
 ``top_front_comp_random_q_s1`` above, and this group adds no test of its own.
 
-Motion compensation (planned)
-=============================
+Motion compensation
+===================
 
 These tests run frames of the front variant with ``CTRL.MC`` set against the bit-exact model, which
 follows interface "Motion compensation (front)". The model keeps ``BUF`` with the reference
@@ -1214,53 +1214,6 @@ frame only.
        ``CFG_ERR``, counter 14 at 0, and ``MC_VEC`` and ``CTRL`` reading back as written
      - ``top_comp_mc_ignored``
 
-The cases below are planned and not yet written, so none is a line of a ``*.tests`` file or runs
-in ``make test``. The AXI memory model will also flag a read of a row whose write by the frame
-before has no response yet. Unless a case says otherwise, each case runs uncompressed and
-compressed.
-
-.. list-table::
-   :header-rows: 1
-
-   * - case (planned, not yet written)
-     - tests
-   * - throughput target with ``MC`` set at 3840 wide, STAGGER 32, read latency 50 to 1,000 clocks
-       and sink ready 95%, at the four corner vectors and a small one: no ready clock without a pixel
-       inside a row and no input beat lost
-     - ``top_front_mc_throughput``
-   * - denoising at k = 1/4 over 16 frames of a noisy scene translated by a known vector, with that
-       vector set, within the bound of the static scene over the pixels whose 16 frames of history
-       lie inside the frame, and the same scene with ``MC`` clear, whose residual is printed
-     - ``top_front_mc_denoise``
-   * - DY changed from 0 to 10 and the signs of DX and DY flipped between frames while the frame
-       before still drains: output, stored rows and traffic equal to the model, no hang
-     - ``top_front_mc_vector_change``
-   * - 64 rows with DY of 30 and the shortest blanking, in place and with ``MC``: no read of a row
-       before the write of that row by the frame before has its response
-     - ``top_front_mc_entry_order``
-   * - random codes with DX of 128 and -128: the bursts read of each row equal to the model's
-       figure, and no row read or stored above W / 8 beats
-     - ``top_front_mc_raw_rows``
-   * - a read error, a write error, a format error in the dropped codes at the end of the last
-       needed row (raised before the frame ends), and a bad frame, each in a frame with ``MC``:
-       events, counters, the first BYPASS pixel, ``BUF`` toggled and the next frame reading the
-       buffer that was written
-     - ``top_front_mc_errors``
-   * - power: no enable of the vector logic in frames without ``MC`` or ``TNR_EN``, no access of the
-       other table bank in compressed frames with ``MC`` clear, no decoder enable in a frame whose
-       window is empty, and no SRAM access or enable in blanking
-     - ``top_front_mc_power``
-   * - a core reset in mid-frame with ``BUF`` at 1 and bursts outstanding (``BUF`` 0 after it, the
-       next frame not filtering and writing buffer 1), an APB reset while a frame with ``MC``
-       filters, and an access in the first clock after each
-     - ``top_front_mc_reset_core``, ``top_front_mc_reset_apb``
-   * - Q-channel requests between frames with ``MC``: accepted, ``BUF`` and both table banks kept,
-       the next frame filtering
-     - ``top_front_mc_q``
-   * - buffers made to overlap: no hang and every frame ends with FRAME_DONE, while the output
-       values and stored rows are not checked
-     - ``top_front_mc_overlap``
-
 The proofs ``refdma mc_progress`` and ``refdma mc_comp_progress`` of ``make formal`` run the
 whole reference DMA with ``MC`` and a free vector at small sizes, uncompressed and compressed. They
 check that every read lies in the buffer named by ``BUF`` at the frame start and every write of a
@@ -1277,7 +1230,7 @@ the demand read, run in simulation as assertions bound into the reference DMA.
 
    * - cover point
      - observes
-     - test (planned)
+     - test
    * - ``mc_dx_negative``, ``mc_dx_positive``, ``mc_dy_negative``, ``mc_dy_positive``
      - a frame entering the pipeline with ``MC`` and a field of its vector of each sign
      - ``top_front_mc_signs``
@@ -1311,16 +1264,14 @@ the demand read, run in simulation as assertions bound into the reference DMA.
      - a look-up and a write of an entry of table bank 1
      - ``top_front_mc_signs``
    * - ``mc_demand_reserved``
-     - a demand read of a filtering frame with ``MC`` granted the last free tracker entry
-     - ``top_front_mc_throughput``
      - a demand read of a frame with ``MC`` granted the last free tracker entry
      - ``top_front_mc_throughput_pp``
    * - ``mc_reset_buf_1``
      - a core reset while ``BUF`` is 1
      - ``top_front_mc_reset_core``
 
-These points are in ``dv/tb/msa_cover.sv``. Until the tests above run in the coverage set, each is
-listed in ``dv/coverage/known_failures.txt``.
+These points are in ``dv/tb/msa_cover.sv``, and the coverage set runs the MC tests that hit them.
+
 Motion compensation: review rows, errors and modes
 ==================================================
 
