@@ -8,7 +8,8 @@ localparam logic [31:0] MC_BUFFER_B_OFFSET = 32'h0080_0000;
 
 function automatic bit is_mc_test(string name);
   case (name)
-    "mc_equal", "mc_alternate", "mc_vectors", "mc_no_overlap", "mc_base_b", "mc_first", "mc_clamp": return 1;
+    "mc_equal", "mc_alternate", "mc_vectors", "mc_no_overlap", "mc_base_b", "mc_first", "mc_clamp",
+        "mc_demand_reserved": return 1;
     default: return 0;
   endcase
 endfunction
@@ -662,6 +663,47 @@ task automatic test_mc_clamp();
   mc_end();
 endtask
 
+// A demand read of a frame with MC in the reserved tracker entry: write responses after 60,000
+// clocks let WR_MAX = 15 writes hold every other entry, and LA_MAX = 1 leaves the reads to the
+// demand read, which must then take the last free entry.
+task automatic test_mc_demand_reserved();
+  bit comp = $test$plusargs("comp");
+  int width = 128;
+  msa_tnr_frame frames[$];
+  mc_begin();
+  u_mem.set_latency(1000, 1000, 60000, 60000);
+  $display("MC demand read in the reserved entry: %0dx24, DX 2, DY 1, %s, LA_MAX 1, WR_MAX 15, reads after 1,000 clocks, write responses after 60,000",
+           width, comp ? "compressed" : "uncompressed");
+  for (int i = 0; i < 2; i++) begin
+    msa_cfg_t cfg = mc_cfg(width, 24, 2, 1, comp);
+    msa_tnr_frame f;
+    cfg.la_max = 4'd1;
+    cfg.wr_max = 4'd15;
+    f = new($sformatf("reserved%0d", i), cfg);
+    mc_fill(f, 4 * i, 2 * i);
+    build_lines(f, 2000, 4, 0);
+    f.vblank = 2000;
+    f.filter = (i == 0) ? FILTER_NONE : FILTER_ALL;
+    f.ref_valid_after = 1;
+    mc_run(f);
+    frames.push_back(f);
+  end
+  foreach (frames[i]) begin
+    msa_ref_frame r = frames[i].ref_frame;
+    if (r == null) begin
+      tb_error($sformatf("%s: no reference traffic recorded", frames[i].name));
+      continue;
+    end
+    $display("%s: at most %0d reads, %0d writes and %0d bursts outstanding, %0d reads took the last entry",
+             frames[i].name, r.max_reads_outstanding, r.max_writes_outstanding, r.max_outstanding,
+             r.full_tracker_reads);
+    if (i != 0)
+      tb_check(r.max_outstanding == 16 && r.full_tracker_reads != 0,
+               $sformatf("%s: no read took the last tracker entry, so the case was not exercised", frames[i].name));
+  end
+  mc_end();
+endtask
+
 task automatic run_mc_test(string name);
   tnr_expect_change = 1;
   case (name)
@@ -672,6 +714,7 @@ task automatic run_mc_test(string name);
     "mc_base_b": test_mc_base_b();
     "mc_first": test_mc_first();
     "mc_clamp": test_mc_clamp();
+    "mc_demand_reserved": test_mc_demand_reserved();
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
