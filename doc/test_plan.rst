@@ -1155,6 +1155,11 @@ frame only.
        33): the clamped vector filters, ``CFG_ERR`` and counter 14 at two a frame, ``MC_VEC``
        reading back as written; no clamp and no ``CFG_ERR`` with ``TNR_EN`` clear or ``MC`` clear
      - ``top_front_mc_limits``
+   * - a demand read in the reserved tracker entry: 128 x 24 with DX 2 and DY 1, ``LA_MAX`` 1,
+       ``WR_MAX`` 15 and write responses after 60,000 clocks, so that 15 writes hold every other
+       entry; the filtering frame must have reads that take the last free entry, and output, both
+       buffers and traffic equal the model
+     - ``top_front_mc_demand_reserved``, ``top_front_mc_demand_reserved_comp``
    * - ``REF_BASE_B`` changed with ``MC`` set and with ``MC`` clear and ``BUF`` at 1: one frame
        without filtering, then filtering again; frames with ``MC`` clear in place on each buffer
      - ``top_front_mc_base_b``, ``top_front_mc_base_b_comp``
@@ -1252,7 +1257,7 @@ the demand read, run in simulation as assertions bound into the reference DMA.
    * - ``mc_skip_row_start``, ``mc_skip_row_end``
      - a read of an uncompressed frame whose window leaves out the first burst of each row (b0 above
        0) or the last one (b1 below the last burst)
-     - ``top_front_mc_width_3840``
+     - ``top_front_mc_raw_rows``
    * - ``mc_burst_cut``
      - a read of an uncompressed frame whose window edge cuts a burst
      - ``top_front_mc_width_1000``
@@ -1265,7 +1270,7 @@ the demand read, run in simulation as assertions bound into the reference DMA.
      - ``top_front_mc_signs``
    * - ``mc_demand_reserved``
      - a demand read of a frame with ``MC`` granted the last free tracker entry
-     - ``top_front_mc_throughput_pp``
+     - ``top_front_mc_demand_reserved``
    * - ``mc_reset_buf_1``
      - a core reset while ``BUF`` is 1
      - ``top_front_mc_reset_core``
