@@ -150,7 +150,7 @@ coverage:
 # rows and traffic of compressed reference frames; TESTS= chooses lines of dv/top/full_frame.list,
 # which holds cut heights as well
 FULL_TESTS := full_front full_comp full_front_triple full_comp_triple full_front_split full_comp_split \
-  full_front_comp full_front_comp_random
+  full_front_comp full_front_comp_random full_front_mc full_front_mc_comp
 
 fullframe:
 	@mkdir -p $(BUILD)/fullframe

@@ -9,6 +9,8 @@ localparam int FULL_SLOT = 4259;
 localparam int FULL_ROW_KEYS = 8192;
 // low-gain full well in low-gain LSB, above CLIP2_HI
 localparam real FULL_SPLIT_WELL = 30000.0;
+// buffer 1 above buffer 0, which spans 2160 rows of REF_STRIDE
+localparam logic [31:0] FULL_BUFFER_B_OFFSET = 32'h0200_0000;
 
 class msa_full_row;
   msa_code_t code[];
@@ -27,6 +29,17 @@ class msa_full_frame;
   bit tnr;
   bit filter;
   msa_ref_frame ref_frame;
+
+  // motion compensation: the scene point at column 0 and row 0 of the frame, and the traffic that
+  // the specification gives for the frame
+  bit mc;
+  bit moving;
+  int scene_col;
+  int scene_row;
+  longint expected_read_bytes = -1;
+  longint expected_write_bytes = -1;
+  longint unsigned history;
+  longint unsigned smoothed;
 
   // expected beats of the current output row, and reference codes not yet compared with the writes
   int expect_row = -1;
@@ -118,25 +131,29 @@ function automatic msa_full_row full_random_row(msa_full_frame f, int exposure);
   return line;
 endfunction
 
-// gradient, texture, a saturated disc and a bar that moves between the exposures, with fresh
-// noise in every frame; the noise is uniform with the variance of the sensor model
+// Gradient, texture, a saturated disc and a bar that moves between the exposures, with fresh
+// noise in every frame; the noise is uniform with the variance of the sensor model. The scene is
+// drawn at point (col + scene_col, row + scene_row), and in a moving scene the bar stays at its
+// scene point, so that the whole picture moves with the frame's vector.
 function automatic msa_full_row full_scene_row(msa_scene scene, msa_full_frame f, int exposure, int row);
   msa_full_row line = new;
   real ratio = ratio_real(f.cfg);
   real ratio_vs = ratio_vs_real(f.cfg);
-  int bar = 700 + 37 * f.index;
+  int bar = f.moving ? 700 : 700 + 37 * f.index;
   int shift = 5 * exposure;
+  int v = row + f.scene_row;
   if (f.random) return full_random_row(f, exposure);
   line.code = new[f.width];
   for (int col = 0; col < f.width; col++) begin
     int ch = int'(msa_model_channel(f.cfg, row, col));
-    real rad = 4000.0 + 20000.0 * real'(col) / real'(f.width) + 3000.0 * $sin(0.7 * col + 0.3 * row) +
-               1500.0 * $cos(0.011 * row);
-    real dx = real'(col % 960) - 480.0;
-    real dy = real'(row % 270) - 135.0;
+    int u = col + f.scene_col;
+    real rad = 4000.0 + 20000.0 * real'(u) / real'(f.width) + 3000.0 * $sin(0.7 * u + 0.3 * v) +
+               1500.0 * $cos(0.011 * v);
+    real dx = real'((u % 960 + 960) % 960) - 480.0;
+    real dy = real'((v % 270 + 270) % 270) - 135.0;
     real noise = (real'(stim_range(0, 65535)) / 32768.0 - 1.0) * 1.7320508;
     if (dx * dx + dy * dy <= 400.0) rad = 150000.0;
-    if (col >= bar + shift && col < bar + shift + 6) rad += 30000.0;
+    if (u >= bar + shift && u < bar + shift + 6) rad += 30000.0;
 
     // Triple frames add a lamp that clips the short exposure and two LEDs, one dark in the short
     // and one dark in the very short, so that stage 2 and both flicker floors take part.
@@ -287,6 +304,8 @@ function automatic void full_expect(msa_full_frame f, int row);
   msa_full_row short_rows[3];
   msa_full_row vshort_rows[3];
   logic [15:0] codes[];
+  int ref_dx = msa_model_mc_dx(f.cfg);
+  int ref_dy = msa_model_mc_dy(f.cfg);
   for (int i = 0; i < 3; i++) begin
     int tap_row = msa_model_mirror(row + 2 * i - 2, f.height);
     long_rows[i] = full_decoded(f, 0, tap_row);
@@ -300,7 +319,7 @@ function automatic void full_expect(msa_full_frame f, int row);
     end
   end
   if (f.tnr) codes = new[f.width];
-  if (f.filter && (f.ref_frame == null || !f.ref_frame.started))
+  if (f.filter && !f.mc && (f.ref_frame == null || !f.ref_frame.started))
     tb_error($sformatf("%s: row %0d leaves a filtering frame before any reference access", f.name, row));
   for (int col = 0; col < f.width; col++) begin
     msa_tap3_t taps_long;
@@ -332,19 +351,26 @@ function automatic void full_expect(msa_full_frame f, int row);
       msa_model_tnr_t result;
       logic [7:0] side = pixel.side;
       logic [15:0] prev = 16'h0000;
-      // a compressed frame filters against the model's codes of the frame before it, never against
-      // what the design wrote, so a stored row that decodes wrongly shows in the output too
-      if (f.filter && f.comp) prev = full_frames[f.index-1].ref_codes[row*f.width+col];
-      else if (f.filter && f.ref_frame != null && f.ref_frame.started) prev = f.ref_frame.prev_ref[row*f.width+col];
-      result = msa_model_tnr_pixel(f.cfg, pixel.value, prev, f.filter);
+      bit filter = f.filter && (!f.mc || msa_model_mc_has_ref(f.cfg, col, row));
+      // Compressed frames and frames with MC filter against the model's codes of the frame before,
+      // never against what the design wrote, so a stored row that decodes wrongly or a read from
+      // the wrong buffer shows in the output too.
+      if (filter && (f.comp || f.mc))
+        prev = full_frames[f.index-1].ref_codes[(row+ref_dy)*f.width+col+ref_dx];
+      else if (filter && f.ref_frame != null && f.ref_frame.started) prev = f.ref_frame.prev_ref[row*f.width+col];
+      result = msa_model_tnr_pixel(f.cfg, pixel.value, prev, filter);
+      if (filter) begin
+        f.history++;
+        f.smoothed += (result.gain < 9'd256);
+      end
       side[MSA_SIDE_BYPASS] = result.bypass;
       f.expected[col] = {side, result.value};
       codes[col] = result.ref_code;
       f.filter_changed += (result.value != pixel.value);
     end
   end
-  if (f.tnr && f.comp) foreach (codes[col]) f.ref_codes[row*f.width+col] = codes[col];
-  else if (f.tnr) f.ref_rows[row] = codes;
+  if (f.tnr && (f.comp || f.mc)) foreach (codes[col]) f.ref_codes[row*f.width+col] = codes[col];
+  if (f.tnr && !f.comp) f.ref_rows[row] = codes;
   f.expect_row = row;
 endfunction
 
@@ -452,11 +478,12 @@ function automatic void full_check_comp_frame(msa_full_frame f);
         tb_error($sformatf("%s: row %0d written in %0d bursts of %0d beats in all, expected %0d beats", f.name, row,
                            r.row_writes[row], r.row_write_beats[row], length));
     end
+    // a frame with MC reads only its needed rows, and its writes go to the other buffer
     if (stored != null) begin
-      int old_length = stored.lengths[row];
+      int old_length = r.reads_burst(row, 0) ? stored.lengths[row] : 0;
       read_expected += 16 * old_length;
       if (r.row_read_beats[row] != old_length || r.row_reads[row] != msa_model_ref_bursts(old_length) ||
-          r.row_returned_at_write[row] != msa_model_ref_bursts(old_length)) begin
+          (!r.mc && r.row_returned_at_write[row] != msa_model_ref_bursts(old_length))) begin
         f.row_traffic_errors++;
         if (f.row_traffic_errors <= 8)
           tb_error($sformatf("%s: row %0d read in %0d bursts of %0d beats, %0d back before its write, stored in %0d",
@@ -476,6 +503,8 @@ function automatic void full_check_comp_frame(msa_full_frame f);
            f.height, raw_from_start, coded_rows);
   $display("FIGURE full_%s_stored_bytes_per_pixel %0.4f", f.name,
            real'(written_expected) / (real'(f.width) * real'(f.height)));
+  f.expected_read_bytes = read_expected;
+  f.expected_write_bytes = written_expected;
   tb_check(f.dram_mismatches == 0, $sformatf("%s: %0d stored bytes differ from the model", f.name,
                                              f.dram_mismatches));
   tb_check(f.row_traffic_errors == 0, $sformatf("%s: %0d rows moved with the wrong beats", f.name,
@@ -677,6 +706,49 @@ function automatic void full_motion_gates();
   tb_check(stage2_merge != 0, "the stage-2 merge never ran in the split triple frames");
 endfunction
 
+// The read window of a frame with MC from its vector, by the traffic table of the specification,
+// and the bursts read of every reference row against it. A compressed frame reads whole needed
+// rows, which full_check_comp_frame holds to the lengths of the stored frame.
+function automatic void full_mc_reads(msa_full_frame f);
+  msa_ref_frame r = f.ref_frame;
+  int dx = 2 * int'($signed(f.cfg.mc_dx));
+  int dy = 2 * int'($signed(f.cfg.mc_dy));
+  int r0 = dy > 0 ? dy : 0;
+  int r1 = dy < 0 ? f.height - 1 + dy : f.height - 1;
+  int c0 = dx > 0 ? dx : 0;
+  int c1 = dx < 0 ? f.width - 1 + dx : f.width - 1;
+  bit empty = r1 < r0 || c1 < c0;
+  int b0 = c0 / 128;
+  int b1 = c1 / 128;
+  int bursts = (f.width + 127) / 128;
+  int end_col = (128 * (b1 + 1) > f.width) ? f.width : 128 * (b1 + 1);
+  int needed = empty ? 0 : r1 - r0 + 1;
+  int wrong_rows = 0;
+  longint read_bursts = 0;
+  if (r == null) return;
+  $display("%s: %s, buffer %0d to %0d, needed rows %0d to %0d and columns %0d to %0d%s, %0d of %0d rows skipped",
+           f.name, mc_vector_text(f.cfg), r.read_buffer, r.write_buffer, r0, r1, c0, c1,
+           empty ? " (empty window)" : "", f.height - needed, f.height);
+  if (f.comp) return;
+  $display("%s: bursts %0d to %0d of every needed row, %0d of %0d skipped", f.name, b0, b1, bursts - (b1 - b0 + 1),
+           bursts);
+  f.expected_read_bytes = (f.filter && !empty) ? longint'(needed) * 2 * (end_col - 128 * b0) : 0;
+  f.expected_write_bytes = 2 * longint'(f.width) * f.height;
+  for (int row = 0; row < f.height; row++) begin
+    int seen = 0;
+    int due = (f.filter && !empty && row >= r0 && row <= r1) ? b1 - b0 + 1 : 0;
+    for (int b = 0; b < bursts; b++) seen += r.read_issued[row*bursts+b];
+    read_bursts += seen;
+    if (seen != due) begin
+      wrong_rows++;
+      if (wrong_rows <= 4)
+        tb_error($sformatf("%s: reference row %0d read in %0d bursts, the window gives %0d", f.name, row, seen, due));
+    end
+  end
+  tb_check(wrong_rows == 0, $sformatf("%s: %0d reference rows read with the wrong bursts", f.name, wrong_rows));
+  $display("%s: %0d bursts read in all", f.name, read_bursts);
+endfunction
+
 // Front: two frames with TNR_EN, the second filtering against the reference the first wrote.
 // Companion: one frame. Read and write latency 50 to 1,000 clocks, sink ready 95%. Triple frames
 // run at STAGGER 24 and STAGGER_VS 8, the largest delay, and split frames are split triple.
@@ -685,14 +757,27 @@ endfunction
 // SHIFT 8 (code = value / 16), which spreads random 20-bit values over every code. Under the
 // default curve their codes mostly differ by less than 2^14, so blocks code at 15 bits, and at
 // 3840 x 40 one row in forty stayed coded to its end, a beat short of W/8.
-task automatic test_full(bit triple, bit split, bit ref_comp = 0, bit random = 0);
+// With MC, buffer 1 lies above buffer 0 and +frames= frames (three by default) run on a scene
+// that moves by the vector from frame to frame, so that the third frame reads buffer 0 again.
+task automatic test_full(bit triple, bit split, bit ref_comp = 0, bit random = 0, bit mc = 0, int dx = 0,
+                         int dy = 0);
   int height;
   int frames = FRONT ? 2 : 1;
   int stagger = triple ? FULL_STAGGER_TRIPLE : FULL_STAGGER;
+  int origin_col = 0;
+  int origin_row = 0;
   msa_cfg_t cfg;
   longint unsigned total = 0;
   longint unsigned start_cycle;
   if (!$value$plusargs("height=%d", height)) height = 2160;
+  if (mc) begin
+    tb_check(FRONT, "motion compensation is a test of the front variant");
+    if (!$value$plusargs("frames=%d", frames)) frames = 3;
+    tb_check(frames >= 2, $sformatf("%0d frames give no frame that filters", frames));
+    // the scene points of every frame lie at or right of column 0 and below row 0
+    if (dx < 0) origin_col = -2 * dx * (frames - 1);
+    if (dy < 0) origin_row = -2 * dy * (frames - 1);
+  end
   cfg = FRONT ? tnr_cfg(FULL_WIDTH, height, stagger) : base_cfg(FULL_WIDTH, height, stagger);
   if (ref_comp) begin
     tb_check(FRONT, "reference compression is a test of the front variant");
@@ -704,6 +789,12 @@ task automatic test_full(bit triple, bit split, bit ref_comp = 0, bit random = 0
       cfg.refc[0].start_value = 28'd0;
       cfg.refc[0].shift = 5'd8;
     end
+  end
+  if (mc) begin
+    cfg.mc = 1;
+    cfg.mc_dx = MSA_MC_DX_W'(dx);
+    cfg.mc_dy = MSA_MC_DY_W'(dy);
+    cfg.ref_base_b = cfg.ref_base + FULL_BUFFER_B_OFFSET;
   end
   cfg.stats_en = 1;
   if (split) begin
@@ -724,7 +815,11 @@ task automatic test_full(bit triple, bit split, bit ref_comp = 0, bit random = 0
   if (ref_comp)
     $display("REF_COMP set, %s, K_MIN %0d, K_MAX %0d", random ? "random codes" : "scene of full_frames", cfg.k_min,
              cfg.k_max);
-  tnr_begin(950);
+  if (mc)
+    $display("%s, REF_BASE %08h, REF_BASE_B %08h, REF_STRIDE %0d, the scene moving by %0d columns and %0d rows a frame",
+             mc_vector_text(cfg), cfg.ref_base, cfg.ref_base_b, cfg.ref_stride, -2 * dx, -2 * dy);
+  if (mc) mc_begin(950);
+  else tnr_begin(950);
   axi_traffic_expected = FRONT;
   u_mem.set_latency(50, 1000, 50, 1000);
 
@@ -733,16 +828,22 @@ task automatic test_full(bit triple, bit split, bit ref_comp = 0, bit random = 0
     msa_full_frame f = new($sformatf("full%0d", n), n, cfg);
     f.tnr = FRONT && f.cfg.enable && f.cfg.tnr_en;
     f.comp = f.tnr && f.cfg.ref_comp;
+    f.mc = f.tnr && f.cfg.mc;
     f.random = random;
-    if (f.comp) f.ref_codes = new[f.width * f.height];
+    // output pixel (x, y) filters against the scene point of (x + 2 DX, y + 2 DY) in the frame before
+    f.moving = mc;
+    f.scene_col = origin_col + 2 * dx * n;
+    f.scene_row = origin_row + 2 * dy * n;
+    if (f.comp || f.mc) f.ref_codes = new[f.width * f.height];
     if (f.tnr) begin
       f.filter = msa_model_ref_start(tnr_state, f.cfg, 1'b0);
+      f.ref_frame = new(f.name, f.cfg);
+      if (f.mc) f.ref_frame.set_buffers(f.cfg, tnr_state.read_buffer, tnr_state.write_buffer);
       msa_model_ref_event(tnr_state, 1'b0, 1'b0, 1'b0);
       msa_model_ref_end(tnr_state, 1'b1);
-      f.ref_frame = new(f.name, f.cfg);
       u_mem.expect_frame(f.ref_frame);
     end
-    tb_check(f.filter == (FRONT && n == 1),
+    tb_check(f.filter == (FRONT && n >= 1),
              $sformatf("model: %s %s", f.name, f.filter ? "filters" : "does not filter"));
     tb_check(f.split == split, $sformatf("model: %s %s", f.name, f.split ? "commits split" : "does not commit split"));
     tb_check(f.triple == triple && int'(f.cfg.stagger) == stagger &&
@@ -803,7 +904,16 @@ task automatic test_full(bit triple, bit split, bit ref_comp = 0, bit random = 0
     $display("%s: %0d beats checked, %0d differ, %0d reference codes checked, %0d wrong", f.name, f.beats,
              f.mismatches, f.ref_checked, f.ref_mismatches);
     $display("%s: the filter changes %0d pixels in the model", f.name, f.filter_changed);
-    if (f.filter) tb_check(f.filter_changed != 0, $sformatf("%s: the model's filter changes no pixel", f.name));
+    // at cut heights of 64 rows or fewer the vector's DY leaves no pixel a reference position
+    if (f.filter && (!f.mc || 2 * ((dy < 0) ? -dy : dy) < f.height))
+      tb_check(f.filter_changed != 0, $sformatf("%s: the model's filter changes no pixel", f.name));
+    // A scene that moves against the vector leaves the filter at k = 256 on most pixels, so at
+    // least half of those with a reference position must be smoothed.
+    if (f.mc && f.filter) begin
+      $display("%s: %0d pixels have a reference position, %0d of them smoothed (k below 256) in the model", f.name,
+               f.history, f.smoothed);
+      tb_check(2 * f.smoothed >= f.history, $sformatf("%s: the scene does not follow the vector", f.name));
+    end
     if (f.triple) begin
       $display("%s: in the model stage 2 changes %0d pixels and %0d are flagged as flicker", f.name,
                f.stage2_changed, f.flicker_pixels);
@@ -819,6 +929,14 @@ task automatic test_full(bit triple, bit split, bit ref_comp = 0, bit random = 0
       tb_check(f.motion_if_running != 0 && f.flicker_if_running != 0,
                $sformatf("%s: the scene cannot show that motion and flicker are forced to 0", f.name));
     end
+  end
+  // both buffers in memory against the model's codes of the frames that wrote them
+  if (mc) begin
+    foreach (full_frames[n]) mc_store_frame(full_frames[n].ref_frame.write_buffer, full_frames[n].cfg,
+                                            full_frames[n].ref_codes);
+    mc_check_dram(cfg);
+    mc_check_buf("full frames");
+    $display("STATUS.BUF checked against the model's %0d", msa_model_ref_buffer(tnr_state));
   end
   tb_check(full_extra_beats == 0, $sformatf("%0d output beats outside the expected frames", full_extra_beats));
   tb_check(out_beats.size() == 0, $sformatf("%0d output beats left unchecked", out_beats.size()));
@@ -844,8 +962,17 @@ task automatic test_full(bit triple, bit split, bit ref_comp = 0, bit random = 0
     msa_full_frame f = full_frames[n];
     longint pixels = longint'(f.width) * f.height;
     if (f.ref_frame == null) continue;
+    if (f.mc) full_mc_reads(f);
     $display("FIGURE full_%s_read_bytes_per_pixel %0.4f", f.name, real'(f.ref_frame.read_bytes) / real'(pixels));
     $display("FIGURE full_%s_write_bytes_per_pixel %0.4f", f.name, real'(f.ref_frame.write_bytes) / real'(pixels));
+    if (f.mc) begin
+      $display("FIGURE full_%s_read_bytes_per_pixel_expected %0.4f", f.name,
+               real'(f.expected_read_bytes) / real'(pixels));
+      $display("FIGURE full_%s_write_bytes_per_pixel_expected %0.4f", f.name,
+               real'(f.expected_write_bytes) / real'(pixels));
+      tb_check(f.expected_read_bytes >= 0 && f.expected_write_bytes >= 0,
+               $sformatf("%s: no expected traffic worked out", f.name));
+    end
     $display("%s: %s, %0d bytes read and %0d written for %0d pixels", f.name, f.filter ? "filtering" : "not filtering",
              f.ref_frame.read_bytes, f.ref_frame.write_bytes, pixels);
     $display("%s: at most %0d reads, %0d writes and %0d bursts outstanding", f.name,
@@ -854,11 +981,16 @@ task automatic test_full(bit triple, bit split, bit ref_comp = 0, bit random = 0
     if (f.comp) continue;
     tb_check(f.ref_frame.write_bytes == 2 * pixels,
              $sformatf("%s: %0d bytes written", f.name, f.ref_frame.write_bytes));
-    tb_check(f.ref_frame.read_bytes == (f.filter ? 2 * pixels : 0), $sformatf("%s: %0d bytes read", f.name,
-                                                                             f.ref_frame.read_bytes));
+    if (f.mc)
+      tb_check(f.ref_frame.read_bytes == f.expected_read_bytes,
+               $sformatf("%s: %0d bytes read, the read window gives %0d", f.name, f.ref_frame.read_bytes,
+                         f.expected_read_bytes));
+    else
+      tb_check(f.ref_frame.read_bytes == (f.filter ? 2 * pixels : 0), $sformatf("%s: %0d bytes read", f.name,
+                                                                               f.ref_frame.read_bytes));
   end
   if (FRONT) $display("AXI port violations %0d", u_mem.violations);
-  if (ref_comp) tb_check(u_mem.violations == 0, $sformatf("%0d AXI violations", u_mem.violations));
+  if (ref_comp || mc) tb_check(u_mem.violations == 0, $sformatf("%0d AXI violations", u_mem.violations));
 
   // blanking
   power_report("full frames");
@@ -868,7 +1000,7 @@ task automatic test_full(bit triple, bit split, bit ref_comp = 0, bit random = 0
   expect_counter(MSA_CNT_FRAME, frames, frames);
   expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
   expect_counter(MSA_CNT_OVERFLOW, 0, 0);
-  if (ref_comp) begin
+  if (ref_comp || mc) begin
     expect_counter(MSA_CNT_REF_FMT, 0, 0);
     expect_counter(MSA_CNT_AXI_RD, 0, 0);
     expect_counter(MSA_CNT_AXI_WR, 0, 0);
@@ -886,6 +1018,8 @@ task automatic run_full_test(string name);
     "full_split": fork test_full(1'b1, 1'b1); join
     "full_ref_comp": fork test_full(1'b0, 1'b0, 1'b1); join
     "full_ref_comp_random": fork test_full(1'b0, 1'b0, 1'b1, 1'b1); join
+    "full_mc": fork test_full(1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 128, -32); join
+    "full_mc_comp": fork test_full(1'b0, 1'b0, 1'b1, 1'b0, 1'b1, -128, 32); join
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask

@@ -718,3 +718,8 @@ task automatic run_mc_test(string name);
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
+
+// a whole frame's codes into the model's write buffer, for benches that check frames themselves
+function automatic void mc_store_frame(bit buffer, msa_cfg_t cfg, logic [15:0] codes[]);
+  msa_model_dram_store(mc_dram, buffer, cfg, codes, codes.size());
+endfunction
