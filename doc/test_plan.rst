@@ -532,6 +532,12 @@ Targets
        REF_COMP set, on the scene and on random codes that store every row at W/8 beats: stored
        bytes and decoded codes of every row against the model's encoding, traffic against 16 x
        sum of L) of ``dv/top/full_frame.list``, run by ``make fullframe`` outside ``make test``
+   * - throughput, bit exactness, the contents of both reference buffers and the bytes read and
+       written against the read window of the vector, on whole 3840 x 2160 frames with motion
+       compensation
+     - ``full_front_mc`` (DX 128, DY -32) and ``full_front_mc_comp`` (DX -128, DY 32, REF_COMP set)
+       of ``dv/top/full_frame.list``, three dual frames each on a scene that moves by the vector, so
+       that the third frame reads buffer 0 again, run by ``make fullframe`` outside ``make test``
    * - throughput in split dual and split triple frames
      - ``top_*_split_targets``, ``top_front_split_tnr_targets`` (filter on)
    * - merge accuracy
