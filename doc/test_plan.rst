@@ -1110,8 +1110,10 @@ its bursts b0 to b1), a read out of raster order within the window and a burst r
 every frame the test compares the output with the model, the codes or compressed rows written, the
 bursts read of each reference row and the bytes read and written, then reads ``STATUS.REF_VALID``
 and ``STATUS.BUF`` and compares both buffers in memory with the model. A buffer that the model
-holds no frame in must hold no written word. Back-to-back runs compare the buffers after the last
-frame only.
+holds no frame in must hold no written word. Back-to-back runs take an image of memory in the
+clock in which the first request of the next frame arrives, when the frame's last write response
+has been taken and no write of the next frame has landed, and compare both buffers of each image
+with the model after that frame, so a buffer is checked before a later frame overwrites it.
 
 .. list-table::
    :header-rows: 1

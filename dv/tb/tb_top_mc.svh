@@ -269,9 +269,25 @@ function automatic void mc_check_written(msa_tnr_frame f);
   if (wrong_rows > 4) tb_error($sformatf("%s: %0d reference rows read with the wrong bursts", f.name, wrong_rows));
 endfunction
 
-// Both buffers in memory against the model. A buffer that no frame of the test wrote holds no
-// word at all.
-function automatic void mc_check_dram(msa_cfg_t cfg);
+// memory words as they stood in one clock
+class mc_dram_image;
+  logic [127:0] words[longint unsigned];
+endclass
+
+function automatic mc_dram_image mc_take_image();
+  mc_dram_image image = new();
+  image.words = u_mem.words;
+  return image;
+endfunction
+
+function automatic logic [127:0] mc_image_word(mc_dram_image image, longint unsigned addr);
+  longint unsigned index = addr >> 4;
+  return image.words.exists(index) ? image.words[index] : u_mem.blank_word(index);
+endfunction
+
+// Both buffers of an image of memory against the model. A buffer that no frame of the test wrote
+// holds no word at all.
+function automatic void mc_compare_dram(msa_cfg_t cfg, mc_dram_image image, string when);
   for (int b = 0; b < 2; b++) begin
     msa_model_ref_buffer_t held = mc_dram.buffer[b];
     int wrong = 0;
@@ -281,13 +297,13 @@ function automatic void mc_check_dram(msa_cfg_t cfg);
       longint unsigned base = longint'(msa_model_buffer_base(cfg, b[0]));
       longint unsigned span = longint'(cfg.height) * longint'(cfg.ref_stride);
       for (longint unsigned index = base >> 4; index < (base + span) >> 4; index++) begin
-        if (u_mem.words.exists(index)) begin
+        if (image.words.exists(index)) begin
           wrong++;
-          if (wrong <= 4) tb_error($sformatf("buffer %0d at %08h: written, although the model has no frame write it", b,
-                                             index << 4));
+          if (wrong <= 4) tb_error($sformatf("%s: buffer %0d at %08h written, although the model has no frame write it",
+                                             when, b, index << 4));
         end
       end
-      $display("buffer %0d at %08h: never written, %0d words found", b, base, wrong);
+      $display("%s: buffer %0d at %08h never written, %0d words found", when, b, base, wrong);
       continue;
     end
     for (int row = 0; row < held.height; row++) begin
@@ -296,36 +312,77 @@ function automatic void mc_check_dram(msa_cfg_t cfg);
         int blocks = held.width / 8;
         if (!held.known[row]) continue;
         for (int j = 0; j < held.lengths[row]; j++) begin
-          logic [127:0] seen = u_mem.peek_word(row_addr + 16 * j);
+          logic [127:0] seen = mc_image_word(image, row_addr + 16 * j);
           compared++;
           if (seen !== held.rows[row*blocks+j]) begin
             wrong++;
             if (wrong <= 4)
-              tb_error($sformatf("buffer %0d row %0d beat %0d of %0d: %032h in memory, the model holds %032h", b, row,
-                                 j, held.lengths[row], seen, held.rows[row*blocks+j]));
+              tb_error($sformatf("%s: buffer %0d row %0d beat %0d of %0d: %032h in memory, the model holds %032h", when,
+                                 b, row, j, held.lengths[row], seen, held.rows[row*blocks+j]));
             break;
           end
         end
       end else begin
         for (int col = 0; col < held.width; col++) begin
+          longint unsigned addr = row_addr + 2 * longint'(col);
+          logic [127:0] word;
           logic [15:0] seen;
           if (!held.known[row*held.width+col]) continue;
-          seen = u_mem.peek_code(row_addr + 2 * longint'(col));
+          word = mc_image_word(image, addr);
+          seen = word[16*int'(addr[3:1])+:16];
           compared++;
           if (seen !== held.codes[row*held.width+col]) begin
             wrong++;
             if (wrong <= 4)
-              tb_error($sformatf("buffer %0d pixel (%0d, %0d): %04h in memory, the model holds %04h", b, row, col, seen,
-                                 held.codes[row*held.width+col]));
+              tb_error($sformatf("%s: buffer %0d pixel (%0d, %0d): %04h in memory, the model holds %04h", when, b, row,
+                                 col, seen, held.codes[row*held.width+col]));
           end
         end
       end
     end
-    if (wrong > 4) tb_error($sformatf("buffer %0d: %0d places differ from the model", b, wrong));
-    $display("buffer %0d at %08h: %s %0dx%0d, %0d %s compared, %0d differ", b, held.base,
+    if (wrong > 4) tb_error($sformatf("%s: buffer %0d: %0d places differ from the model", when, b, wrong));
+    $display("%s: buffer %0d at %08h: %s %0dx%0d, %0d %s compared, %0d differ", when, b, held.base,
              held.comp ? "compressed" : "uncompressed", held.width, held.height, compared,
              held.comp ? "beats" : "codes", wrong);
   end
+endfunction
+
+function automatic void mc_check_dram(msa_cfg_t cfg);
+  mc_compare_dram(cfg, mc_take_image(), "now");
+endfunction
+
+// Memory as each reference frame of a sequence left it, taken in the clock in which the next
+// frame's first request opens that frame in the memory model. Write data lands with its response,
+// so no write of the new frame is in memory yet.
+msa_ref_frame mc_ended_frames[$];
+mc_dram_image mc_ended_images[$];
+bit mc_watching;
+
+task automatic mc_watch_frame_ends();
+  int seen = u_mem.frames.size();
+  while (mc_watching) begin
+    @(negedge aclk);
+    if (u_mem.frames.size() > seen) begin
+      if (seen > 0) begin
+        mc_ended_frames.push_back(u_mem.frames[seen-1]);
+        mc_ended_images.push_back(mc_take_image());
+      end
+      seen = u_mem.frames.size();
+    end
+  end
+endtask
+
+// both buffers as the frame left them, against the model once it has taken the frame's writes
+function automatic void mc_check_frame_end(msa_tnr_frame f);
+  msa_ref_frame r = f.ref_frame;
+  if (r == null || !r.started || r.abandoned) return;
+  foreach (mc_ended_frames[n]) begin
+    if (mc_ended_frames[n] == r) begin
+      mc_compare_dram(f.cfg, mc_ended_images[n], $sformatf("after %s", f.name));
+      return;
+    end
+  end
+  tb_error($sformatf("%s: no image of memory taken at the end of the frame", f.name));
 endfunction
 
 task automatic mc_check_buf(string after);
@@ -365,7 +422,8 @@ task automatic mc_run(msa_tnr_frame f);
   mc_finish(f);
 endtask
 
-// frames back to back, each pending set written in the frame before; checked after the last
+// Frames back to back, each pending set written in the frame before. Output and traffic are
+// checked after the last, and both buffers against the images taken at the end of each frame.
 task automatic mc_run_sequence(msa_tnr_frame frames[$]);
   msa_frame list[$];
   int starts[$];
@@ -375,9 +433,20 @@ task automatic mc_run_sequence(msa_tnr_frame frames[$]);
     mc_prepare(frames[i]);
     list.push_back(frames[i]);
   end
+  mc_ended_frames.delete();
+  mc_ended_images.delete();
+  mc_watching = 1;
+  fork
+    mc_watch_frame_ends();
+  join_none
   send_frames(list);
   drain(tnr_good_beats(frames), 64);
   tnr_settle();
+  mc_watching = 0;
+  if (u_mem.frames.size() != 0) begin
+    mc_ended_frames.push_back(u_mem.frames[u_mem.frames.size()-1]);
+    mc_ended_images.push_back(mc_take_image());
+  end
   tnr_output_frames(out_consumed, out_beats.size(), starts, counts);
   foreach (frames[i]) begin
     mc_enter(frames[i]);
@@ -388,6 +457,7 @@ task automatic mc_run_sequence(msa_tnr_frame frames[$]);
     end
     tnr_leave(frames[i], frames[i].expect_kind == EXPECT_BAD,
               frames[i].ref_frame != null && frames[i].ref_frame.write_errors != 0);
+    mc_check_frame_end(frames[i]);
   end
   void'(check_output(list, FRONT));
   foreach (frames[i]) begin
