@@ -596,7 +596,8 @@ stops at the first response.
      - ``top_front_tnr_limits_*``, ``refdma_limits_*``, ``refdma_reserved_*``, the tracker proofs
        of ``make formal``
    * - a core reset in mid-burst, an APB reset while filtering, an access in the first clock after
-       each
+       each. Both resets wait on the output count of the running frame itself and fail unless that
+       frame has sent its start of frame and some but not all of its pixels when they are asserted
      - ``top_front_tnr_reset_core``, ``top_front_tnr_reset_apb``
    * - the Q-channel with the tracker busy and empty
      - ``top_front_tnr_q``

@@ -679,14 +679,19 @@ task automatic test_tnr_reset_core();
       logic [31:0] data;
       bit slverr;
       int waited = 0;
-      while (!(out_frame_beats > 3 * 256 && ((u_mem.r_busy && u_mem.r_beat > 0) || u_mem.w_beat > 0) &&
+      int sent;
+      while (!(out_beats.size() - out_consumed > 3 * 256 && ((u_mem.r_busy && u_mem.r_beat > 0) || u_mem.w_beat > 0) &&
                axi_outstanding >= 2) && waited < 200000) begin
         @(posedge aclk);
         waited++;
       end
       tb_check(waited < 200000, "no burst in progress to cut");
-      $display("core reset at cycle %0d: %0d bursts outstanding, read beat %0d, write beat %0d", cycle,
-               axi_outstanding, u_mem.r_beat, u_mem.w_beat);
+      sent = out_beats.size() - out_consumed;
+      tb_check(sent > 3 * 256 && sent < 256 * 16 && out_beats[out_consumed].sof,
+               $sformatf("cut: %0d beats of its own sent at the core reset, so the reset does not cut its output",
+                         sent));
+      $display("core reset at cycle %0d: %0d beats of the cut frame sent, %0d bursts outstanding, read beat %0d, write beat %0d",
+               cycle, sent, axi_outstanding, u_mem.r_beat, u_mem.w_beat);
       aresetn <= 1'b0;
       repeat (5) @(posedge aclk);
       aresetn <= 1'b1;
@@ -723,7 +728,13 @@ task automatic test_tnr_reset_apb();
     begin
       logic [31:0] data;
       bit slverr;
-      while (out_frame_beats < 4 * 256) @(posedge aclk);
+      int sent;
+      while (out_beats.size() - out_consumed < 4 * 256) @(posedge aclk);
+      sent = out_beats.size() - out_consumed;
+      tb_check(sent != 0 && sent < 256 * 16 && out_beats[out_consumed].sof,
+               $sformatf("running: %0d beats of its own sent at presetn, so the reset does not land in its output",
+                         sent));
+      $display("presetn asserted at cycle %0d after %0d beats of the running frame", cycle, sent);
       presetn <= 1'b0;
       repeat (6) @(posedge aclk);
       presetn <= 1'b1;
