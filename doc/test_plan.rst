@@ -1233,6 +1233,15 @@ show frames with each sign of DX and DY reaching their last pixel (uncompressed)
 pixel (compressed), an empty window and a demand read. The same properties, except the bound of
 the demand read, run in simulation as assertions bound into the reference DMA.
 
+The rule of interface "Motion compensation (front)", section "Head and demand read", that the first
+pixel of a frame with ``MC`` enters no earlier than five clocks after the frame enters the pipeline
+has no test, because no port shows the clock in which a pixel enters. The frame's entry can be
+read in ``STATUS``, but the specification gives no latency from the head to ``m_axis``, and the
+output FIFO and ``TREADY`` lie between them. A pixel with a reference position waits for its burst,
+which at the read latencies of these tests (50 clocks or more) returns well after the five clocks,
+and a pixel without one carries BYPASS whenever it enters, so neither the output nor the traffic
+would change if the head took the first pixel earlier.
+
 .. list-table::
    :header-rows: 1
 
