@@ -602,7 +602,8 @@ stops at the first response.
      - ``top_front_tnr_limits_*``, ``refdma_limits_*``, ``refdma_reserved_*``, the tracker proofs
        of ``make formal``
    * - a core reset in mid-burst, an APB reset while filtering, an access in the first clock after
-       each
+       each. Both resets wait on the output count of the running frame itself and fail unless that
+       frame has sent its start of frame and some but not all of its pixels when they are asserted
      - ``top_front_tnr_reset_core``, ``top_front_tnr_reset_apb``
    * - the Q-channel with the tracker busy and empty
      - ``top_front_tnr_q``
@@ -1116,8 +1117,10 @@ its bursts b0 to b1), a read out of raster order within the window and a burst r
 every frame the test compares the output with the model, the codes or compressed rows written, the
 bursts read of each reference row and the bytes read and written, then reads ``STATUS.REF_VALID``
 and ``STATUS.BUF`` and compares both buffers in memory with the model. A buffer that the model
-holds no frame in must hold no written word. Back-to-back runs compare the buffers after the last
-frame only.
+holds no frame in must hold no written word. Back-to-back runs take an image of memory in the
+clock in which the first request of the next frame arrives, when the frame's last write response
+has been taken and no write of the next frame has landed, and compare both buffers of each image
+with the model after that frame, so a buffer is checked before a later frame overwrites it.
 
 .. list-table::
    :header-rows: 1
@@ -1235,6 +1238,15 @@ keeps the reserved tracker entry and its bound. ``refdma mc_cover`` and ``refdma
 show frames with each sign of DX and DY reaching their last pixel (uncompressed) or a filtered
 pixel (compressed), an empty window and a demand read. The same properties, except the bound of
 the demand read, run in simulation as assertions bound into the reference DMA.
+
+The rule of interface "Motion compensation (front)", section "Head and demand read", that the first
+pixel of a frame with ``MC`` enters no earlier than five clocks after the frame enters the pipeline
+has no test, because no port shows the clock in which a pixel enters. The frame's entry can be
+read in ``STATUS``, but the specification gives no latency from the head to ``m_axis``, and the
+output FIFO and ``TREADY`` lie between them. A pixel with a reference position waits for its burst,
+which at the read latencies of these tests (50 clocks or more) returns well after the five clocks,
+and a pixel without one carries BYPASS whenever it enters, so neither the output nor the traffic
+would change if the head took the first pixel earlier.
 
 .. list-table::
    :header-rows: 1
