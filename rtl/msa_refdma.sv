@@ -116,7 +116,8 @@ module msa_refdma
   assign filtering = filter_q & ~frame_bad;
   assign drained   = track_empty & rd_idle & wr_empty & table_idle;
   // The frame ends in the clock that finds it drained, so the clock gate closes right after it.
-  assign done_now  = frame_on_q & end_seen_q & drained;
+  // The last output beat counts in its own clock, so that the head goes idle in the next one.
+  assign done_now  = frame_on_q & (end_seen_q | frame_end) & drained;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
