@@ -158,6 +158,7 @@ module tb_refdma;
   bit          check_rate;
   bit          expect_reserved;
   bit          expect_demand;
+  bit          end_after_drained;
   bit          follow_validity;
   bit          reference_valid;
   int unsigned demand_bound;
@@ -506,8 +507,13 @@ module tb_refdma;
         fail("RREADY low while a bad frame drains");
 
       // frame done
+      // The frame ends in the first clock that has seen frame_end and finds the DMA drained,
+      // which can be the clock of frame_end itself.
+      if (frame_active && !frame_done_seen && (frame_end_sampled || frame_end) && drained === 1'b1)
+        check(frame_done === 1'b1, "frame_done later than frame_end and drained");
       if (frame_done === 1'b1) begin
-        check(frame_active && frame_end_sampled && !frame_done_seen, "frame_done without frame_end");
+        check(frame_active && (frame_end_sampled || frame_end) && !frame_done_seen,
+              "frame_done without frame_end");
         check(held_total == 0, $sformatf("frame_done with %0d bursts outstanding", held_total));
         check(wr_next == rows_output * bursts_per_row && codes_written == codes_sent,
               $sformatf("frame_done with %0d of %0d bursts written, %0d of %0d codes", wr_next,
@@ -1052,6 +1058,10 @@ module tb_refdma;
 
     if (end_expected) begin
       repeat ($urandom_range(1, 20)) @(negedge clk);
+      if (end_after_drained) begin
+        while (drained !== 1'b1) @(negedge clk);
+        repeat ($urandom_range(0, 3)) @(negedge clk);
+      end
       frame_end = 1'b1;
       @(negedge clk);
       frame_end = 1'b0;
@@ -1165,6 +1175,7 @@ module tb_refdma;
     measure_rate = check_rate || $test$plusargs("rate_report");
     expect_reserved = $test$plusargs("expect_reserved");
     expect_demand = $test$plusargs("expect_demand");
+    end_after_drained = $test$plusargs("end_after_drained");
     follow_validity = $test$plusargs("follow_validity");
     reference_valid = 1'b1;
     if (pop_delay < 30) pop_delay = 30;
