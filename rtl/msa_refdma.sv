@@ -628,13 +628,37 @@ module msa_refdma
       !(held_count_q >= 2 && held_q[1].row == len_row))
   else $error("%m: look-up of row %0d, whose new entry is still queued", len_row);
 
-  a_mc_other_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_on_q && mc |-> rd_bank_q != wr_bank_q)
-  else $error("%m: frame with MC writes the buffer it reads");
+  // buffers of the frame, from an own copy of BUF
+  logic        check_buffer_q;
+  logic [23:0] read_base_q;
+  logic [23:0] write_base_q;
+  logic [31:0] buffer_pages_q;
 
-  a_in_place_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_on_q && !mc |-> rd_bank_q == wr_bank_q)
-  else $error("%m: frame without MC reads and writes different buffers");
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) check_buffer_q <= 1'b0;
+    else if (frame_start && cfg_pipe.mc) check_buffer_q <= ~check_buffer_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_start) begin
+      read_base_q    <= check_buffer_q ? cfg_pipe.ref_base_b[31:8] : cfg_pipe.ref_base[31:8];
+      write_base_q   <= (check_buffer_q ^ cfg_pipe.mc) ? cfg_pipe.ref_base_b[31:8] :
+          cfg_pipe.ref_base[31:8];
+      buffer_pages_q <= 32'(cfg_pipe.height) * 32'(cfg_pipe.ref_stride[23:8]);
+    end
+  end
+
+  a_read_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_req_o.ar_valid && axi_rsp_i.ar_ready |->
+      32'(axi_req_o.ar.addr[31:8] - read_base_q) < buffer_pages_q)
+  else $error("%m: read at %08h outside the rows of its buffer", axi_req_o.ar.addr);
+
+  a_write_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_req_o.aw_valid && axi_rsp_i.aw_ready |->
+      32'(axi_req_o.aw.addr[31:8] - write_base_q) < buffer_pages_q)
+  else $error("%m: write at %08h outside the rows of its buffer", axi_req_o.aw.addr);
 
   a_table_rows :
   assert property (@(posedge clk) disable iff (!rst_n)

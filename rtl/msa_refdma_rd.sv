@@ -970,10 +970,6 @@ module msa_refdma_rd
   else $error("%m: compressed path active in an uncompressed frame");
 
   // motion compensation
-  a_mc_window_first :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_grant && mc |-> mc_on_q && !mc_empty)
-  else $error("%m: read of a frame with MC before its window or in an empty window");
-
   a_mc_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_grant && mc |-> rd_row_q >= mc_row_first && rd_row_q <= mc_row_last)
@@ -983,11 +979,6 @@ module msa_refdma_rd
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_grant && mc && !comp |-> rd_bcol_q >= mc_bcol_first && rd_bcol_q <= mc_bcol_last)
   else $error("%m: read of burst %0d outside the needed columns", rd_bcol_q);
-
-  a_mc_lead_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_grant && mc |-> mc_lead_q <= LEAD_W'(AHEAD_ROWS))
-  else $error("%m: read %0d rows ahead of the head's reference row", mc_lead_q);
 
   a_mc_lead_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -1000,14 +991,6 @@ module msa_refdma_rd
       mc_on_q && filtering && !rd_done_q && mc_head_pass && !mc_row_pass |-> mc_lead_q > 0)
   else $error("%m: head left its row before the reads of its reference row");
 
-  a_mc_pass_ref :
-  assert property (@(posedge clk) disable iff (!rst_n) mc && pass |-> mc_ready && head_ref)
-  else $error("%m: head left a burst at a pixel without a reference position");
-
-  a_mc_decoder_off :
-  assert property (@(posedge clk) disable iff (!rst_n) mc_on_q && mc_empty |-> !dec_en)
-  else $error("%m: decoder enabled in a frame whose window is empty");
-
   a_mc_drop_outside :
   assert property (@(posedge clk) disable iff (!rst_n)
       drop_step |-> drop_code == (drop_col < mc_col_first || drop_col > mc_col_last))
@@ -1016,6 +999,41 @@ module msa_refdma_rd
   a_mc_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !mc |-> !mc_on_q && !drop_step && !drop_code)
   else $error("%m: MC state active in a frame without MC");
+
+  // reference column of the head's next pixel, counted over the pixels that have one
+  logic [MSA_COL_W-1:0] ref_col_q;
+  logic [MSA_COL_W-1:0] ref_col;
+
+  assign ref_col = mc_on_q ? ref_col_q : mc_col_first;
+
+  always_ff @(posedge clk) begin
+    if (mc && take && head_ref) ref_col_q <= ref_col == mc_col_last ? mc_col_first : ref_col + 1'b1;
+    else if (!mc_on_q) ref_col_q <= mc_col_first;
+  end
+
+  a_mc_burst_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mc && take && head_ref |-> pass == (ref_col[6:0] == 7'h7F || ref_col == mc_col_last))
+  else $error("%m: head left its burst wrongly at reference column %0d", ref_col);
+
+  // column of every code that leaves the decoder, counted from the window load
+  logic [MSA_COL_W-1:0] code_col_q;
+  logic                 code_out;
+
+  assign code_out = mc && comp && dec_code_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) code_col_q <= '0;
+    else if (start || mc_load) code_col_q <= '0;
+    else if (code_out) code_col_q <= 32'(code_col_q) == 32'(width_less2) + 1 ? '0 :
+        code_col_q + 1'b1;
+  end
+
+  a_mc_code_columns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      code_out |-> mc_on_q && !mc_empty &&
+      code_push == (code_col_q >= mc_col_first && code_col_q <= mc_col_last))
+  else $error("%m: code of column %0d taken from the decoder or passed wrongly", code_col_q);
 
   // every returned burst is freed once, and only after it has returned
   slot_mask_t slot_back_q;
