@@ -1219,8 +1219,7 @@ with the model after that frame, so a buffer is checked before a later frame ove
        go in a chosen clock e. ``STATUS`` is read back to back and exactly in clock e + 2, where
        ``HEAD_ACTIVE`` rises for the next frame, and in e - 1 (in s + 4 for the first frame, which
        starts from blanking). Every read must show the ``BUF`` of the last frame whose rise came at
-       or before it, and the read at the rise ``HEAD_ACTIVE`` set. This test fails on the RTL of
-       this tree and is listed with the known failures
+       or before it, and the read at the rise ``HEAD_ACTIVE`` set
      - ``top_front_mc_status``
    * - the companion variant with ``CTRL.MC`` and ``TNR_EN`` set, ``MC_VEC`` at DX 200 and DY -40
        and ``REF_BASE_B`` not 0: three frames equal at the port to the same frames with ``MC``
