@@ -143,7 +143,8 @@ module msa_refdma_mc
 
   // next head pixel
   // The head is held until the descriptor is ready, so the flags start at pixel (0, 0) in the
-  // clock that sets ready. After that they follow every take.
+  // clock that sets ready. After that they follow every take, except in an empty window, where
+  // head_ref stays low and the flags are read by no one.
   logic                 col_in_q;
   logic                 row_in_q;
   logic [MSA_COL_W-1:0] ref_col_q;
@@ -156,7 +157,7 @@ module msa_refdma_mc
   logic                 row_enter;
   logic                 row_leave;
 
-  assign head_step = mc_q & ready_q & take;
+  assign head_step = mc_q & ready_q & ~empty_q & take;
   assign col_enter = ~col_in_q & out_col_first_q != '0 & head_col == col_before_q;
   assign col_leave = col_in_q & head_col == out_col_last_q;
   assign row_enter = ~row_in_q & out_row_first_q != '0 & out_row_q + 1'b1 == out_row_first_q;
