@@ -144,21 +144,23 @@ module msa_refdma_rd_rows
   logic     [PENDING_W-1:0] pending_q     [               ROWS];
   row_tag_t                 entry_row_q   [MSA_TRACKER_ENTRIES];
   logic                     head_advance;
+  logic                     pointer_advance;
   logic                     grant_count;
   logic                     release_count;
   logic     [   LEAD_W-1:0] lead_up;
   row_tag_t                 grant_row;
   row_tag_t                 release_row;
 
-  // the counts stand still in uncompressed frames
-  assign head_advance  = comp & take & head_row_last;
-  assign grant_count   = comp & rd_grant;
-  assign release_count = comp & rd_release;
-  assign lead_up       = lead_q + LEAD_W'(row_advance);
-  assign grant_row     = row_tag_t'(rd_row);
-  assign release_row   = entry_row_q[rd_release_id];
+  // the counts stand still in uncompressed frames and in frames with MC
+  assign head_advance    = comp & ~mc & take & head_row_last;
+  assign pointer_advance = row_advance & ~mc;
+  assign grant_count     = comp & ~mc & rd_grant;
+  assign release_count   = comp & ~mc & rd_release;
+  assign lead_up         = lead_q + LEAD_W'(pointer_advance);
+  assign grant_row       = row_tag_t'(rd_row);
+  assign release_row     = entry_row_q[rd_release_id];
   // a frame with MC limits its rows by the head's reference row instead
-  assign row_go        = len_valid_q & ~len_bad_q & (mc | lead_q <= LEAD_W'(AHEAD_ROWS));
+  assign row_go          = len_valid_q & ~len_bad_q & (mc | lead_q <= LEAD_W'(AHEAD_ROWS));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,7 +174,7 @@ module msa_refdma_rd_rows
     end else begin
       if (comp && take) head_first_q <= head_row_last;
       if (head_advance) head_row_q <= head_row_q + 1'b1;
-      if (row_advance || head_advance) begin
+      if (pointer_advance || head_advance) begin
         lead_q <= (head_advance && lead_up != '0) ? lead_up - 1'b1 : lead_up;
       end
     end
