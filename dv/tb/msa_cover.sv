@@ -406,7 +406,8 @@ module msa_cover;
   int head_ref_col;
   int head_ref_row;
 
-  assign mc_head_outside = mc_filtering && `MSA_DMA.take && !`MSA_DMA.head_ref;
+  // an empty window stops the head's reference row, so only windows with pixels are counted
+  assign mc_head_outside = mc_filtering && `MSA_DMA.take && !`MSA_DMA.head_ref && !`MSA_DMA.u_mc.empty_q;
   assign head_ref_col = int'(`MSA_DMA.head_col) + 2 * int'(`MSA_DMA.u_mc.dx_q);
   assign head_ref_row = int'(`MSA_DMA.u_mc.out_row_q) + 2 * int'(`MSA_DMA.u_mc.dy_q);
 
