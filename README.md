@@ -260,14 +260,14 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
   buffer awake for the frame although it makes no access to it (about 20,000 clocks at 256 x 12).
   The specification only rules out accesses, so the power test does not decide this frame.
 - The rule that the first pixel of a frame with MC enters no earlier than five clocks after the
-  frame enters the pipeline is not checked by a test.
-- The back-to-back MC tests (`top_front_mc_signs*`, `top_front_mc_width_1000_sequence`) compare
-  the two buffers in DRAM only after the last frame, and the testbench writes the MC registers into
-  its register image only once a test uses them, so a test must keep `REF_BASE_B` in every later
-  frame because it is part of the reference key.
-- `top_front_tnr_reset_apb` and `top_front_tnr_reset_core` wait for the running frame's output by a
-  count that still holds the frame before's, so the `presetn` pulse or the cut can land before the
-  running frame sends any output. The MC reset tests wait on the frame's own count.
+  frame enters the pipeline is not checked. It cannot be seen at the ports: the specification
+  gives no latency from the head to `m_axis`, a pixel with a reference position waits far longer
+  for its read, and one without carries BYPASS whenever it enters. The proofs of the reference DMA
+  assume the wait rather than prove it.
+- The register image that the top-level tests write holds `MC_VEC` and `REF_BASE_B`, like the
+  registers of releases 1.1 and 1.2, only once a test uses them, so every MC test writes
+  `REF_BASE_B` in every frame because it is part of the reference key. A test that left it out
+  would fail on a frame that the model and the design filter differently.
 - The register test's commit model (`regs_commit` in `dv/tb/tb_top_regs.svh`) clamps as the front
   does, so a companion register test that set `CTRL.MC`, `TNR_EN` and an out-of-range `MC_VEC`
   would be predicted wrongly; none does.
