@@ -6,6 +6,9 @@ module msa_refdma_checks
     input logic                                   frame_start,
     input logic         [     MSA_AXI_ADDR_W-1:0] ref_base,
     input logic         [     MSA_AXI_ADDR_W-1:0] ref_base_b,
+    input logic         [          MSA_COL_W-1:0] width,
+    input logic         [          MSA_ROW_W-1:0] height,
+    input logic         [                   23:0] ref_stride,
     input logic                                   mc,
     input logic signed  [        MSA_MC_DX_W-1:0] mc_dx,
     input logic signed  [        MSA_MC_DY_W-1:0] mc_dy,
@@ -148,21 +151,112 @@ module msa_refdma_checks
 
   assign free_entries = ENTRIES - $countones(read_busy | write_busy);
 
+  // geometry and buffers of the frame, from its configuration at the start
+  longint row_pages_q;
+  longint row_bursts_q;
+  longint frame_rows_q;
+  longint buffer_pages_q;
+  logic [23:0] buffer_base_q[2];
+
+  always_ff @(posedge clk) begin
+    if (frame_start) begin
+      row_pages_q      <= longint'(ref_stride[23:8]);
+      row_bursts_q     <= (longint'(width) + 127) / 128;
+      frame_rows_q     <= longint'(height);
+      buffer_pages_q   <= longint'(height) * longint'(ref_stride[23:8]);
+      buffer_base_q[0] <= ref_base[31:8];
+      buffer_base_q[1] <= ref_base_b[31:8];
+    end
+  end
+
+  function automatic logic in_rows(logic [31:0] addr, logic [23:0] base);
+    longint page;
+    page = longint'(addr[31:8]) - longint'(base);
+    return addr[7:0] == '0 && row_pages_q != 0 && page >= 0 &&
+        page / row_pages_q < frame_rows_q && page % row_pages_q < row_bursts_q;
+  endfunction
+
+  // A buffer is told by address alone, so an address in two overlapping buffers names both.
+  function automatic logic [1:0] buffers_of(logic [31:0] addr);
+    logic [1:0] hits;
+    for (int buffer = 0; buffer < 2; buffer++) begin
+      hits[buffer] = longint'(addr[31:8]) >= longint'(buffer_base_q[buffer]) &&
+          longint'(addr[31:8]) - longint'(buffer_base_q[buffer]) < buffer_pages_q;
+    end
+    return hits;
+  endfunction
+
+  // buffers that the frame's reads and writes can lie in, and those the frame before wrote
+  logic [1:0] read_buffers_q;
+  logic [1:0] write_buffers_q;
+  logic [1:0] written_buffers_q;
+  logic [1:0] read_buffers;
+  logic [1:0] write_buffers;
+  logic       read_any_q;
+  logic       write_any_q;
+  logic       written_any_q;
+  logic       read_any;
+  logic       write_any;
+
+  assign read_buffers  = read_buffers_q & (ar_take ? buffers_of(axi_req.ar.addr) : 2'b11);
+  assign write_buffers = write_buffers_q & (aw_take ? buffers_of(axi_req.aw.addr) : 2'b11);
+  assign read_any      = read_any_q | ar_take;
+  assign write_any     = write_any_q | aw_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_buffers_q    <= 2'b11;
+      write_buffers_q   <= 2'b11;
+      written_buffers_q <= 2'b11;
+      read_any_q        <= 1'b0;
+      write_any_q       <= 1'b0;
+      written_any_q     <= 1'b0;
+    end else if (frame_start) begin
+      read_buffers_q    <= 2'b11;
+      write_buffers_q   <= 2'b11;
+      written_buffers_q <= write_buffers_q;
+      read_any_q        <= 1'b0;
+      write_any_q       <= 1'b0;
+      written_any_q     <= write_any_q;
+    end else begin
+      read_buffers_q  <= read_buffers;
+      write_buffers_q <= write_buffers;
+      read_any_q      <= read_any;
+      write_any_q     <= write_any;
+    end
+  end
+
   // buffers
-  // Reads stay in the buffer named by BUF at the frame start and writes in the one the frame
-  // writes, which differs from it exactly in frames with MC. Each table bank serves its buffer.
+  // Reads stay in the rows of the buffer named by BUF at the frame start and writes in those of
+  // the buffer the frame writes. Each table bank serves its buffer.
   a_burst_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ar_take |-> ar_key != key_t'(KEYS)) and (aw_take |-> aw_key != key_t'(KEYS)))
+      (ar_take |-> in_rows(axi_req.ar.addr, rd_base_q)) and
+      (aw_take |-> in_rows(axi_req.aw.addr, wr_base_q)))
   else $error("%m: burst outside the rows of its buffer");
 
   a_buffer_toggle :
   assert property (@(posedge clk) disable iff (!rst_n) buffer_seen_q |-> ref_buffer == buffer_next_q)
   else $error("%m: BUF did not follow the frame starts with MC");
 
-  a_mc_other_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_buffer_q != wr_buffer_q |-> mc_q)
+  // These three take the buffers from the addresses on the bus and never from BUF. A frame whose
+  // predecessor wrote nothing, such as the first after a reset, has no read check.
+  a_read_written_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_take && written_any_q |-> (read_buffers & written_buffers_q) != '0)
+  else $error("%m: read at %08h outside the buffer that the frame before wrote", axi_req.ar.addr);
+
+  a_in_place_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ar_take || aw_take) && !mc_q && read_any && write_any |->
+      (read_buffers & write_buffers) != '0)
   else $error("%m: frame without MC reads and writes different buffers");
+
+  a_mc_buffers_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ar_take || aw_take) && mc_q && read_any && write_any |->
+      (read_buffers[0] && write_buffers[1]) || (read_buffers[1] && write_buffers[0]))
+  else $error("%m: frame with MC reads and writes one buffer");
 
   a_table_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -312,6 +406,9 @@ bind msa_refdma msa_refdma_checks u_refdma_checks (
     .frame_start  (frame_start),
     .ref_base     (cfg_pipe.ref_base),
     .ref_base_b   (cfg_pipe.ref_base_b),
+    .width        (cfg_pipe.width),
+    .height       (cfg_pipe.height),
+    .ref_stride   (cfg_pipe.ref_stride),
     .mc           (cfg_pipe.mc),
     .mc_dx        (cfg_pipe.mc_dx),
     .mc_dy        (cfg_pipe.mc_dy),
