@@ -206,11 +206,21 @@ module msa_refdma_track #(
       32'(ahead_count_q) + 32'(write_count_q) <= ENTRIES - 1)
   else $error("%m: look-ahead reads and writes hold every entry");
 
+  // grant order at the ports
+  // The writes outstanding are counted from the grants and responses and the cap is taken from
+  // wr_max, so that a fault in the tracker's own counts or limits cannot hide a passed write.
+  count_t writes_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) writes_seen_q <= '0;
+    else writes_seen_q <= writes_seen_q + count_t'(wr_grant) - count_t'(wr_release);
+  end
+
   a_write_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_grant && !rd_demand && wr_want && wr_room && 32'(write_count_q) < 32'(write_limit) |->
-      wr_grant)
-  else $error("%m: look-ahead read granted ahead of a waiting write");
+      rd_grant && !rd_demand && wr_want && wr_room &&
+      32'(writes_seen_q) < ((wr_max == '0) ? 32'd1 : 32'(wr_max)) |-> wr_grant)
+  else $error("%m: look-ahead read granted while a write within WR_MAX waits");
 
   a_one_demand :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(demand_count_q) <= 1)
