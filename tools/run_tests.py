@@ -88,7 +88,7 @@ def read_known_failures(path):
     return known
 
 
-def link_tree(root, folder):
+def link_tree(root, folder, scenes):
     # tests run in their own folder, which links the top-level entries of the tree so that paths
     # relative to the repository root resolve there as well
     for entry in root.iterdir():
@@ -96,13 +96,12 @@ def link_tree(root, folder):
             continue
         (folder / entry.name).symlink_to(entry.resolve())
     # generated inputs that the tests read from the build folder
-    scenes = root / "build" / "scenes"
     if scenes.is_dir():
         (folder / "build").mkdir()
         (folder / "build" / "scenes").symlink_to(scenes.resolve())
 
 
-def run_one(test, root, out, sim_threads, cache):
+def run_one(test, root, out, sim_threads, cache, scenes):
     if test.error:
         return test, "FAIL", f"{test.origin}: {test.error}", 0.0
     if not (root / test.filelist).is_file():
@@ -114,7 +113,7 @@ def run_one(test, root, out, sim_threads, cache):
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
     log = folder / "sim.log"
-    link_tree(root, folder)
+    link_tree(root, folder, scenes)
     command = [SIMULATOR, "sim", "-f", test.filelist, "--top", test.top, "--seed", str(test.seed),
                "--threads", str(sim_threads), "--build-threads", str(sim_threads),
                "--status", "status.txt", "--status-ended"]
@@ -186,6 +185,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT, help="default wall-clock limit, s")
     parser.add_argument("--known", default="dv/known_failures.txt")
+    parser.add_argument("--scenes", help="folder of the generated scenes (default ROOT/build/scenes)")
     parser.add_argument("--cache", help="folder where the simulator keeps built models (default OUT/.cache)")
     parser.add_argument("--no-cache", action="store_true", help="build every model anew")
     parser.add_argument("--list", action="store_true", help="print the test names and stop")
@@ -195,6 +195,7 @@ def main():
 
     root = Path(args.root).resolve()
     out = Path(args.out).resolve()
+    scenes = Path(args.scenes).resolve() if args.scenes else root / "build" / "scenes"
     tests = read_tests(root, args.timeout, args.tests_file)
     patterns = [p for word in args.tests for p in word.split(",") if p]
     tests, unknown = select(tests, patterns)
@@ -210,7 +211,7 @@ def main():
     results = []
     sim_threads = 1 if len(tests) > 1 else max(1, args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, t, root, out, sim_threads, cache) for t in longest_first(tests, times)]
+        futures = [pool.submit(run_one, t, root, out, sim_threads, cache, scenes) for t in longest_first(tests, times)]
         for future in concurrent.futures.as_completed(futures):
             test, verdict, reason, elapsed = future.result()
             if elapsed:

@@ -29,7 +29,7 @@ slack_met = awk '/^worst slack/ { found = 1; met = ($$3 ~ /^[0-9.]+$$/) } END { 
 synth_summary = grep -h -e '^worst slack' -e 'FLOW-040' $(1) | tail -n 2 | sed 's/^/    /'
 
 # $(call test_command,OUTDIR,TEST_NAMES)
-test_command = python3 tools/run_tests.py --root . --out $(1) --jobs $(JOBS) $(2)
+test_command = python3 tools/run_tests.py --root . --out $(1) --scenes $(BUILD)/scenes --jobs $(JOBS) $(2)
 
 tool_versions = for tool in $(GATESYN) laypnr eqcheck; do $$tool --version | head -n 1; done; \
   $(POPPY) --version | head -n 1
