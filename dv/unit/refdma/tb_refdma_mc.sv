@@ -114,6 +114,10 @@ module tb_refdma_mc;
   int unsigned latency_max;
   int unsigned stall_percent;
   int unsigned head_gap_percent;
+  int          la_max_option;
+  int          wr_max_option;
+  bit          flat;
+  bit          rate_check;
   int unsigned pop_delay;
   int unsigned wr_delay;
 
@@ -125,6 +129,8 @@ module tb_refdma_mc;
   int unsigned bypass_total;
   int unsigned mc_frames;
   int unsigned filtered_mc_frames;
+  longint      rate_takes;
+  longint      rate_stalls;
 
   function automatic bit chance(input int unsigned percent);
     return $urandom_range(0, 99) < percent;
@@ -317,6 +323,7 @@ module tb_refdma_mc;
     pixel_event_t pops        [$];
     pixel_event_t codes       [$];
     bit           done_seen;
+    logic  [15:0] flat_code;
 
     frame_mc = chance(mc_percent);
     dx = frame_mc ? $urandom_range(0, 2 * dx_limit) - dx_limit : 0;
@@ -344,8 +351,8 @@ module tb_refdma_mc;
     set.ref_base   = 32'(buffer_base[0]);
     set.ref_base_b = 32'(buffer_base[1]);
     set.ref_stride = 24'(stride);
-    set.la_max     = 4'($urandom);
-    set.wr_max     = 4'($urandom);
+    set.la_max     = (la_max_option >= 0) ? 4'(la_max_option) : 4'($urandom);
+    set.wr_max     = (wr_max_option >= 0) ? 4'(wr_max_option) : 4'($urandom);
     set.mc         = frame_mc;
     set.mc_dx      = MSA_MC_DX_W'(dx);
     set.mc_dy      = MSA_MC_DY_W'(dy);
@@ -360,6 +367,7 @@ module tb_refdma_mc;
     idle_cycles = 0;
     done_seen = 1'b0;
     r_current = -1;
+    flat_code = flat ? 16'($urandom) : '0;
 
     @(negedge clk);
     cfg = set;
@@ -395,6 +403,11 @@ module tb_refdma_mc;
       want = takes < pixels && !chance(head_gap_percent);
       take = want && wr_ready && (!filter || ref_ready);
       take_filter = take && filter;
+      // the rate counts from row 1, as row 0 waits for the first reads
+      if (rate_check && frame_filtering && want && y >= 1) begin
+        if (take) rate_takes++;
+        else rate_stalls++;
+      end
       @(posedge clk);
 
       if (take) begin
@@ -413,7 +426,7 @@ module tb_refdma_mc;
         end else begin
           bypass_total++;
         end
-        code = 16'($urandom);
+        code = flat ? flat_code : 16'($urandom);
         new_image[takes] = code;
         codes.push_back('{due: cycle + wr_delay, pixel: takes, code: code});
         takes++;
@@ -506,6 +519,8 @@ module tb_refdma_mc;
     latency_max      = 80;
     stall_percent    = 20;
     head_gap_percent = 10;
+    la_max_option    = -1;
+    wr_max_option    = -1;
     pop_delay        = 30;
     wr_delay         = 40;
     void'($value$plusargs("frames=%d", frames));
@@ -521,7 +536,11 @@ module tb_refdma_mc;
     void'($value$plusargs("latency_max=%d", latency_max));
     void'($value$plusargs("stall_percent=%d", stall_percent));
     void'($value$plusargs("head_gap_percent=%d", head_gap_percent));
-    positive = $test$plusargs("positive");
+    void'($value$plusargs("la_max=%d", la_max_option));
+    void'($value$plusargs("wr_max=%d", wr_max_option));
+    positive   = $test$plusargs("positive");
+    flat       = $test$plusargs("flat");
+    rate_check = $test$plusargs("rate_check");
     if (stride == 0) stride = 256 * ((2 * width + 255) / 256 + 1);
     comp = (comp_option >= 0) ? comp_option[0] : chance(50);
     // two buffers that do not overlap, in either order
@@ -542,6 +561,8 @@ module tb_refdma_mc;
     bypass_total       = 0;
     mc_frames          = 0;
     filtered_mc_frames = 0;
+    rate_takes         = 0;
+    rate_stalls        = 0;
     cfg                = msa_cfg_t'(0);
     frame_start        = 1'b0;
     frame_filters      = 1'b0;
@@ -567,6 +588,11 @@ module tb_refdma_mc;
              mc_frames, filtered_mc_frames, pops_total, bypass_total);
     if (pops_total == 0 || checks == 0) fail("nothing was checked");
     if (mc_percent != 0) check(filtered_mc_frames != 0, "no frame with MC filtered");
+    if (rate_check) begin
+      $display("takes from row 1 %0d, head waited %0d clocks", rate_takes, rate_stalls);
+      check(rate_takes != 0, "no take counted for the rate");
+      check(rate_stalls == 0, $sformatf("head waited %0d clocks after row 0", rate_stalls));
+    end
     $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
