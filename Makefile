@@ -169,7 +169,8 @@ msa_front_top.gate_f := dv/gate/front.f
 msa_companion_top.gate_f := dv/gate/companion.f
 msa_front_top.reset_f := dv/gate/reset_front.f
 msa_companion_top.reset_f := dv/gate/reset_companion.f
-msa_front_top.gate_tests := top_front_basic top_front_triple_lfm top_front_split_basic top_front_comp_equal
+msa_front_top.gate_tests := top_front_basic top_front_triple_lfm top_front_split_basic top_front_comp_equal \
+  top_front_mc_signs_comp
 msa_companion_top.gate_tests := top_comp_basic top_comp_triple_lfm top_comp_split_basic
 
 # synthesis as for make synth that also keeps the stages which guide the equivalence check
