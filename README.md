@@ -95,31 +95,33 @@ and the review of the architecture with the test of each finding is
 
 ## Release
 
-This tree is release 1.4 before its sign-off: release 1.3 with the fixes that follow it, and
-motion compensation. Release 1.3 (lossless compression of the front's reference frame) was signed
-off on the RTL of commit `b0526f7` with the layout settings of commit `5940dbb`: `make synth` three
-times, `make pnr`, `make lec` and `make gates` on the synthesized and the routed netlists of both
-tops, and `make fullframe` (on commit `ccea860`), each passing, with the figures below that name no
-later revision.
+This tree is release 1.4: release 1.3 with the fixes that follow it, and motion compensation of the
+temporal filter from one global vector per frame (specification section "Motion compensation
+(front)"). It was signed off on the RTL of commit `09c84b9` with the layout settings of commit
+`5940dbb`, unchanged since release 1.3: `make synth` three times, `make pnr`, `make lec` and
+`make gates` on the synthesized and the routed netlists of both tops, and `make fullframe`, each
+passing on its first run, with the figures below that name that commit. The later commits change
+`rtl/` only in assertions, which synthesis does not read (the tracker's check of its grant order).
 
-Since then the RTL has changed, and those sign-off figures do not cover it. A bad frame of every
-cause now ends its input activity when `FRAME_BAD` is raised, so the block can be quiesced in the
-blanking after it. A length-table entry is checked at its look-up. The reference tracker grants a
-waiting write ahead of a look-ahead read, which changes only the order of AXI address requests.
-The reference decoder and encoder stop their clocks while they wait, and the DMA's hand-written
-queues now use `msa_fifo`, which gained a synchronous flush. Output, DRAM contents and byte counts
-of every test of release 1.3 are unchanged.
+Since release 1.3, a bad frame of every cause ends its input activity when `FRAME_BAD` is raised,
+so the block can be quiesced in the blanking after it. A length-table entry is checked at its
+look-up. The reference tracker grants a waiting write ahead of a look-ahead read, which changes only
+the order of AXI address requests. The reference decoder and encoder stop their clocks while they
+wait, and the DMA's hand-written queues now use `msa_fifo`, which gained a synchronous flush. A
+frame that filters or writes its reference now ends in the clock of its last output beat when the
+DMA has drained by then, so `STATUS.HEAD_ACTIVE` clears in the clock after it and rises for a
+waiting frame one clock later, as the specification's "Status" gives. Up to release 1.3 both came
+one clock late after such frames. Output, DRAM contents and byte counts of every test of release
+1.3 are unchanged.
 
-Motion compensation (specification section "Motion compensation (front)") is built in the RTL of
-commit `125b0f7`: `CTRL.MC`, `MC_VEC` with its clamp, `REF_BASE_B`, `STATUS.BUF`, a descriptor that
-each frame fixes at its entry (vector, read and write buffer, table banks), the window read
-sequence with skipped bursts and the row limit, the head's reference position with unfiltered
-pixels outside the frame, the decoder's drop of codes outside the window, and a second bank of the
-length table. The temporal filter itself needed no change, because the filter bit that travels with
-each pixel already gives k = 256 and BYPASS. Every test of release 1.3 passes unchanged. This RTL
-passes `make ci` and one run of `make synth` on each top (figures below naming commit `125b0f7`).
-Layout, equivalence, gate-level and full-frame runs of it have not been made; they are the
-sign-off of release 1.4.
+Motion compensation adds `CTRL.MC`, `MC_VEC` with its clamp, `REF_BASE_B` and `STATUS.BUF`, a
+descriptor that each frame fixes at its entry (vector, read and write buffer, table banks), the
+window read sequence with skipped bursts and the row limit, the head's reference position with
+unfiltered pixels outside the frame, the decoder's drop of codes outside the window, and a second
+bank of the length table (two more SRAM macros in the front). The temporal filter itself needed no
+change, because the filter bit that travels with each pixel already gives k = 256 and BYPASS. The
+head's reference flags stop in an empty window, and the row counts of compressed frames without MC
+stand still in frames with MC. Every test of release 1.3 passes unchanged.
 
 ## Repository
 
@@ -170,8 +172,10 @@ Python 3 with NumPy generates the scenes. The tools used are listed in tools/REA
 
 ## Measured results
 
-Every row was measured on the RTL of release 1.3 (commit `b0526f7`) unless it names another
-revision. The rows of earlier RTL are kept where a later row refers to them.
+Unless a row names another revision, the rows of `make fullframe`, `make synth`, `make pnr`,
+`make lec` and `make gates` were measured on the RTL of release 1.4 (commit `09c84b9`), and every
+other row on the RTL of release 1.3 (commit `b0526f7`). The rows of earlier RTL are kept where a later
+row refers to them.
 
 | figure | target | result | measured by |
 | --- | --- | --- | --- |
@@ -181,8 +185,10 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
 | throughput, full 3840 x 2160 dual frames with `REF_COMP` set, on the scene of the dual run and on random reference codes, otherwise as the dual run | as above | 1.0000 pixel per ready clock on every one of 4,320 rows in each run, 0 of 8,294,400 beats lost | `make fullframe` |
 | bit exactness, full frames | every output beat equal to the bit-exact model | dual, triple, split triple and both compressed runs: 16,588,800 front beats and 16,588,800 reference codes, 8,294,400 companion beats, 0 differ in each | `make fullframe` |
 | reference traffic, full frames | 2 bytes read and 2 written per pixel of a filtering frame | 2.0000 read and 2.0000 written (16,588,800 bytes each) in dual, triple and split triple frames; the first frame, which has no valid reference, 0 read and 2.0000 written | `make fullframe` |
-| compressed reference, full frames: DRAM contents and traffic | every stored row equal to the model's encoding, padding included, and its codes decoded back; 16 x sum of row lengths read and written | scene: 13,288,128 and 13,290,496 stored bytes, 0 differ, every row coded to its end; 1.6021 bytes per pixel written in the first frame, 1.6021 read and 1.6023 written in the filtering frame. Random codes: every one of 2,160 rows at W/8 beats (2,104 with raw start 0), 0 of 16,588,800 bytes differ, 2.0000 read and 2.0000 written | `make fullframe` |
-| power, blanking and stopped detectors, full frames | zero enables and SRAM accesses | zero enables, SRAM accesses and SRAM awake clocks in blanking in both variants and every mode, and zero enables of both motion detectors in the split runs | `make fullframe` |
+| compressed reference, full frames: DRAM contents and traffic | every stored row equal to the model's encoding, padding included, and its codes decoded back; 16 x sum of row lengths read and written | scene: 13,288,256 and 13,290,528 stored bytes, 0 differ, every row coded to its end; 1.6021 bytes per pixel written in the first frame, 1.6021 read and 1.6023 written in the filtering frame. Random codes: every one of 2,160 rows at W/8 beats (2,109 with raw start 0), 0 of 16,588,800 bytes differ, 2.0000 read and 2.0000 written. The scene's noise comes from the test's own random stream since the fixes after release 1.3, so the stored bytes differ from that release's run (13,288,128 and 13,290,496, 2,104 rows with raw start 0) | `make fullframe` |
+| motion compensation, full 3840 x 2160 dual frames: three frames with `CTRL.MC` set, at DX +128 and DY -32 uncompressed and at DX -128 and DY +32 with `REF_COMP` set, on a scene that moves by the vector from frame to frame, buffer 1 32 MiB above buffer 0, otherwise as the dual run | one pixel per clock on every active line, no input loss | 1.0000 pixel per ready clock on every one of 6,480 rows in each run, 0 of 12,441,600 beats lost | `make fullframe` |
+| motion compensation, full frames: bit exactness, both buffers and traffic | every output beat and reference code equal to the model; both buffers equal to the model's; the traffic of the specification's read window | 24,883,200 output beats and as many reference codes in each run, 0 differ; both buffers equal to the model at the end (8,294,400 codes each uncompressed, 816,640 and 830,341 stored beats compressed), `STATUS.BUF` 1 as in the model. Uncompressed: 2,096 needed rows of 28 bursts (64 of 2,160 rows and 2 of 30 bursts a row skipped), 15,024,128 bytes read (1.8114 per pixel) and 16,588,800 written (2.0000) in each filtering frame, each equal to the figure worked out from the vector. Compressed: 1.5087 and 1.5291 bytes per pixel read and 1.5753 and 1.6017 written in the two filtering frames, equal to 16 x the stored lengths of the needed rows 64 to 2,159 | `make fullframe` |
+| power, blanking and stopped detectors, full frames | zero enables and SRAM accesses | zero enables, SRAM accesses and SRAM awake clocks in blanking in both variants and every mode, also with MC, and zero enables of both motion detectors in the split runs | `make fullframe` |
 | throughput, 3840-wide rows cut to 40 | as above | 1.0000 pixel per ready clock, 0 beats lost, both variants; with the filter on, no bubble in 120 rows | `make test TESTS='top_*_throughput'` |
 | throughput, triple frames, 3840-wide rows cut to 40, STAGGER 24, STAGGER_VS 8 | as above | 1.0000 pixel per ready clock, 0 beats lost, both variants; with the filter on, no bubble in 72 rows | `make test TESTS='top_*_triple_throughput top_front_triple_tnr_throughput'` |
 | throughput, split dual and split triple frames, 3840-wide rows cut to 24 | as above | 1.0000 pixel per ready clock, no bubble in 48 rows, 0 beats lost, both variants; with the filter on, no bubble in 72 rows | `make test TESTS='top_*_split_targets top_front_split_tnr_targets'` |
@@ -203,23 +209,25 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
 | motion compensation, throughput, 3840 wide, STAGGER 32, three frames of 40 rows with a reference position plus 2 abs(DY), read and write latency uniform in 50 to 1,000 clocks, sink ready 95% (RTL of commit 125b0f7) | one pixel per clock on every active line, no input loss | 1.0000 pixel per ready clock, no bubble inside a row, 0 beats lost: uncompressed at (DX, DY) = (128, 32), (-128, -32), (128, -32), (-128, 32), (3, -1) and (0, 0); compressed at (128, 32), (-128, -32) and (0, 0) on the noisy scene and on random reference codes | `make test TESTS='top_front_mc_throughput_* top_front_mc_comp_throughput_* top_front_mc_comp_random_*'` |
 | motion compensation, bytes per pixel read in a filtering frame of the throughput runs (reported, no target) | per needed row at most its uncompressed length | uncompressed 0.718 at the corners (28 of 30 bursts of each of the 40 needed rows of 104), 1.905 at (3, -1), 2.000 at (0, 0); compressed noisy 0.616 at the corners and 1.602 at (0, 0); compressed random codes 0.769 at the corners (30 bursts a needed row) and 1.925 at (0, 0) | as above |
 | motion compensation, denoising, noisy scene moved by DX 3, DY -1 every frame, k = 1/4, 16 frames, 1920 x 64, over rows 30 to 63 and columns 0 to 1829 (RTL of commit 125b0f7) | residual within 10% of sqrt(k / (2 - k)) = 0.378 of the input noise, as the static scene | 0.3823 (ratio 1.012) with the matching vector; 8.209 (21.7 times the target) with `CTRL.MC` clear | `make test TESTS='top_front_mc_denoise top_front_mc_denoise_off'` |
-| motion compensation, output, both buffers and traffic against the model, and frames with MC set at a zero vector against the same frames with MC clear (RTL of commit 125b0f7) | equal, bit for bit | equal in every frame of the 65 MC tests, including vectors of each sign, zero, the limits and no overlap at widths 256, 384, 1,000 and 3,840, compressed and uncompressed; zero-vector frames give the output, bytes and bursts of the same frames without MC | `make test TESTS='top_front_mc_*'` |
+| motion compensation, output, both buffers and traffic against the model, and frames with MC set at a zero vector against the same frames with MC clear (RTL of release 1.4) | equal, bit for bit | equal in every checked frame of the 64 top-level MC tests, including vectors of each sign, zero, the limits and no overlap at widths 256, 384, 1,000 and 3,840, compressed and uncompressed; zero-vector frames give the output, bytes and bursts of the same frames without MC | `make test TESTS='top_front_mc_*'` |
 | power, decoder of the compressed reference waiting for read beats at a constant 1,000-clock latency (RTL of commit 8b64e0a) | zero enables in a clock with nothing to move | 0 of 1,014 waiting clocks with the decoder's clock gate enabled (1,014 of 1,014 on the RTL of release 1.3) | `make test TESTS=top_front_comp_power` |
 | power, stopped units in linear, dual and split frames, and the filter and DMA in frames without TNR_EN and in the companion | zero enables and SRAM accesses | zero, including the very-short plane, stage 2 and the very-short histogram in dual, split dual and linear frames fed three exposures, and both motion detectors in split frames | `make test TESTS='top_*_power top_*_tnr_power top_*_triple_scene_power top_*_triple_vs_in_dual top_*_split_power top_*_split_targets'` |
 | planted faults (RTL of commit 8b64e0a) | every fault killed or proved equivalent, at most two waived | 51 rows (53 of release 1.3, less M33, M57 and M58 whose lines are gone, and M64 on the tracker's grant order): 46 killed, 3 proved equivalent, 2 waived; M64 killed | `make mutants` |
 | RTL line and branch coverage in Verilator, both variants, 85 top-level tests (RTL of commit 8b64e0a) | 90% each | line 97.4% (892 of 916 points), branch 97.0% (1,640 of 1,690), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
 | cover points of the test plan (RTL of commit 8b64e0a) | every point hit | 196 of 196 hit | `make coverage` |
+| synthesis at 575 MHz, ASAP7 slow corner, ideal clock, with buffer trees of signals that reach 16 or more data pins, three runs (release 1.4) | no negative slack | front +308.4 ps in each run (194,975 cells, 79 SRAM macros), worst path from RRESP bit 1 of the AXI response port into the statistics unit; companion +312.1 ps in each run (146,938 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit; the three netlists of each top byte-identical | `make synth` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, one run of each top (RTL of commit 125b0f7, with motion compensation) | no negative slack | front +331.4 ps (195,105 cells), worst path from the reference decoder's state into the DMA's clock gate; companion +312.1 ps (146,938 cells), worst path from the Q-channel state to `s_axis_tready` | `make synth` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, front only, one run (RTL of commit 8b64e0a) | no negative slack | front +353.9 ps (189,738 cells), worst path from `m_axis_tready` into the statistics unit | `make synth TOPS=msa_front_top` |
-| synthesis at 575 MHz, ASAP7 slow corner, ideal clock, with buffer trees of signals that reach 16 or more data pins, three runs | no negative slack | front +332.8 ps in each run (194,716 cells, 77 SRAM macros), worst path from WREADY (bit 144 of the AXI response port) into the write-data skid buffer; companion +361.5 ps in each run (148,286 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit; the three netlists of each top byte-identical | `make synth` |
+| synthesis at 575 MHz, ASAP7 slow corner, ideal clock, with buffer trees of signals that reach 16 or more data pins, three runs (release 1.3, commit b0526f7) | no negative slack | front +332.8 ps in each run (194,716 cells, 77 SRAM macros), worst path from WREADY (bit 144 of the AXI response port) into the write-data skid buffer; companion +361.5 ps in each run (148,286 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit; the three netlists of each top byte-identical | `make synth` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, release 1.2 RTL, three runs | no negative slack | front +350.0 ps in each run (174,444 cells, 75 SRAM macros), worst path the stagger RAM's write enable; companion +305.8 ps in each run (145,853 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit | `make synth` |
 | synthesis after the shared arithmetic package, release 1.1 RTL with only that change, three runs | slack unchanged by a change that changes no logic | front +313.9 ps and companion +155.1 ps in each run, netlists identical to those before the change | `make synth` |
-| layout at 575 MHz, WC and BC corners, layout settings of commit `5940dbb` | every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | front: 214,413 cells without macros (2,985 hold buffers) and 77 macros, 193,383 um² in a 345,910 um² core, setup +312.9 ps WC and +504.8 ps BC, hold +29.5 ps WC and +10.3 ps BC, 0 DRC, 0 of 222,284 nets unrouted, 604 port bits with both delays (second run; the first left 2 DRC violations). Companion: 162,991 cells (2,168 hold buffers) and 69 macros, 172,739 um² in a 310,110 um² core, setup +263.8 ps and +484.1 ps, hold +48.5 ps and +12.9 ps, 0 DRC, 0 of 169,447 nets unrouted, 170 port bits with both delays | `make pnr` |
+| layout at 575 MHz, WC and BC corners, layout settings of commit `5940dbb` (release 1.4) | every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | front: 221,726 cells without macros (3,085 hold buffers) and 79 macros, 201,283 um² in a 358,439 um² core, setup +192.6 ps WC and +523.0 ps BC, hold +33.2 ps WC and +3.7 ps BC, 0 DRC, 0 of 230,339 nets unrouted, 604 port bits with both delays. Companion: 162,435 cells (1,769 hold buffers) and 69 macros, 172,498 um² in a 310,020 um² core, setup +123.5 ps and +548.7 ps, hold +28.3 ps and +13.0 ps, 0 DRC, 0 of 169,248 nets unrouted, 170 port bits with both delays. Both on their first run | `make pnr` |
+| layout at 575 MHz, WC and BC corners, layout settings of commit `5940dbb` (release 1.3, commit b0526f7) | as above | front: 214,413 cells without macros (2,985 hold buffers) and 77 macros, 193,383 um² in a 345,910 um² core, setup +312.9 ps WC and +504.8 ps BC, hold +29.5 ps WC and +10.3 ps BC, 0 DRC, 0 of 222,284 nets unrouted, 604 port bits with both delays (second run; the first left 2 DRC violations). Companion: 162,991 cells (2,168 hold buffers) and 69 macros, 172,739 um² in a 310,110 um² core, setup +263.8 ps and +484.1 ps, hold +48.5 ps and +12.9 ps, 0 DRC, 0 of 169,447 nets unrouted, 170 port bits with both delays | `make pnr` |
 | the combinational qactive path after layout, companion, release 1.1 RTL before its last two changes | within the 40% of the period that the port budgets leave | +369.8 ps from `s_axis_tvalid` and +420.5 ps from PSEL at WC setup, +70.6 ps at BC hold | `make pnr` |
 | hold buffers from the port timing model, release 1.0 RTL | ports timed as the flops behind them see the clock | front 34,981 with the ports on the ideal clock, 807 with the ports timed from the block's own tree (146,870 cells); companion 34,659 and 1,454 (113,951 cells) | `make pnr` |
 | equivalence of each netlist to its RTL, whole tops | proved | synthesized and routed netlists of both tops proved equivalent (exit 0), with RTL x values held free and the clock and reset glitch rule off (tools/README.rst) | `make lec`, `make lec NETLIST=routed` |
 | netlists from unknown values through reset | every control output known | pass for the synthesized and routed netlists of both tops | `make gates`, `make gates NETLIST=routed` |
-| basic, triple LFM and split basic tests on the netlists, and a compressed filtering test on the front's | pass | `top_*_basic`, `top_*_triple_lfm`, `top_*_split_basic` and `top_front_comp_equal` pass on the synthesized and routed netlists of both tops, with the ASAP7 cell models and no timing | `make gates`, `make gates NETLIST=routed` |
+| basic, triple LFM and split basic tests on the netlists, and on the front's a compressed filtering test and a compressed MC test | pass | `top_*_basic`, `top_*_triple_lfm`, `top_*_split_basic`, and in the front `top_front_comp_equal` and `top_front_mc_signs_comp` (every sign of DX and DY back to back, `REF_COMP` set), pass on the synthesized and routed netlists of both tops, with the ASAP7 cell models and no timing | `make gates`, `make gates NETLIST=routed` |
 
 ## Known issues
 
@@ -243,11 +251,34 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
   time, and the coverage runs do not repeat all the checks of the simulator's runs (two-state
   values, fewer assertion operators), so both sets are kept. No test, check, planted fault, proof or
   cover point was removed, and no test that measures a target was shortened.
-- The RTL of this tree has not been laid out, proved equivalent to a netlist or run at gate level
-  since the sign-off of release 1.3. Only `make synth` on the front was run on it, once (+353.9 ps).
-  The companion was not synthesized after the change of the intake.
-- Motion compensation has no layout, equivalence, gate-level or full-frame run yet (the sign-off of
-  release 1.4), and its throughput and denoising figures come from frames cut to 40 or 64 rows.
+- The full-frame runs of motion compensation cover two vectors, DX +128 and DY -32 uncompressed
+  and DX -128 and DY +32 compressed, on three frames each. The compressed scene keeps every row
+  coded to its end, so rows stored at W/8 beats meet MC only in the cut-height tests. The
+  denoising figure with motion comes from 16 frames of 1920 x 64.
+- A reading of the MC RTL before the sign-off left these points unchanged. The decoder's clock-gate
+  enable depends in the same clock on the error bit of the AXI read response, and the front's worst
+  path in synthesis now starts at that bit (+308.4 ps, into the statistics unit). The descriptor
+  forms the row offset with a one-cycle 7 x 16 multiply, because its five steps leave no spare
+  clock to spread it. `msa_refdma_mc` registers again the width, height, stride and compression bit
+  that `msa_refdma` holds (41 flops), and its reference-column walker repeats the structure of
+  `msa_refdma_walk`. The head's reference flags still step in frames with MC that do not filter
+  (the first after a reset, `REF_VALID` 0, a key change), because the frame's filtering state does
+  not reach `msa_refdma_mc`. In compressed frames with MC `a_lead_bound` checks nothing, because
+  the row counts stand still there. The reading raised, and did not settle, whether the head of a
+  compressed frame at DX < 0 can leave an output row before the last bursts of its reference row
+  are granted, which two bound checks would report. Its probes did not reach that case, and the
+  compressed full-frame run at DX -128 passed with those checks bound.
+- The frame end of a filtering frame now follows the `m_axis_tready` handshake in the same clock,
+  as that of a frame without `TNR_EN` always did, so the head's exit from a frame is combinational
+  from that port.
+- No planted fault lies in `msa_refdma_mc`, because the draws over the lines of MC fell in other
+  files. No unit test checks how far ahead compressed frames read, and the DMA's unit testbench,
+  whose head takes pixels without row gaps, shows the head waiting after row 0 in compressed frames
+  at width 640 on 2 of 6 seeds (the test that kills M73 runs at 768). At the top level the line
+  gaps of the sensor cover this.
+- The bound buffer checks of the reference DMA tell the two buffers apart by address, so they are
+  weaker where software makes the buffers overlap, and a frame after one that wrote nothing, such as
+  the first after a reset, has no check of its read buffer.
 - The proofs of motion compensation are bounded (depth 24 to 32) on frames of one to three rows of
   8 or 16 pixels, so a frame with a vertical vector is proved only to its third row and a
   compressed frame with MC does not reach its writes. At these sizes every row is one burst, so a
@@ -282,7 +313,10 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
   Synthesis reads the reference pin as the clock port itself, and a reference that it cannot find
   would only be a warning there (the layout stops on it).
 - The gate-level runs use no timing (no SDF), and only the basic, triple LFM and split basic tests
-  of each variant, and the compressed-reference equality test in the front, run on the netlists.
+  of each variant, and in the front the compressed-reference equality test and
+  `top_front_mc_signs_comp`, run on the netlists. At 256 x 16 the limit and no-overlap vectors of
+  that MC test leave empty windows, so six of its frames read the reference through a shifted
+  window.
 - The front's layout closes with a signal-net blockage on M5 over a strip behind the pins of every
   register file (tools/README.rst, "Layout"). The position of the column alone, with the nearest M5
   track 21 nm outside the pins, still left 1,071 router DRC violations on the RTL of release 1.1,
@@ -291,8 +325,11 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
   front's first layout still left 2 violations on the M5 track just outside the pins of one
   statistics register file, where two tie nets reached neighbouring write-data pins through vias
   0.144 um apart. The strip now takes in that track, and both tops routed clean with it; other
-  netlists may still find such spots. The BC hold slack is +10.3 ps in the front and +12.9 ps in
-  the companion, below the 15 ps that the hold repair aims for.
+  netlists may still find such spots. The BC hold slack of release 1.4 is +3.7 ps in the front
+  (+10.3 ps in release 1.3) and +13.0 ps in the companion, below the 15 ps that the hold repair
+  aims for. The companion's WC setup slack fell from +263.8 ps to +123.5 ps between the two
+  releases, although its RTL changed little (the intake, the stagger buffer's status and the
+  control unit's new registers); the cause was not looked into.
 - Planted faults M03 and M22 survive and are waived with reasons (dv/mutants/waived.tsv); no proof
   of their equivalence was run.
 - The tracker's safety and progress are proved unbounded at 8 entries and bounded to depth 10 at
@@ -387,8 +424,7 @@ revision. The rows of earlier RTL are kept where a later row refers to them.
   filtered only after all its reads have returned at R, the order of the decoder's blocks, one
   format error a frame, every AW address from the frame's start, stride and row, the encoder's
   width from the residuals) or removed (`a_demand_oldest`, `a_demand_waits`, `a_block_width`,
-  `a_charge_at_block`). Some weaker ones remain: `a_write_first` partly restates the tracker's
-  grant order, the decoder's `a_head_distance` recomputes a distance from the same registers, and
+  `a_charge_at_block`). Some weaker ones remain: the decoder's `a_head_distance` recomputes a distance from the same registers, and
   `a_aw_address` accepts
   in compressed frames either the next burst of a row or the start of the next row after any full
   burst, so it does not count a row's bursts against its length (the memory model does).
