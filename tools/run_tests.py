@@ -21,6 +21,8 @@ from pathlib import Path
 SIMULATOR = "poppy"
 DEFAULT_TIMEOUT = 600
 PASS_LINE = re.compile(r"^TEST PASSED\s*$", re.MULTILINE)
+# a run ends at this many errors, so that a check that fires every clock cannot fill the disk
+ERROR_LIMIT = 200
 NAME_RE = re.compile(r"^[A-Za-z0-9_.-]+$")
 
 
@@ -116,7 +118,7 @@ def run_one(test, root, out, sim_threads, cache, scenes):
     link_tree(root, folder, scenes)
     command = [SIMULATOR, "sim", "-f", test.filelist, "--top", test.top, "--seed", str(test.seed),
                "--threads", str(sim_threads), "--build-threads", str(sim_threads),
-               "--status", "status.txt", "--status-ended"]
+               "--status", "status.txt", "--status-ended", "--stop-after-errors", str(ERROR_LIMIT)]
     if cache:
         command += ["--cache", str(cache)]
     if test.random_init:
@@ -134,7 +136,6 @@ def run_one(test, root, out, sim_threads, cache, scenes):
             process.wait()
             code = None
     elapsed = time.monotonic() - start
-    text = log.read_text(errors="replace")
     status = (folder / "status.txt").read_text().split() if (folder / "status.txt").is_file() else []
 
     if code is None:
@@ -143,9 +144,15 @@ def run_one(test, root, out, sim_threads, cache, scenes):
         return test, "FAIL", "build error", elapsed
     if code != 0:
         return test, "FAIL", f"simulator exit {code}", elapsed
-    if not PASS_LINE.search(text):
+    if not passed(log):
         return test, "FAIL", "no 'TEST PASSED' line", elapsed
     return test, "PASS", "", elapsed
+
+
+def passed(log):
+    # a failing run can write gigabytes, so the log is scanned a line at a time
+    with open(log, errors="replace") as handle:
+        return any(PASS_LINE.search(line) for line in handle)
 
 
 def read_times(path):
