@@ -145,10 +145,11 @@ line before the totals, and do not fail the run. `.ci/run` installs what is miss
 `make ci`. The simulation tests keep the simulator's built models in `build/test/.cache` and start
 the longest tests of the last run first.
 
-On this 8-core machine with nothing else running, `.ci/run` took 29.4 minutes in a clean clone of
-commit `c440b7b` with an empty HOME (871 checks passed, 0 failed). The stages took, in wall-clock
-and processor minutes: coverage 29.3 and 103.5, proofs 16.3 and 21.9, planted faults 11.4 and
-13.1, simulation tests 10.8 and 65.8, lint 5.8 and 0.2, elaboration 0.4 and under 0.1. Pinned to
+On this 8-core machine with nothing else running, `.ci/run` took 23.7 minutes and 173.9 processor
+minutes in a clean clone of commit `0a22224` (release 1.4) with an empty HOME, 1,011 checks passed
+and 0 failed. The stages took, in wall-clock and processor minutes: coverage 23.6 and 72.0, proofs
+19.0 and 25.3, planted faults 14.8 and 17.0, simulation tests 9.9 and 59.6, lint 3.0 and 0.1,
+elaboration 0.2 and under 0.1. Pinned to
 two cores (`taskset -c 0,1`, clean clone, empty HOME), `.ci/run` took 77.1 minutes and 151.5
 processor minutes on commit `3b5e550`, the same scripts before the 20 tests that the later commits
 add: coverage 77.0 and 69.5, proofs 50.7 and 20.6, planted faults 33.3 and 14.7, simulation tests
@@ -212,9 +213,10 @@ row refers to them.
 | motion compensation, output, both buffers and traffic against the model, and frames with MC set at a zero vector against the same frames with MC clear (RTL of release 1.4) | equal, bit for bit | equal in every checked frame of the 64 top-level MC tests, including vectors of each sign, zero, the limits and no overlap at widths 256, 384, 1,000 and 3,840, compressed and uncompressed; zero-vector frames give the output, bytes and bursts of the same frames without MC | `make test TESTS='top_front_mc_*'` |
 | power, decoder of the compressed reference waiting for read beats at a constant 1,000-clock latency (RTL of commit 8b64e0a) | zero enables in a clock with nothing to move | 0 of 1,014 waiting clocks with the decoder's clock gate enabled (1,014 of 1,014 on the RTL of release 1.3) | `make test TESTS=top_front_comp_power` |
 | power, stopped units in linear, dual and split frames, and the filter and DMA in frames without TNR_EN and in the companion | zero enables and SRAM accesses | zero, including the very-short plane, stage 2 and the very-short histogram in dual, split dual and linear frames fed three exposures, and both motion detectors in split frames | `make test TESTS='top_*_power top_*_tnr_power top_*_triple_scene_power top_*_triple_vs_in_dual top_*_split_power top_*_split_targets'` |
-| planted faults (RTL of commit 8b64e0a) | every fault killed or proved equivalent, at most two waived | 51 rows (53 of release 1.3, less M33, M57 and M58 whose lines are gone, and M64 on the tracker's grant order): 46 killed, 3 proved equivalent, 2 waived; M64 killed | `make mutants` |
-| RTL line and branch coverage in Verilator, both variants, 85 top-level tests (RTL of commit 8b64e0a) | 90% each | line 97.4% (892 of 916 points), branch 97.0% (1,640 of 1,690), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
-| cover points of the test plan (RTL of commit 8b64e0a) | every point hit | 196 of 196 hit | `make coverage` |
+| planted faults (release 1.4, `make ci` on commit 0a22224) | every fault killed or proved equivalent, at most two waived | 63 rows (51 before motion compensation, M65 to M72 over its lines, M73 to M76 over the later changes of the row counts): 57 killed, 4 proved equivalent (M01, M02, M24, M74), 2 waived (M03, M22) | `make mutants` |
+| RTL line and branch coverage in Verilator, both variants, 95 top-level tests (release 1.4, `make ci` on commit 0a22224) | 90% each | line 97.5% (941 of 965 points), branch 97.2% (1,767 of 1,817), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
+| cover points of the test plan (release 1.4, `make ci` on commit 0a22224) | every point hit | 222 of 222 hit | `make coverage` |
+| proofs (release 1.4, `make ci` on commit 0a22224) | every task passes | 25 of 25, among them the five tasks of frames with MC: no frame writes the buffer it reads, and the reserved entry serves the demand read on the MC read sequence, bounded at small sizes | `make formal` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, with buffer trees of signals that reach 16 or more data pins, three runs (release 1.4) | no negative slack | front +308.4 ps in each run (194,975 cells, 79 SRAM macros), worst path from RRESP bit 1 of the AXI response port into the statistics unit; companion +312.1 ps in each run (146,938 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit; the three netlists of each top byte-identical | `make synth` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, one run of each top (RTL of commit 125b0f7, with motion compensation) | no negative slack | front +331.4 ps (195,105 cells), worst path from the reference decoder's state into the DMA's clock gate; companion +312.1 ps (146,938 cells), worst path from the Q-channel state to `s_axis_tready` | `make synth` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, front only, one run (RTL of commit 8b64e0a) | no negative slack | front +353.9 ps (189,738 cells), worst path from `m_axis_tready` into the statistics unit | `make synth TOPS=msa_front_top` |
