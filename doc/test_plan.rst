@@ -594,6 +594,12 @@ stops at the first response.
        ``top_front_tnr_write_error``, ``refdma_rd_error_*``, ``refdma_wr_error*``
    * - frame end with writes outstanding and the next start of frame close behind
      - ``top_front_tnr_late_writes``
+   * - frame end in the clock of the last output beat when every write response is already back,
+       so that ``HEAD_ACTIVE`` clears in the next clock
+     - ``refdma_end_drained``, ``refdma_end_drained_seed2``, ``top_front_mc_status``
+   * - look-ahead of two rows in compressed frames of short rows: the head never waits after row 0
+       at width 768 with read latency 50 to 1,000 clocks
+     - ``refdma_comp_rate_short_rows``
    * - a bad filtering frame in mid-row with LA_MAX 1 and slow memory
      - ``top_front_tnr_bad_mid_row``, ``refdma_bad_*``
    * - a bypassed frame that still writes, with WR_MAX 1 and slow write responses
