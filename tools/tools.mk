@@ -26,7 +26,8 @@ synth_command = $(GATESYN) --run-record $(3)/run.json tools/synth.tcl $(1) $(2) 
 # $(call slack_met,LOG): the worst slack under ideal clocks is not negative. The estimate of the
 # layout (FLOW-040), in which inputs gain the clock tree's latency, is only printed beside it.
 slack_met = awk '/^worst slack/ { found = 1; met = ($$3 ~ /^[0-9.]+$$/) } END { exit !(found && met) }' $(1)
-synth_summary = grep -h -e '^worst slack' -e 'FLOW-040' $(1) | tail -n 2 | sed 's/^/    /'
+# FLOW-046, which names FLOW-040 in its text, is left out
+synth_summary = grep -h -e '^worst slack' -e 'FLOW-040' $(1) | grep -v 'FLOW-046' | tail -n 2 | sed 's/^/    /'
 
 # $(call test_command,OUTDIR,TEST_NAMES)
 test_command = python3 tools/run_tests.py --root . --out $(1) --scenes $(BUILD)/scenes --jobs $(JOBS) $(2)
