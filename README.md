@@ -243,13 +243,15 @@ row refers to them.
   +332.8 ps in three runs on this tree (worst path from WREADY into the write-data skid buffer), so
   the figure still moves by some 175 ps between builds of RTL that differ little. It does not
   compare with the figures of earlier releases.
-- Pinned to two cores, `.ci/run` took 77.1 minutes on commit `3b5e550` (see
-  "Running"), where the aim is 75. The 20 tests added since then add about 10 processor minutes, so
-  the present tree is estimated at 80 to 85 minutes on two cores, which is still well inside the
-  two hours of CI. A two-core run of the present tree was started and stopped to free the machine
-  for the eight-core run, so it has no figure. The coverage stage is the critical path: Verilator
-  compiles the two testbenches at -O0 (about 25 processor minutes) and runs the 85 coverage tests
-  several times slower than the simulator (about 60). Compiling at -O1 cost 4.3 times the compile
+- Pinned to two cores, `.ci/run` misses its aim of 75 minutes. On commit `0a22224` (release 1.4,
+  clean clone, empty HOME, nothing else running) lint took 1.4 minutes, planted faults 29.4,
+  simulation tests 49.4 and proofs 63.5, all passing, and the coverage stage had built its two
+  models in 61.0 minutes and was still running its 95 tests 81 minutes after the start, when this
+  was written, so the whole run takes more than 81 minutes. Its end was not waited for. The last
+  complete two-core run took 77.1 minutes on commit `3b5e550` (see "Running"). A run of this length
+  is still inside the two hours of CI. The coverage stage is the critical path: Verilator compiles
+  the two testbenches at -O0 and runs the coverage tests several times slower than the
+  simulator. Compiling at -O1 cost 4.3 times the compile
   time, and the coverage runs do not repeat all the checks of the simulator's runs (two-state
   values, fewer assertion operators), so both sets are kept. No test, check, planted fault, proof or
   cover point was removed, and no test that measures a target was shortened.
