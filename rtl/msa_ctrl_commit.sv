@@ -54,6 +54,7 @@ module msa_ctrl_commit
   logic     [CLAMP_W-1:0] clamp_count;
   logic     [CLAMP_W-1:0] commit_clamps_q;
   logic                   frame_load;
+  logic                   clamp_load;
   logic                   key_same;
   logic                   ref_key_same_q;
   logic                   commit_disabled_q;
@@ -165,12 +166,14 @@ module msa_ctrl_commit
   assign frame_load = commit & apb_rst_early_n & ~shadow_hold;
 
   // CFG_ERR and its count follow the commit by one clock, which keeps the compare out of the
-  // counter adder's cycle.
+  // counter adder's cycle. A disabled commit clamps its set but reports nothing.
+  assign clamp_load = frame_load & pending.enable;
+
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       commit_clamps_q <= '0;
     end else if (frame_load || commit_clamps_q != '0) begin
-      commit_clamps_q <= frame_load ? clamp_count : '0;
+      commit_clamps_q <= clamp_load ? clamp_count : '0;
     end
   end
 
@@ -307,6 +310,11 @@ module msa_ctrl_commit
   a_codec_with_filter :
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
       run_en.ref_enc || run_en.ref_dec |-> run_en.tnr && run_en.refdma);
+
+  // aresetn is synchronized to the ungated clk, so no reset slips between two edges
+  a_disabled_commit_quiet :
+  assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
+      core_rst_n && frame_load && !pending.enable |=> commit_clamps_q == '0);
 
   a_commit_disabled_frame :
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)

@@ -587,8 +587,9 @@ module tb
       event_set = '0;
       for (int n = 0; n < COUNTERS; n++) increment[n] = 0;
       // CFG_ERR and the clamp count follow the commit by one clock
+      // a commit with ENABLE 0 counts no clamped value
       clamped = clamp_config(m_pending, FRONT, clamps);
-      if (!frame_load) clamps = 0;
+      if (!frame_load || !m_pending.enable) clamps = 0;
       clamps_now = m_clamps_pending;
       m_clamps_pending = core_rst_n ? clamps : 0;
       if (capture) begin
@@ -1155,6 +1156,8 @@ module tb
   endtask
 
   task automatic test_clamps();
+    logic [31:0] ctrl_before;
+    logic        error;
     legal_geometry();
     commit_expect(MSA_REG_RATIO, 32'h007F, 'h0080, 1, "RATIO 0x007F");
     commit_expect(MSA_REG_RATIO, 32'h0080, 'h0080, 0, "RATIO 0x0080");
@@ -1189,6 +1192,18 @@ module tb
     // two clamps in one commit count twice
     apb_write(MSA_REG_RATIO, 32'h0001);
     commit_expect(MSA_REG_WIDTH, 1, 8, 2, "WIDTH 1 with RATIO 1");
+    legal_geometry();
+    pulse_commit();
+    // a commit with ENABLE 0 still clamps its set, but raises no CFG_ERR and counts nothing
+    apb_read(MSA_REG_CTRL, ctrl_before, error);
+    apb_write(MSA_REG_CTRL, 32'h18);
+    apb_write(MSA_REG_WIDTH, 32'd16);
+    apb_write(MSA_REG_HEIGHT, 32'd4);
+    commit_expect(MSA_REG_RATIO, 32'h0010, 'h0080, 0, "RATIO 0x0010 with ENABLE 0");
+    commit_expect(MSA_REG_STAGGER, 10, 3, 0, "STAGGER 10 at HEIGHT 4 with ENABLE 0");
+    apb_write(MSA_REG_RATIO, 32'h0001);
+    commit_expect(MSA_REG_WIDTH, 1, 8, 0, "WIDTH 1 with RATIO 1 and ENABLE 0");
+    apb_write(MSA_REG_CTRL, ctrl_before);
     legal_geometry();
     pulse_commit();
     hit("clamps");
@@ -1890,7 +1905,7 @@ module tb
     mc_clamp_expect(MC, -200, 32, -128, 32, 1, "DX -200 and DY 32");
     hit("mc_clamps");
     // MC and TNR_EN decide, whatever the other CTRL bits
-    mc_clamp_expect(32'h0000_0204, 200, -40, 128, -32, 2, "MC and TNR_EN with ENABLE 0");
+    mc_clamp_expect(32'h0000_0204, 200, -40, 128, -32, 0, "MC and TNR_EN with ENABLE 0, counted by none");
     mc_clamp_expect(32'h0000_0285, 200, -40, 128, -32, 2, "MC in a split frame");
     mc_clamp_expect(32'h0000_0207, -200, 40, -128, 32, 2, "MC in a forced linear frame");
     mc_clamp_expect(32'h0000_0305, -256, 63, -128, 32, 2, "MC in a compressed frame");
