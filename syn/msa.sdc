@@ -41,8 +41,9 @@ set_load 4 $data_outputs
 # early side is met by the 50 ps early input against the 20 ps hold of the receiver.
 
 # asynchronous inputs
-# The resets are asserted asynchronously and released through the reset synchronizers, and qreqn
-# passes a two-stage synchronizer, so no timed path starts at these ports. Their port delays stay
+# Each reset pin passes a synchronizer on both its edges, so its assertion reaches the registers
+# three clock edges after the pin falls and its release two edges after the pin rises. qreqn passes
+# a two-stage synchronizer. No timed path therefore starts at these ports. Their port delays stay
 # so that every port has a minimum and a maximum.
 set_false_path -from [get_ports {aresetn presetn qreqn}]
 
