@@ -126,7 +126,8 @@ when it is committed is accepted and dropped without any SRAM access.
 Beats that arrive outside a frame are discarded up to the next start of frame. This happens after a
 core reset in the middle of a sensor frame, and to a frame whose start of frame was lost while the
 block was stopped (a beat offered while ``TREADY`` is low is lost). The first lost or discarded beat
-raises ``SOF_ERR`` and ``FRAME_BAD`` once, and a frame that loses a beat is bad. The beats of a
+raises ``SOF_ERR`` and ``FRAME_BAD`` once, also for a frame that is already bad, and a frame that
+loses a beat is bad. The beats of a
 frame committed with ``ENABLE`` 0 are dropped in any case, so losing one raises nothing unless it
 carries a start of frame.
 
@@ -167,14 +168,18 @@ capture unless a split frame is named. ``STAGGER`` and ``STAGGER_VS`` are not us
 A frame discards every line of an exposure that its committed mode does not keep, without error and
 without any SRAM access. A line with exposure id 3 is never legal: it is dropped and is an order
 error, in every mode. The line that starts with the start-of-frame beat is the exception, because it
-is long row 0 whatever ``TUSER[2:1]`` says, id 3 included. A frame can fall back from its committed mode for itself alone (see
-`Automatic fallback`_), and the lines of an exposure that a fallback gave up are order errors.
+is long row 0 whatever ``TUSER[2:1]`` says, id 3 included. A discarded line that is truncated or
+long still raises TRUNC_LINE or LONG_LINE and makes the frame bad. A frame can fall back from its
+committed mode for itself alone (see `Automatic fallback`_), and the lines of an exposure that a
+fallback gave up are order errors.
 
 Line order
 ----------
 
 Lines carry no row number. The k-th long line of a frame is long row k, the k-th short line is
-short row k and the k-th very-short line is very-short row k. ``STAGGER`` (S, 1 to 32) is the number
+short row k and the k-th very-short line is very-short row k. Every line of an exposure that the
+committed mode keeps counts, for the exposure its id names, when it starts, also one that breaks the
+order or turns out truncated or long. An id-3 line counts for none. ``STAGGER`` (S, 1 to 32) is the number
 of long lines that precede short row 0. The only legal order of a dual frame of ``HEIGHT`` (H) rows
 is::
 
@@ -214,7 +219,7 @@ Line-gap watchdog
 
 A kept line is a line of an exposure that the frame's committed mode keeps. When ``LINE_GAP_MAX`` is
 not zero, the time from the first beat of one kept line of a frame to the first beat of the next
-kept line of the same frame must not exceed ``LINE_GAP_MAX`` clocks. Discarded lines do not restart
+kept line of the same frame must not exceed ``LINE_GAP_MAX + 1`` clocks. Discarded lines do not restart
 the count, so a line lost among them is still caught. The watchdog runs from the first beat of the
 frame until the frame's last line has started. If the count reaches ``LINE_GAP_MAX + 1`` without a
 new kept line start, a gap error is raised in that clock and the frame is bad.
@@ -233,8 +238,8 @@ of the frame. This takes precedence over the order error and raises the ``LINEAR
 automatically entered linear frame, any short or very-short line that arrives marks the frame bad
 (order error).
 
-A triple frame runs as a dual frame when short row V arrives before any very-short line of the
-frame, which is the line that the order puts in the place of very-short row 0. This takes precedence
+A triple frame runs as a dual frame when a short line arrives in the place of very-short row 0
+before any very-short line of the frame (in a legal prefix, short row V). This takes precedence
 over the order error and raises the ``DUAL`` event. The frame then expects the dual order, which
 the lines received so far already follow, and any very-short line that arrives marks it bad (order
 error). Automatic linear mode wins when its condition comes first, so a triple frame fed the long
@@ -246,6 +251,9 @@ triple frame enters linear mode when L1 arrives before any short line of the fra
 very-short line of the frame, and raises ``DUAL``. As in staggered frames, a line of an exposure that
 a fallback gave up marks the frame bad (order error), because a sensor that really sends fewer
 captures never sends one.
+
+A line of an exposure that a fallback gave up is an extra row, not an order error, when it arrives
+after the frame is complete.
 
 Line length
 -----------
@@ -260,7 +268,8 @@ Frame completion
 
 An input frame is complete when its last legal line has arrived, which is H lines of each exposure
 that its mode keeps after any fallback. A kept line that arrives after completion and before the
-next start of frame is an extra row: a ``SOF_ERR`` event, and the frame is bad if it has not already left the pipeline. A
+next start of frame is an extra row: a ``SOF_ERR`` event, and the frame is bad if the row starts in
+or before the clock in which the frame ends (see `Status`_). A
 start of frame that arrives before completion also raises ``SOF_ERR`` and marks the unfinished frame
 bad.
 
@@ -302,9 +311,9 @@ Bad frames
 ----------
 
 When a frame becomes bad, the output row in progress is completed with fill pixels and no further
-rows of that frame are sent. A fill pixel has a zero value (zero code) with ERROR set, and in the
-front variant BYPASS set as well. If the frame becomes bad before its first output row has started,
-nothing of it is sent. A bad frame that stops between rows, or before its first row, sends no fill
+rows of that frame are sent. A fill pixel has a zero value (zero code) with ERROR set, in the
+front variant BYPASS set as well, and every other side bit 0. If the frame becomes bad before its
+first output row has started, nothing of it is sent, or that row is sent as fill pixels alone. A bad frame that stops between rows, or before its first row, sends no fill
 and ends inside the block once its last pixel has left: such a frame raises no FRAME_DONE and is
 not counted as done, and the stream shows no end-of-frame marker for it. A bad frame whose last
 row is completed with fill pixels ends with that row and raises FRAME_DONE. A frame that becomes
@@ -693,7 +702,7 @@ set, when it is not already bad, and when its ``WIDTH``, ``HEIGHT``, ``REF_BASE`
 the frame before it in the pipeline. A frame that
 filters stops filtering for the rest of the frame when a read or write error response arrives or
 the frame becomes bad. Pixels that enter the pipeline from the clock after the one in which the
-error response is taken carry BYPASS, and no new read is requested from that clock on. Every pixel
+error response is taken carry BYPASS, and no read is requested after that clock. Every pixel
 that enters after the frame has become bad carries BYPASS too. Reads already outstanding complete, and read data that returns after a bad
 frame has stopped filtering is taken with ``RREADY`` high and dropped. Writes continue in every
 case, so a frame that stops filtering still writes 2 bytes per output pixel and reads at most 2.
@@ -1383,8 +1392,8 @@ first access clock is that clock or later.
        unfinished frame keeps the bit set for the new frame
    * - 1
      - HEAD_ACTIVE
-     - when the head takes the frame, in clock s + 4 when the previous frame has ended by then, and
-       otherwise in the second clock after the previous frame's end
+     - when the head takes the frame, in clock s + 4, or in clock e + 2 of the previous frame's end
+       e when that is later
      - from clock e + 1. A bad frame that stops without ``FRAME_DONE`` ends when its last pixel has
        left the block (see `Bad frames`_), and the bit is cleared in the clock after that
    * - 2
@@ -1490,7 +1499,8 @@ values above. ``RATIO_VS`` below the clamped ``RATIO`` becomes ``RATIO``, and ab
 0x8000. ``STAGGER_VS`` is limited to 1 to 8 and then to ``min(32, HEIGHT - 1) - STAGGER`` with the
 clamped ``HEIGHT`` and ``STAGGER``. When that limit is below 1 (``STAGGER`` of 32, or of
 ``HEIGHT - 1``), no triple order fits, and the frame is committed as a dual frame: its ``TRIPLE``
-bit in the frame set is 0, and ``STAGGER_VS`` counts as clamped. These clamps do not apply to dual
+bit in the frame set is 0, and ``STAGGER_VS`` counts as clamped, as does a ``RATIO_VS`` outside
+its range. These clamps do not apply to dual
 and linear frames, which ignore ``STAGGER_VS`` and ``RATIO_VS``.
 
 A frame committed as a split frame (``SPLIT`` 1, ``LINEAR`` 0) uses neither ``STAGGER`` nor
@@ -1564,8 +1574,10 @@ bad frame until the next start of frame, so an extra row after the frame's last 
 raises SOF_ERR, and a fallback whose line arrives after the frame has become bad still raises
 LINEAR or DUAL. ORDER_ERR and GAP_ERR are raised for a frame's
 first fault only. SOF_ERR is raised for every extra row and every early start of frame. OVERFLOW is
-raised when a frame that has not yet started in the pipeline is dropped. A frame committed with
-``ENABLE`` 0 raises FRAME_START for its commit and no other event, but its start of frame still applies the early-start and drop rules to
+raised when a frame that has not yet started in the pipeline is dropped. When a start of frame
+makes the cut frame bad and the new frame turns bad in the same clock, one FRAME_BAD event and one
+count stand for both. A frame committed with ``ENABLE`` 0 raises FRAME_START for its commit and no
+other event and counts no clamped value, but its start of frame still applies the early-start and drop rules to
 the frame before it. The line that starts with the start-of-frame beat is long row 0 whatever
 ``TUSER[2:1]`` says. LINEAR and DUAL are raised in the clock after the line that caused the
 fallback starts, at most once a frame. A line that starts in the clock in which the line-gap limit expires raises no gap
@@ -1591,7 +1603,7 @@ Counters
      - 8
      - stagger buffer words corrected
    * - 1
-     - bad frames
+     - FRAME_BAD events
      - 9
      - stagger buffer words uncorrectable
    * - 2

@@ -466,14 +466,10 @@ row refers to them.
   (`top_*_qch_bad_*`, one test a cause and variant). To keep the rule that a beat taken two clocks
   before the decision denies a request, the intake now stays busy in the second clock after every
   beat it takes, so a request two clocks after a beat outside a frame or of an extra row is denied,
-  and `qactive` stays high one clock longer than in release 1.3 after such a beat. A request
-  between the discarded lines of a bad frame can be accepted, and beats of that frame offered
-  while stopped are then lost and raise `SOF_ERR` and `FRAME_BAD` once more for the frame that is
-  already bad. When a start of frame makes the cut frame bad and the new frame turns bad in the
-  same clock, one `FRAME_BAD` event and one count stand for both. How often `SOF_ERR` is counted at
-  the start of frame after a bad frame is not fixed by the specification and is printed by the
-  Q-channel tests but not checked. `STATUS.STOPPED` always reads 0, as the Q-channel section
-  states, because no APB transfer completes in the stopped state.
+  and `qactive` stays high one clock longer than in release 1.3 after such a beat. How often
+  `SOF_ERR` is counted at the start of frame after a bad frame is printed by the Q-channel tests
+  but not checked. `STATUS.STOPPED` always reads 0, as the Q-channel section states, because no APB
+  transfer completes in the stopped state.
 - The split-frame predicate now comes from one package function, and the stagger buffer and the
   order checker take the intake's split bit without masking it again. An equivalence run of the
   whole tops against the netlists of the RTL before the change gave no answer (exit 2, budget
