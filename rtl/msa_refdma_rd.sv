@@ -910,9 +910,10 @@ module msa_refdma_rd
   assert property (@(posedge clk) disable iff (!rst_n) ram_ce |-> frame_on)
   else $error("%m: read buffer accessed outside a frame");
 
+  // the flag is set only by a good return while the frame filters
   a_ready_set_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_release && pass && !comp |-> beat_slot != head_slot_q)
+      rd_release && !beat_err_any && filtering && pass && !comp |-> beat_slot != head_slot_q)
   else $error("%m: slot returned while the head leaves it");
 
   a_returned_into_busy :

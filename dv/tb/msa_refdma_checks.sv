@@ -265,8 +265,11 @@ module msa_refdma_checks
   else $error("%m: length table bank %b accessed outside its buffer", bank_ce);
 
   // in-place order, for frames without MC
+  // A read that AR still holds when the frame stops filtering can follow its burst's write,
+  // because the head no longer waits for it, and its data is dropped.
   a_read_before_write :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_take && !mc_q |-> !aw_seen[ar_key])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_take && !mc_q && filtering |-> !aw_seen[ar_key])
   else $error("%m: read of %08h after its write", axi_req.ar.addr);
 
   a_write_after_read :

@@ -150,8 +150,12 @@ module tb_refdma;
   int          error_frame;
   int unsigned bad_percent;
   int          bad_at_take;
+  int          bad_after_read;
   int unsigned error_slack;
   int unsigned watchdog_cycles;
+  int          ar_hold_burst;
+  int unsigned ar_hold_clocks;
+  int unsigned reads_after_write;
   bit          interleave;
   bit          use_gate;
   bit          measure_rate;
@@ -208,6 +212,8 @@ module tb_refdma;
   longint      start_cycle;
   bit          bad_requested;
   int          frame_bad_at_take;
+  int          frame_bad_after_read;
+  longint      last_read_cycle;
 
   // head
   head_state_e head_state;
@@ -251,6 +257,7 @@ module tb_refdma;
   int unsigned     ar_stall_run;
   int unsigned     aw_stall_run;
   int unsigned     w_stall_run;
+  longint          ar_hold_end;
 
   // demand tracking
   int          demand_burst;
@@ -269,6 +276,9 @@ module tb_refdma;
   int unsigned rd_error_pulses;
   int unsigned wr_error_pulses;
   int unsigned late_beats_dropped;
+  int unsigned return_passes;
+  longint      return_pass_after_bad_min;
+  longint      return_pass_after_bad_max;
   longint      rate_takes;
   longint      rate_stalls;
   longint      rate_first;
@@ -490,6 +500,21 @@ module tb_refdma;
         end
       end
 
+      // read return into the slot that the head leaves
+      // A filtering head leaves a slot only after the slot's burst has returned, so the two meet
+      // only once the frame has stopped filtering.
+      if (dut.u_rd.rd_release === 1'b1 && dut.u_rd.pass === 1'b1 &&
+          dut.u_rd.beat_slot === dut.u_rd.head_slot_q) begin
+        check(dut.u_rd.filtering === 1'b0, "burst returned into the slot that a filtering head leaves");
+        if (bad_cycle >= 0) begin
+          return_passes++;
+          if (return_pass_after_bad_min < 0 || cycle - bad_cycle < return_pass_after_bad_min)
+            return_pass_after_bad_min = cycle - bad_cycle;
+          if (cycle - bad_cycle > return_pass_after_bad_max)
+            return_pass_after_bad_max = cycle - bad_cycle;
+        end
+      end
+
       // filter output
       if (frame_active && head_state == HEAD_RUN && cycle >= start_cycle + 2) begin
         if (!frame_filtering) check(filter === 1'b0, "filter high in a frame that does not filter");
@@ -566,6 +591,9 @@ module tb_refdma;
         int n;
         n = ar_new ? ar_burst : rd_next - 1;
         burst.n = n;
+        if (n >= 0 && n < burst_count && wr_requested[n]) reads_after_write++;
+        if ((frame_index == 1 || frames == 1) && n == ar_hold_burst)
+          ar_hold_end = cycle + ar_hold_clocks;
         burst.id = axi_req.ar.id;
         burst.addr = axi_req.ar.addr;
         burst.beats = int'(axi_req.ar.len) + 1;
@@ -582,6 +610,7 @@ module tb_refdma;
           for (int lane = 0; lane < BEAT_PIXELS; lane++)
             burst.data[beat][16*lane+:16] = memory_read((burst.addr >> 1) + beat * BEAT_PIXELS + lane);
         read_list.push_back(burst);
+        if (n == burst_count - 1) last_read_cycle = cycle;
       end
       if (axi_req.aw_valid && axi_rsp.aw_ready) begin
         write_burst_t burst;
@@ -748,6 +777,9 @@ module tb_refdma;
       if (bad_requested == 0 && frame_bad_at_take > 0 && taken >= frame_bad_at_take &&
           frame_active)
         bad_requested = 1'b1;
+      if (bad_requested == 0 && frame_bad_after_read >= 0 && last_read_cycle >= 0 &&
+          cycle >= last_read_cycle + frame_bad_after_read && frame_active)
+        bad_requested = 1'b1;
 
       cycle++;
     end
@@ -813,7 +845,8 @@ module tb_refdma;
 
   task automatic drive_slave();
     // address and data ready with bounded stall runs
-    axi_rsp.ar_ready = !(chance(stall_percent) && ar_stall_run < MAX_STALL);
+    axi_rsp.ar_ready = !(chance(stall_percent) && ar_stall_run < MAX_STALL) &&
+        cycle >= ar_hold_end;
     ar_stall_run = axi_rsp.ar_ready ? 0 : ar_stall_run + 1;
     axi_rsp.aw_ready = !(chance(stall_percent) && aw_stall_run < MAX_STALL);
     aw_stall_run = axi_rsp.aw_ready ? 0 : aw_stall_run + 1;
@@ -982,6 +1015,7 @@ module tb_refdma;
     error_cycle = -1;
     bad_cycle = -1;
     bad_requested = 0;
+    last_read_cycle = -1;
     frame_end_sampled = 0;
     frame_done_seen = 0;
     drained_end_seen = 0;
@@ -1021,6 +1055,7 @@ module tb_refdma;
     end
     reset_frame_state();
     frame_bad_at_take = -1;
+    frame_bad_after_read = (bad_after_read >= 0) ? bad_after_read + index : -1;
     head_hold = 0;
     head_delay = 0;
     if (bad_at_take >= 0 && (index == 1 || frames == 1)) frame_bad_at_take = bad_at_take;
@@ -1145,7 +1180,10 @@ module tb_refdma;
     wr_error_burst = -1;
     bad_percent = 0;
     bad_at_take = -1;
+    bad_after_read = -1;
     error_slack = 0;
+    ar_hold_burst = -1;
+    ar_hold_clocks = 0;
     void'($value$plusargs("frames=%d", frames));
     void'($value$plusargs("width=%d", width_option));
     void'($value$plusargs("height=%d", height_option));
@@ -1168,7 +1206,10 @@ module tb_refdma;
     void'($value$plusargs("wr_error_burst=%d", wr_error_burst));
     void'($value$plusargs("bad_percent=%d", bad_percent));
     void'($value$plusargs("bad_at_take=%d", bad_at_take));
+    void'($value$plusargs("bad_after_read=%d", bad_after_read));
     void'($value$plusargs("error_slack=%d", error_slack));
+    void'($value$plusargs("ar_hold_burst=%d", ar_hold_burst));
+    void'($value$plusargs("ar_hold=%d", ar_hold_clocks));
     interleave = $test$plusargs("interleave");
     use_gate = $test$plusargs("gate");
     check_rate = $test$plusargs("rate_check");
@@ -1195,6 +1236,8 @@ module tb_refdma;
     r_current = -1;
     r_burst_in_progress = -1;
     {ar_stall_run, aw_stall_run, w_stall_run} = '0;
+    ar_hold_end = 0;
+    reads_after_write = 0;
     demand_burst = -1;
     demand_burst_before = -1;
     demand_pending = 0;
@@ -1203,6 +1246,9 @@ module tb_refdma;
     {total_takes, total_reads, total_writes} = '0;
     {reserved_uses, demand_reads, lookahead_reads, rd_error_pulses, wr_error_pulses} = '0;
     late_beats_dropped = 0;
+    return_passes = 0;
+    return_pass_after_bad_min = -1;
+    return_pass_after_bad_max = -1;
     rate_takes = 0;
     rate_stalls = 0;
     rate_first = -1;
@@ -1218,6 +1264,7 @@ module tb_refdma;
     burst_count = 3;
     reset_frame_state();
     frame_bad_at_take = -1;
+    frame_bad_after_read = -1;
 
     cfg = msa_cfg_t'(0);
     frame_start = 0;
@@ -1254,6 +1301,8 @@ module tb_refdma;
              demand_wait_max, demand_bound);
     $display("rd_error pulses %0d, wr_error pulses %0d, read beats after frame_bad %0d",
              rd_error_pulses, wr_error_pulses, late_beats_dropped);
+    $display("bursts returned into the slot that the head leaves in a bad frame %0d, %0d to %0d clocks after frame_bad",
+             return_passes, return_pass_after_bad_min, return_pass_after_bad_max);
     if (measure_rate) begin
       if (rate_first < 0 || rate_takes == 0) fail("no takes after the first row to measure the rate");
       else begin
@@ -1267,8 +1316,12 @@ module tb_refdma;
           check(rate_stalls == 0, $sformatf("head waited %0d clocks after row 0", rate_stalls));
       end
     end
+    if (ar_hold_burst >= 0 && ar_hold_clocks != 0)
+      check(reads_after_write != 0, "no read held on AR until after its burst's write");
     if (expect_reserved) check(reserved_uses != 0, "no demand read took the reserved entry");
     if (expect_demand) check(demand_reads > frames, "too few demand reads to exercise the limits");
+    if (bad_after_read >= 0)
+      check(return_passes != 0, "no burst returned into the slot that the head leaves");
     if (total_takes == 0 || checks == 0) fail("nothing was checked");
     $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0) $display("TEST PASSED");
