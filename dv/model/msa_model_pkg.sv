@@ -254,7 +254,8 @@ package msa_model_pkg;
   endfunction
 
   // Commit clamps, counting the clamped values (up to six, eight with the vector). The vector is
-  // clamped only in the front variant.
+  // clamped only in the front variant. A commit with ENABLE 0 is clamped and counted here too,
+  // although it raises no CFG_ERR and adds nothing to counter 14.
   function automatic msa_cfg_t msa_model_commit_count(input msa_cfg_t pending, output int clamps,
                                                       input bit front = 1'b1);
     msa_cfg_t cfg;
@@ -341,6 +342,7 @@ package msa_model_pkg;
     return cfg;
   endfunction
 
+  // cfg_err: any value clamped, whatever ENABLE
   function automatic msa_cfg_t msa_model_commit(input msa_cfg_t pending, output bit cfg_err, input bit front = 1'b1);
     int clamps;
     msa_cfg_t cfg;

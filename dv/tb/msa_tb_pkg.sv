@@ -204,7 +204,7 @@ package msa_tb_pkg;
       this.name = name;
       this.pending = pending;
       cfg = msa_model_commit(pending, err, tb_front);
-      cfg_err = err;
+      cfg_err = err && pending.enable;
       width = int'(cfg.width);
       height = int'(cfg.height);
       linear = cfg.linear_force;

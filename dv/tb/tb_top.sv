@@ -604,6 +604,7 @@ module tb;
     else if (is_mc_err_test(name)) run_mc_err_test(name);
     else if (is_mc_test(name)) run_mc_test(name);
     else if (is_mc_modes_test(name)) run_mc_modes_test(name);
+    else if (is_disabled_test(name)) run_disabled_test(name);
     else run_test(name);
     test_done = 1;
     finish_test();
@@ -625,6 +626,7 @@ module tb;
   `include "tb_top_mc_rate.svh"
   `include "tb_top_mc_power.svh"
   `include "tb_top_mc_modes.svh"
+  `include "tb_top_disabled.svh"
 
   initial tb_front = FRONT;
 endmodule

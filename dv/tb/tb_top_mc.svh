@@ -713,6 +713,7 @@ task automatic test_mc_clamp();
     pending.mc_dx = MSA_MC_DX_W'(pending_dx[i]);
     pending.mc_dy = MSA_MC_DY_W'(pending_dy[i]);
     committed = msa_model_commit_count(pending, clamps, FRONT);
+    if (!pending.enable) clamps = 0;
     if (committed.mc) begin
       shift_x += msa_model_mc_dx(committed);
       shift_y += msa_model_mc_dy(committed);

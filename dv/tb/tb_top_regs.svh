@@ -241,10 +241,13 @@ task automatic regs_expect_event(logic [31:0] set_mask, logic [31:0] clear_mask,
            $sformatf("%s: EVENT reads %04h, expected bits %04h set and %04h clear", step, data, set_mask, clear_mask));
 endtask
 
-// commit model: the clamps applied when the pending set becomes the frame set
+// commit model: the clamps applied when the pending set becomes the frame set, and the clamped
+// values counted, none for a commit with ENABLE 0
 
 function automatic msa_cfg_t regs_commit(msa_cfg_t pending, output int clamps);
-  return msa_model_commit_count(pending, clamps);
+  msa_cfg_t committed = msa_model_commit_count(pending, clamps);
+  if (!pending.enable) clamps = 0;
+  return committed;
 endfunction
 
 // frames

@@ -475,6 +475,7 @@ task automatic test_stress_stream();
       plan.aimed_in_commit = landed < longint'(in_sof_cycles[sofs]);
       f.pending = plan.aimed_in_commit ? plan.with_aim : plan.without_aim;
       f.cfg = msa_model_commit(f.pending, f.cfg_err);
+      f.cfg_err &= f.pending.enable;
       if (plan.fault != STRESS_SINGLE_EXPOSURE) f.linear = f.cfg.linear_force;
       if (!f.cfg.enable) f.expect_kind = EXPECT_NONE;
       $display("%s: aimed write of %03h landed %0d clocks from the start-of-frame clock, %s the commit", f.name,
