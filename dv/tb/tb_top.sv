@@ -605,6 +605,7 @@ module tb;
     else if (is_mc_test(name)) run_mc_test(name);
     else if (is_mc_modes_test(name)) run_mc_modes_test(name);
     else if (is_disabled_test(name)) run_disabled_test(name);
+    else if (is_bad_read_test(name)) run_bad_read_test(name);
     else run_test(name);
     test_done = 1;
     finish_test();
@@ -627,6 +628,7 @@ module tb;
   `include "tb_top_mc_power.svh"
   `include "tb_top_mc_modes.svh"
   `include "tb_top_disabled.svh"
+  `include "tb_top_bad_read.svh"
 
   initial tb_front = FRONT;
 endmodule
