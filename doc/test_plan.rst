@@ -466,9 +466,37 @@ SRAM or AXI access happens for 300 clocks, and the block wakes before the next s
      - ``top_*_qch_bad_early_sof``
 
 After each bad frame the fault's own event and counter and ``FRAME_BAD`` are set and no other error
-event. The ``SOF_ERR`` count at the next start of frame is printed and not checked, because the
-specification does not say whether that start of frame is early for a bad frame that never received
-all its lines (a lost line).
+event. The ``SOF_ERR`` count at the next start of frame is printed and not checked against the rule
+of the interface section "Line order" that every kept line counts for its exposure when it starts.
+
+Disabled commits and frames that stop filtering
+===============================================
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - tests
+   * - commits with ``ENABLE`` 0 over clamped values, with CFG_ERR enabled in ``IRQ_ENABLE``: the
+       example of the interface section "Events and interrupt" (WIDTH 16, HEIGHT 4, STAGGER 10,
+       RATIO 0x10), each clampable field alone, several at once, the triple no-fit fallback and, in
+       the front, ``MC_VEC``. EVENT reads FRAME_START alone, counter 14 is unchanged and irq stays
+       low. An enabled commit that clamps then raises CFG_ERR and counts, and the frames after it are
+       exact
+     - ``top_*_disabled_clamp``, ``ctrl_*``
+   * - a filtering 24 x 4 frame made bad by one extra long row, whose first beat moves one clock
+       from frame to frame across the return of the frame's last read (72 positions), at fixed read
+       latencies of 38, 48 and 55 clocks, with a clean frame after each. Output, memory, events,
+       every counter and STATUS are checked, and the run fails unless the rows cross that return
+     - ``top_front_bad_read_*``
+   * - a frame that stops filtering (bad, or on a read or write error response) in the clock in which
+       a read burst returns into the slot that the head leaves. The ``refdma_bad_at_return`` lines
+       fail unless the two meet
+     - ``refdma_bad_at_return*``, ``refdma_stop_at_return``, ``refdma_mc_stop_at_return``
+   * - ``ARREADY`` held after a frame's first read until the second burst has been written, once a
+       read error or ``frame_bad`` has stopped filtering. Each line fails unless a read follows its
+       write
+     - ``refdma_rd_error_ar_held``, ``refdma_bad_ar_held``
 
 Corner cases
 ============
