@@ -311,10 +311,9 @@ module msa_ctrl_commit
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
       run_en.ref_enc || run_en.ref_dec |-> run_en.tnr && run_en.refdma);
 
-  // aresetn is synchronized to the ungated clk, so no reset slips between two edges
   a_disabled_commit_quiet :
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
-      core_rst_n && frame_load && !pending.enable |=> commit_clamps_q == '0);
+      commit_disabled |-> commit_clamps == '0);
 
   a_commit_disabled_frame :
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
