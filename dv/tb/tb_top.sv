@@ -606,6 +606,7 @@ module tb;
     else if (is_mc_modes_test(name)) run_mc_modes_test(name);
     else if (is_disabled_test(name)) run_disabled_test(name);
     else if (is_bad_read_test(name)) run_bad_read_test(name);
+    else if (is_ctrl_edge_test(name)) run_ctrl_edge_test(name);
     else run_test(name);
     test_done = 1;
     finish_test();
@@ -629,6 +630,7 @@ module tb;
   `include "tb_top_mc_modes.svh"
   `include "tb_top_disabled.svh"
   `include "tb_top_bad_read.svh"
+  `include "tb_top_ctrl_edge.svh"
 
   initial tb_front = FRONT;
 endmodule
