@@ -497,6 +497,16 @@ Disabled commits and frames that stop filtering
        read error or ``frame_bad`` has stopped filtering. Each line fails unless a read follows its
        write
      - ``refdma_rd_error_ar_held``, ``refdma_bad_ar_held``
+   * - the first frame after a core reset (16 x 4, STAGGER 1), cut before the head takes it by a
+       start of frame committed with ``ENABLE`` 0 one or two clocks later, its first line truncated
+       or cut: the first frame's ``FRAME_BAD``, ``SOF_ERR`` and ``OVERFLOW``, counters 1, 4 and 7
+       at 1 and still over 1,000 idle clocks, ``STATUS`` 0x004 and a Q-channel request accepted in
+       blanking. Each test repeats the stimulus after one linear frame as a control. Known failures
+     - ``top_*_ctrl_edge_trunc``, ``top_*_ctrl_edge_cut``, ``top_*_ctrl_edge_adjacent``,
+       ``top_*_ctrl_edge_adjacent_cut``, ``top_*_ctrl_edge_after_frame`` (the controls alone)
+   * - a Q-channel request while ``aresetn`` alone is asserted: ``qdeny``, the ``Q_DENY`` event and
+       irq, then a denial in mid-frame as a control. Known failure
+     - ``top_*_ctrl_edge_reset_deny``
 
 Corner cases
 ============

@@ -103,8 +103,8 @@ unchanged since release 1.3: `make synth`, `make pnr`, `make lec` and `make gate
 synthesized and the routed netlists of both tops, and `make fullframe`, each passing on its first
 run, with the figures below that name that commit. The layouts are new runs of the whole flow, so
 no change-order script or patch belongs to them. The later commits change `rtl/` only in
-assertions, which synthesis does not read: `make synth` on commit `abddfc9` gave netlists
-byte-identical to those of `a3d8d46`. The full-frame runs ran with the earlier, stricter forms of
+assertions, which synthesis does not read: `make synth` on commit `bcb4f37`, whose RTL and
+constraints are those of this tree, gave netlists byte-identical to those of `a3d8d46`. The full-frame runs ran with the earlier, stricter forms of
 those assertions.
 
 The two fixes since the first sign-off: a frame committed with `ENABLE` 0 no longer raises
@@ -228,7 +228,7 @@ row refers to them.
 | RTL line and branch coverage in Verilator, both variants, 95 top-level tests (release 1.4, `make ci` on commit 0a22224) | 90% each | line 97.5% (941 of 965 points), branch 97.2% (1,767 of 1,817), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
 | cover points of the test plan (release 1.4, `make ci` on commit 0a22224) | every point hit | 222 of 222 hit | `make coverage` |
 | proofs (release 1.4, `make ci` on commit 0a22224) | every task passes | 25 of 25, among them the five tasks of frames with MC: no frame writes the buffer it reads, and the reserved entry serves the demand read on the MC read sequence, bounded at small sizes | `make formal` |
-| synthesis at 575 MHz, ASAP7 slow corner, ideal clock, with buffer trees of signals that reach 16 or more data pins, one run (commit a3d8d46) | no negative slack | front +335.1 ps (198,258 cells, 79 SRAM macros), worst path from WREADY (bit 144 of the AXI response port) into the write-data skid buffer; companion +334.6 ps (148,641 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit; the netlists byte-identical to those of `make gate-synth`, of the layouts, and of a second run on commit `abddfc9` | `make synth` |
+| synthesis at 575 MHz, ASAP7 slow corner, ideal clock, with buffer trees of signals that reach 16 or more data pins, one run (commit a3d8d46) | no negative slack | front +335.1 ps (198,258 cells, 79 SRAM macros), worst path from WREADY (bit 144 of the AXI response port) into the write-data skid buffer; companion +334.6 ps (148,641 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit; the netlists byte-identical to those of `make gate-synth`, of the layouts, and of a second run on commit `bcb4f37` | `make synth` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, with buffer trees of signals that reach 16 or more data pins, three runs (release 1.4 before its fixes, commit 09c84b9) | no negative slack | front +308.4 ps in each run (194,975 cells, 79 SRAM macros), worst path from RRESP bit 1 of the AXI response port into the statistics unit; companion +312.1 ps in each run (146,938 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit; the three netlists of each top byte-identical | `make synth` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, one run of each top (RTL of commit 125b0f7, with motion compensation) | no negative slack | front +331.4 ps (195,105 cells), worst path from the reference decoder's state into the DMA's clock gate; companion +312.1 ps (146,938 cells), worst path from the Q-channel state to `s_axis_tready` | `make synth` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, front only, one run (RTL of commit 8b64e0a) | no negative slack | front +353.9 ps (189,738 cells), worst path from `m_axis_tready` into the statistics unit | `make synth TOPS=msa_front_top` |
@@ -246,6 +246,32 @@ row refers to them.
 
 ## Known issues
 
+- Known failures `top_*_ctrl_edge_trunc`, `_cut`, `_adjacent` and `_adjacent_cut` (dv/known_failures.txt):
+  the first frame after a core reset, cut before the head takes it by a start of frame committed
+  with `ENABLE` 0 one or two clocks later, loses the `FRAME_BAD`, `SOF_ERR` and `OVERFLOW` that
+  the specification gives it. The stagger unit's clock enable follows the frame set, which the
+  disabled commit has already overwritten, while the pipeline set is still disabled, so the unit
+  stops with the earlier frame's start unseen. In the worst case counter 1 then rises in every
+  clock, `STATUS` reads 0, a Q-channel request in blanking is denied and an assertion of the
+  reference DMA's validity unit fires in every clock, until the next enabled commit. After any
+  enabled frame has entered the pipeline the same stimulus behaves as specified. The mend, an
+  enable that also covers a frame start on its way from the intake, changes the control unit's
+  clock enables and was left for a later change with its own sign-off.
+- Known failures `top_*_ctrl_edge_reset_deny`: a Q-channel request denied while `aresetn` alone is
+  asserted raises `qdeny` but no `Q_DENY` event or irq, because the event unit stops its captures
+  for the whole core reset, where the specification's Reset section stops them only between the
+  second and third clock edge of the assertion.
+- A start of frame committed with `ENABLE` 0 in the clock in which the line-gap limit of the frame
+  before it expires raises `GAP_ERR` for that frame, while an enabled start of frame in the same
+  clock does not, because only the enabled one starts a line. The specification's rule names a
+  line that starts, so both meet it.
+- When a filtering frame turns bad while the output waits for a later row's reference, that row is
+  mostly sent as fill pixels alone, followed by `FRAME_DONE` (`top_front_bad_read_*`). The
+  specification's "Bad frames" names a row of fill alone only for the frame's first row, so it
+  does not settle whether such a row is in progress. The output checks accept it.
+- The proof of the reference DMA keeps `a_read_before_write` without the filtering condition that
+  the simulation check now has. It holds there because the harness ties `frame_bad` low and ends
+  every `ARREADY` wait within four clocks, so a read cannot wait past its burst's write.
 - `make synth` was sensitive to changes of the RTL that change no logic, because synthesis left the
   buffer trees of wide nets to layout and timed some of them unbuffered. After the split-frame
   predicate moved into the package, the front missed by 14.0 ps on an address register of the
@@ -253,7 +279,8 @@ row refers to them.
   synthesis script now builds the buffer trees of signals that reach 16 or more data pins
   (tools/README.rst). With it the front passed with +157.5 ps on the compression RTL before the
   predicate change (worst path from `s_axis_tvalid` into the commit of the frame set) and with
-  +332.8 ps in three runs on this tree (worst path from WREADY into the write-data skid buffer), so
+  +332.8 ps in three runs on the RTL of release 1.3 (worst path from WREADY into the write-data
+  skid buffer), +308.4 ps at the first sign-off of release 1.4 and +335.1 ps on commit `a3d8d46`, so
   the figure still moves by some 175 ps between builds of RTL that differ little. It does not
   compare with the figures of earlier releases.
 - Pinned to two cores, `.ci/run` misses its aim of 75 minutes. On commit `0a22224` (release 1.4,
