@@ -1692,7 +1692,7 @@ Errors and recovery
      - line dropped, frame bad
    * - long line
      - beats discarded up to ``TLAST`` or the next start of frame, frame bad
-   * - early start of frame, extra row
+   * - early start of frame, extra row that starts by the clock of the frame's end
      - frame bad; the start of frame starts the next frame
    * - order error, line-gap error
      - frame bad

@@ -233,8 +233,8 @@ rule names and the first beat of the line after it. A fallback event must raise 
 clocks of the first beat of L1, and a gap error within six clocks of ``LINE_GAP_MAX`` after the last
 line's first beat. The model's line checks must read every faulty frame as the rule does. A bad
 frame must stop after whole exact rows or complete its row with fill pixels, and the good frame sent
-after it must be exact. The counters of order, gap, early start and bad frames are checked after
-each case. The order check keeps counting the lines of a bad frame until the next start of frame.
+after it must be exact. The counters of order, gap, early start and FRAME_BAD events are checked
+after each case. The order check keeps counting the lines of a bad frame until the next start of frame.
 The testbench counts every line of an exposure that the committed mode keeps, the faulty ones
 included, decides each fallback on these counts when its line arrives and takes a kept line after
 the last legal line as an extra row. The LINEAR and DUAL events after the first fault and the

@@ -111,8 +111,9 @@ The two fixes since the first sign-off: a frame committed with `ENABLE` 0 no lon
 `CFG_ERR` or adds its clamped values to counter 14, in both variants, as the specification's
 "Events and interrupt" gives, and two assertions of the reference DMA that fired on legal input
 once a frame had stopped filtering (the read side's `a_ready_set_clear` and the bound checker's
-`a_read_before_write`) now check filtering frames only. The specification also states eleven
-rules that a reader had to guess before, each one that the design already met.
+`a_read_before_write`) now check filtering frames only. The specification corrects one sentence
+on reads after an error response and states ten rules that a reader had to guess before, each of
+which the design already met.
 
 Since release 1.3, a bad frame of every cause ends its input activity when `FRAME_BAD` is raised,
 so the block can be quiesced in the blanking after it. A length-table entry is checked at its
