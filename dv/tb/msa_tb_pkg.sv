@@ -238,7 +238,7 @@ package msa_tb_pkg;
       result = msa_model_order(cfg, exposures);
       linear = (result.mode == MSA_MODEL_LINEAR);
       triple = (result.mode == MSA_MODEL_TRIPLE);
-      // a fault after completion lands before or after the frame leaves the pipeline
+      // a fault after completion lands before or after the frame's end
       if (cfg.enable && result.complete && (result.order_error || result.extra_rows != 0)) expect_kind = EXPECT_GOOD_OR_BAD;
       else if (cfg.enable && (result.order_error || !result.complete)) expect_kind = EXPECT_BAD;
       return result;

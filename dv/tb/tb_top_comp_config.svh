@@ -328,7 +328,7 @@ task automatic compcfg_at_line(int base, int index, output longint unsigned beat
 endtask
 
 // An extra row after the frame's last output beat while its last write responses are outstanding.
-// The frame has not ended, so it has not left the pipeline, and the extra row makes it bad: its
+// The row starts before the frame has ended, so it makes the frame bad: its
 // reference is not valid and the next frame does not filter. Its end-of-frame marker was sent, so it
 // still raises FRAME_DONE when it ends and is counted as done.
 task automatic compcfg_extra_drained(msa_cfg_t cfg);

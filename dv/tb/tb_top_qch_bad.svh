@@ -297,7 +297,7 @@ task automatic qbad_case(qbad_cause_e cause);
                 event_bit(MSA_EV_FRAME_BAD) | event_bit(MSA_EV_Q_DENY));
   expect_counter(MSA_CNT_BAD_FRAME, 0, 0);
   expect_counter(MSA_CNT_FRAME, 1, 1);
-  // the specification does not say whether this start of frame is early for the bad frame
+  // count printed only
   read_counter(MSA_CNT_SOF_ERR, sof_errors);
   $display("%s: SOF_ERR counted %0d times at the next start of frame", what, sof_errors);
 endtask

@@ -177,7 +177,7 @@ task automatic split_err_run(msa_frame bad, msa_frame next, split_err_detect_e d
                                    bad.name, order.mode.name(), order.order_error, order.fault_line, order.complete,
                                    order.extra_rows, order.linear_event, order.dual_event,
                                    split_err_detect_name(detect), fault_line));
-  // an extra row makes the frame bad unless it has left the pipeline
+  // an extra row makes the frame bad if it starts by the frame's end
   counted = split_err_counted_order(bad);
   early_starts = counted.extra_rows + !counted.complete;
   $display("%s: the order check counts %0d extra rows, complete %0d, LINEAR %0d, DUAL %0d",
