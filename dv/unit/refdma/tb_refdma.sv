@@ -161,6 +161,7 @@ module tb_refdma;
   bit          measure_rate;
   bit          check_rate;
   bit          expect_reserved;
+  bit          expect_return_pass;
   bit          expect_demand;
   bit          end_after_drained;
   bit          follow_validity;
@@ -277,6 +278,7 @@ module tb_refdma;
   int unsigned wr_error_pulses;
   int unsigned late_beats_dropped;
   int unsigned return_passes;
+  int unsigned return_passes_all;
   longint      return_pass_after_bad_min;
   longint      return_pass_after_bad_max;
   longint      rate_takes;
@@ -506,6 +508,7 @@ module tb_refdma;
       if (dut.u_rd.rd_release === 1'b1 && dut.u_rd.pass === 1'b1 &&
           dut.u_rd.beat_slot === dut.u_rd.head_slot_q) begin
         check(dut.u_rd.filtering === 1'b0, "burst returned into the slot that a filtering head leaves");
+        return_passes_all++;
         if (bad_cycle >= 0) begin
           return_passes++;
           if (return_pass_after_bad_min < 0 || cycle - bad_cycle < return_pass_after_bad_min)
@@ -1215,6 +1218,7 @@ module tb_refdma;
     check_rate = $test$plusargs("rate_check");
     measure_rate = check_rate || $test$plusargs("rate_report");
     expect_reserved = $test$plusargs("expect_reserved");
+    expect_return_pass = $test$plusargs("expect_return_pass");
     expect_demand = $test$plusargs("expect_demand");
     end_after_drained = $test$plusargs("end_after_drained");
     follow_validity = $test$plusargs("follow_validity");
@@ -1247,6 +1251,7 @@ module tb_refdma;
     {reserved_uses, demand_reads, lookahead_reads, rd_error_pulses, wr_error_pulses} = '0;
     late_beats_dropped = 0;
     return_passes = 0;
+    return_passes_all = 0;
     return_pass_after_bad_min = -1;
     return_pass_after_bad_max = -1;
     rate_takes = 0;
@@ -1301,8 +1306,8 @@ module tb_refdma;
              demand_wait_max, demand_bound);
     $display("rd_error pulses %0d, wr_error pulses %0d, read beats after frame_bad %0d",
              rd_error_pulses, wr_error_pulses, late_beats_dropped);
-    $display("bursts returned into the slot that the head leaves in a bad frame %0d, %0d to %0d clocks after frame_bad",
-             return_passes, return_pass_after_bad_min, return_pass_after_bad_max);
+    $display("bursts returned into the slot that the head leaves %0d, in a bad frame %0d, %0d to %0d clocks after frame_bad",
+             return_passes_all, return_passes, return_pass_after_bad_min, return_pass_after_bad_max);
     if (measure_rate) begin
       if (rate_first < 0 || rate_takes == 0) fail("no takes after the first row to measure the rate");
       else begin
@@ -1322,6 +1327,8 @@ module tb_refdma;
     if (expect_demand) check(demand_reads > frames, "too few demand reads to exercise the limits");
     if (bad_after_read >= 0)
       check(return_passes != 0, "no burst returned into the slot that the head leaves");
+    if (expect_return_pass)
+      check(return_passes_all != 0, "no burst returned into the slot that the head leaves");
     if (total_takes == 0 || checks == 0) fail("nothing was checked");
     $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0) $display("TEST PASSED");

@@ -229,6 +229,7 @@ module tb_refdma_rd_mc;
   bit          need_empty;
   bit          need_drop;
   bit          bad_row_last;
+  bit          need_return_pass;
 
   // results
   int unsigned errors;
@@ -243,6 +244,7 @@ module tb_refdma_rd_mc;
   int unsigned skipped_total;
   int unsigned dropped_total;
   int unsigned stalls_total;
+  int unsigned return_passes;
 
   function automatic bit chance(input int unsigned percent);
     return $urandom_range(0, 99) < percent;
@@ -768,6 +770,12 @@ module tb_refdma_rd_mc;
         end
       end
 
+      // read return into the slot that the head leaves, harmless once the frame stops filtering
+      if (dut.rd_release === 1'b1 && dut.pass === 1'b1 && dut.beat_slot === dut.head_slot_q) begin
+        check(dut.filtering === 1'b0, "burst returned into the slot that a filtering head leaves");
+        return_passes++;
+      end
+
       // length table, answering in the next clock
       if (len_req) begin
         check(frame_comp && int'(len_row) < height, $sformatf("table look-up of row %0d", len_row));
@@ -904,6 +912,7 @@ module tb_refdma_rd_mc;
     need_empty          = $test$plusargs("need_empty");
     need_drop           = $test$plusargs("need_drop");
     bad_row_last        = $test$plusargs("bad_row_last");
+    need_return_pass    = $test$plusargs("need_return_pass");
 
     errors              = 0;
     checks              = 0;
@@ -917,6 +926,7 @@ module tb_refdma_rd_mc;
     skipped_total       = 0;
     dropped_total       = 0;
     stalls_total        = 0;
+    return_passes       = 0;
 
     frame_on            = 1'b0;
     start               = 1'b0;
@@ -968,6 +978,8 @@ module tb_refdma_rd_mc;
     if (need_drop) check(dropped_total != 0 || skipped_total != 0, "nothing skipped or dropped");
     if (error_option > 0) check(error_frames == frames, "a frame could not take its fault");
     if (stop_percent != 0) check(stopped_frames != 0, "no frame stopped filtering");
+    $display("bursts returned into the slot that the head leaves %0d", return_passes);
+    if (need_return_pass) check(return_passes != 0, "no burst returned into the slot that the head leaves");
     $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
