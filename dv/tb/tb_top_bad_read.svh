@@ -174,7 +174,8 @@ task automatic bad_read_faulty(msa_tnr_frame f, int gap, output bad_read_result_
                        result.bad_clock, result.line_start));
 
   // The output decides only where the frame stopped: every row in full, a row ended with fill, or
-  // whole rows. No pixel after the fault is filtered.
+  // whole rows. BYPASS must not come before FRAME_BAD. Where it starts is taken from the output,
+  // because the clock in which a pixel is issued cannot be seen at the ports.
   count = out_beats.size() - out_consumed;
   filled = (count != 0 && out_beats[out_beats.size()-1].data === fill);
   for (int i = 0; i < count; i++)

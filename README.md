@@ -249,8 +249,8 @@ row refers to them.
 
 - Known failures `top_*_ctrl_edge_trunc`, `_cut`, `_adjacent` and `_adjacent_cut` (dv/known_failures.txt):
   the first frame after a core reset, cut before the head takes it by a start of frame committed
-  with `ENABLE` 0 one or two clocks later, loses the `FRAME_BAD`, `SOF_ERR` and `OVERFLOW` that
-  the specification gives it. The stagger unit's clock enable follows the frame set, which the
+  with `ENABLE` 0 one or two clocks later, loses events that the specification gives it: `SOF_ERR`
+  and `OVERFLOW` in every case and `FRAME_BAD` in some (dv/known_failures.txt gives each). The stagger unit's clock enable follows the frame set, which the
   disabled commit has already overwritten, while the pipeline set is still disabled, so the unit
   stops with the earlier frame's start unseen. In the worst case counter 1 then rises in every
   clock, `STATUS` reads 0, a Q-channel request in blanking is denied and an assertion of the
@@ -269,7 +269,12 @@ row refers to them.
 - When a filtering frame turns bad while the output waits for a later row's reference, that row is
   mostly sent as fill pixels alone, followed by `FRAME_DONE` (`top_front_bad_read_*`). The
   specification's "Bad frames" names a row of fill alone only for the frame's first row, so it
-  does not settle whether such a row is in progress. The output checks accept it.
+  does not settle whether such a row is in progress. The output checks accept it. These tests also
+  take the pixel where `BYPASS` starts from the output and check only that it follows `FRAME_BAD`,
+  because the clock in which a pixel is issued cannot be seen at the ports. Their sweep must cross
+  the return of the frame's last read, but they do not see whether that return meets the head's
+  pass of its slot. The unit tests `refdma_bad_at_return*`, `refdma_stop_at_return` and
+  `refdma_mc_stop_at_return` fail unless it does.
 - The proof of the reference DMA keeps `a_read_before_write` without the filtering condition that
   the simulation check now has. It holds there because the harness ties `frame_bad` low and ends
   every `ARREADY` wait within four clocks, so a read cannot wait past its burst's write.
