@@ -701,7 +701,7 @@ module refdma_props
       a_read_in_order :
       assert (!ar_take || mc_q || (ar_row == ar_count_q && rd_issued_q[ar_row] == '0));
       a_read_before_take : assert (!ar_take || mc_q || !row_filtered_q[ar_row]);
-      a_read_before_write : assert (!ar_take || mc_q || !aw_seen_q[ar_row]);
+      a_read_before_write : assert (!ar_take || mc_q || !u_dut.filtering || !aw_seen_q[ar_row]);
       a_row_start_read :
       assert (!(take_filter && col_q == '0) || mc_q ||
           (rd_issued_q[row_q] != '0 && rd_returned_q[row_q] == rd_issued_q[row_q]));

@@ -275,9 +275,6 @@ row refers to them.
   the return of the frame's last read, but they do not see whether that return meets the head's
   pass of its slot. The unit tests `refdma_bad_at_return*`, `refdma_stop_at_return` and
   `refdma_mc_stop_at_return` fail unless it does.
-- The proof of the reference DMA keeps `a_read_before_write` without the filtering condition that
-  the simulation check now has. It holds there because the harness ties `frame_bad` low and ends
-  every `ARREADY` wait within four clocks, so a read cannot wait past its burst's write.
 - `make synth` was sensitive to changes of the RTL that change no logic, because synthesis left the
   buffer trees of wide nets to layout and timed some of them unbuffered. After the split-frame
   predicate moved into the package, the front missed by 14.0 ps on an address register of the
