@@ -770,8 +770,11 @@ module tb_refdma_rd_mc;
         end
       end
 
-      // read return into the slot that the head leaves, harmless once the frame stops filtering
-      if (dut.rd_release === 1'b1 && dut.pass === 1'b1 && dut.beat_slot === dut.head_slot_q) begin
+      // read return into the slot that the head leaves, uncompressed
+      // Harmless once the frame stops filtering. A compressed slot is released by the decoder's
+      // fetch, not by the head, so there the two can meet while the frame filters.
+      if (dut.rd_release === 1'b1 && dut.pass === 1'b1 && dut.beat_slot === dut.head_slot_q &&
+          dut.comp === 1'b0) begin
         check(dut.filtering === 1'b0, "burst returned into the slot that a filtering head leaves");
         return_passes++;
       end
