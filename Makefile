@@ -59,6 +59,9 @@ scenes:
 # The stages run side by side, each with JOBS jobs, so that one stage's idle cores serve the
 # others. Each stage writes $(BUILD)/ci/STAGE.log, which is printed when the stage ends, with its
 # wall-clock and processor time.
+# The proofs run at a lower priority. They have no time-out, while the coverage runs have a
+# wall-clock one and lie on the critical path, and at equal priority the longest coverage runs,
+# sharing the cores with the proofs, passed that limit.
 CI_STAGES := coverage formal mutants test lint elab
 
 ci: scenes
@@ -67,7 +70,7 @@ ci: scenes
 	@declare -A stages=(); \
 	for stage in $(CI_STAGES); do \
 	  ( start=$$SECONDS; \
-	    $(MAKE) --no-print-directory $$stage KEEP_GOING=1 SCENES_MADE=1 \
+	    $$([ $$stage = formal ] && echo nice -n 10) $(MAKE) --no-print-directory $$stage KEEP_GOING=1 SCENES_MADE=1 \
 	      $$([ $$stage = coverage ] && echo OUT=$(BUILD)/coverage) \
 	      > $(BUILD)/ci/$$stage.log 2>&1 || echo "make $$stage exited $$?" >> $(BUILD)/ci/$$stage.log; \
 	    self=$$BASHPID; cpu=$$(awk -v tick=$$(getconf CLK_TCK) '{ printf "%d", ($$16 + $$17) / tick }' /proc/$$self/stat); \
