@@ -163,11 +163,7 @@ took 72.0 minutes and 489.3 processor minutes in a clean clone of commit `a84e52
 HOME, 1,025 checks passed and 0 failed, and the ten known failures ran. The stages took, in
 wall-clock and processor minutes: proofs 71.9 and 71.6, coverage 64.1 and 209.8, planted faults
 31.2 and 39.4, simulation tests 27.3 and 168.3, lint 3.9 and 0.2, elaboration 0.3 and under 0.1.
-On commit `0a22224` (release 1.4) the same run had taken 23.7 minutes and 173.9 processor minutes:
-coverage 23.6 and 72.0, proofs 19.0 and 25.3, planted faults 14.8 and 17.0, simulation tests 9.9
-and 59.6, lint 3.0 and 0.1. The tests added since then take some 4 of the 168.3 processor minutes
-of the simulation tests, so the machine, not the tree, accounts for most of the difference (see
-the known issues). Pinned to
+This misses the aim of 30 minutes (see the known issues). Pinned to
 two cores (`taskset -c 0,1`, clean clone, empty HOME), `.ci/run` took 77.1 minutes and 151.5
 processor minutes on commit `3b5e550`, the same scripts before the 20 tests that the later commits
 add: coverage 77.0 and 69.5, proofs 50.7 and 20.6, planted faults 33.3 and 14.7, simulation tests
@@ -295,7 +291,8 @@ row refers to them.
 - On eight cores, `.ci/run` misses its aim of 30 minutes on this machine as it runs now: 72.0
   minutes on commit `a84e520` (see "Running"), against 23.7 minutes on commit `0a22224` on the same
   kind of machine earlier. The processor time of coverage, proofs, planted faults and simulation
-  tests grew by a factor of 2.3 to 2.9 while the checks grew from 1,011 to 1,025, so the cause lies
+  tests grew by a factor of 2.3 to 2.9 while the checks grew from 1,011 to 1,025, and the tests
+  added since take some 4 of the 168.3 processor minutes of the simulation tests, so the cause lies
   in the machine's speed, which was not measured apart. In one run of this tree at that speed the
   two longest coverage runs reached their 1,800-s wall-clock limit while the proofs shared their
   cores, which is why the proofs now run at a lower priority.
