@@ -247,8 +247,9 @@ exposure alone runs linear and raises ``LINEAR`` only.
 
 A split frame has no stagger, so its fallbacks are decided at long row 1. A split dual or split
 triple frame enters linear mode when L1 arrives before any short line of the frame, and raises
-``LINEAR``. A split triple frame runs as a split dual frame when L1 arrives after S0 and before any
-very-short line of the frame, and raises ``DUAL``. As in staggered frames, a line of an exposure that
+``LINEAR``. A split triple frame runs as a split dual frame when a long line arrives in the place of
+very-short row 0 before any very-short line of the frame (in a legal prefix, L1 after S0), and
+raises ``DUAL``. As in staggered frames, a line of an exposure that
 a fallback gave up marks the frame bad (order error), because a sensor that really sends fewer
 captures never sends one.
 
@@ -312,8 +313,9 @@ Bad frames
 
 When a frame becomes bad, the output row in progress is completed with fill pixels and no further
 rows of that frame are sent. A fill pixel has a zero value (zero code) with ERROR set, in the
-front variant BYPASS set as well, and every other side bit 0. If the frame becomes bad before its
-first output row has started, nothing of it is sent, or that row is sent as fill pixels alone. A bad frame that stops between rows, or before its first row, sends no fill
+front variant BYPASS set as well, and every other side bit 0. If the frame becomes bad before one of
+its output rows has started, that row is not sent, or is sent as fill pixels alone, and no later row
+is sent. A bad frame that stops between rows, or before its first row, sends no fill
 and ends inside the block once its last pixel has left: such a frame raises no FRAME_DONE and is
 not counted as done, and the stream shows no end-of-frame marker for it. A bad frame whose last
 row is completed with fill pixels ends with that row and raises FRAME_DONE. A frame that becomes
@@ -606,7 +608,7 @@ linear value is at or above ``CLIP_HI``, or in split frames at or above ``CLIP2_
 at which the low-gain capture's clip weight is full. Counts are 24 bits and saturate, which no legal frame size reaches. Fill pixels are not
 counted, and neither are short pixels in linear mode. With ``STATS_EN`` 0 nothing is counted and
 the banks do not swap. The very-short histogram of a bank is valid only when the bank's frame was
-good and ran as a triple or split triple frame (``VS_VALID`` in the statistics window). Outside
+sent whole, without fill pixels, and ran as a triple or split triple frame (``VS_VALID`` in the statistics window). Outside
 those frames its update path is stopped and makes no SRAM access, so its bins are not cleared, and a read of a
 very-short bin of a bank whose ``VS_VALID`` is 0 returns zero without reading the SRAM. The finished
 bank of a triple or split triple frame stays readable through the next frame whatever that frame's
@@ -1666,7 +1668,7 @@ Statistics window
    * - 0x1900 + 4z
      - zone z short count at or above ``CLIP_HI`` (``CLIP2_HI`` in split frames)
    * - 0x1A00
-     - [0] VALID: the bank's frame was good. [1] VS_VALID: VALID, and the frame ran as a triple
+     - [0] VALID: the bank's frame was sent whole, without fill pixels. [1] VS_VALID: VALID, and the frame ran as a triple
        or split triple frame
    * - 0x1C00 + 4b
      - very-short histogram bin b, zero when VS_VALID is 0
@@ -1715,7 +1717,7 @@ Errors and recovery
      - line dropped, order error, frame bad
 
 A bad frame accepts no more lines until the next start of frame and frees its slots. Its statistics
-bank is marked invalid and the reference is invalid for the next frame. A bad frame no longer
+bank is marked invalid if it sent fill pixels, and the reference is invalid for the next frame. A bad frame no longer
 filters, so its fill pixels never wait for reference data.
 
 Every error applies to the lines of each exposure alike. An uncorrectable word read from the stagger

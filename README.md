@@ -268,12 +268,10 @@ row refers to them.
   before it expires raises `GAP_ERR` for that frame, while an enabled start of frame in the same
   clock does not, because only the enabled one starts a line. The specification's rule names a
   line that starts, so both meet it.
-- When a filtering frame turns bad while the output waits for a later row's reference, that row is
-  mostly sent as fill pixels alone, followed by `FRAME_DONE` (`top_front_bad_read_*`). The
-  specification's "Bad frames" names a row of fill alone only for the frame's first row, so it
-  does not settle whether such a row is in progress. The output checks accept it. These tests also
-  take the pixel where `BYPASS` starts from the output and check only that it follows `FRAME_BAD`,
-  because the clock in which a pixel is issued cannot be seen at the ports. Their sweep must cross
+- The tests `top_front_bad_read_*`, in which a filtering frame turns bad while the output waits for
+  a later row's reference, take the pixel where `BYPASS` starts from the output and check only
+  that it follows `FRAME_BAD`, because the clock in which a pixel is issued cannot be seen at the
+  ports. Their sweep must cross
   the return of the frame's last read, but they do not see whether that return meets the head's
   pass of its slot. The unit tests `refdma_bad_at_return*`, `refdma_stop_at_return` and
   `refdma_mc_stop_at_return` fail unless it does.
