@@ -51,7 +51,6 @@ module msa_ctrl_event
     event_raw[MSA_EV_ECC_DED]     = |{events.stg_ded, events.lbuf_ded};
     event_raw[MSA_EV_AXI_ERR]     = events.axi_rd_err | events.axi_wr_err;
     event_raw[MSA_EV_CFG_ERR]     = |clamp_count;
-    event_raw[MSA_EV_Q_DENY]      = q_deny;
     event_raw[MSA_EV_LINEAR]      = events.linear_auto;
     event_raw[MSA_EV_DUAL]        = events.dual_auto;
     event_raw[MSA_EV_REF_FMT]     = events.ref_fmt_err;
@@ -78,8 +77,14 @@ module msa_ctrl_event
     increment_raw[MSA_CNT_REF_FMT]   = INC_W'(events.ref_fmt_err);
   end
 
-  // Captures stop while the core is entering reset, because its pulses are not trustworthy then.
-  assign event_set = capture_en ? event_raw : '0;
+  // The core's pulses are not captured from the clock before its reset until the release, because
+  // they are not trustworthy while it enters reset. The Q-channel is reset only with both pins, so
+  // its denial is captured through a core reset.
+  always_comb begin
+    event_set                = capture_en ? event_raw : '0;
+    event_set[MSA_EV_Q_DENY] = q_deny;
+  end
+
   assign increment = capture_en ? increment_raw : '0;
 
   // event and enable registers

@@ -714,6 +714,22 @@ module msa_ctrl_regs
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
       status_bits[STATUS_SPLIT] |-> status_bits[STATUS_HEAD_ACTIVE] && !status_bits[STATUS_LINEAR]);
 
+  // captures across a core reset
+  a_deny_captured :
+  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
+      apb_rst_n && q_deny |=> event_status[MSA_EV_Q_DENY]);
+
+  a_core_reset_no_capture :
+  assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
+      apb_rst_n && !core_rst_early_n
+      |=> (event_status & ~$past(event_status) & ~(MSA_NUM_EVENTS'(1) << MSA_EV_Q_DENY)) == '0);
+
+  for (genvar index = 0; index < MSA_NUM_COUNTERS; index++) begin : g_counter_reset_check
+    a_core_reset_no_count :
+    assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)
+        apb_rst_n && !core_rst_early_n |=> counters[index] <= $past(counters[index]));
+  end
+
   // presetn is synchronized to the ungated clk, so no reset slips between two edges
   a_ctrl_split_read_back :
   assert property (@(posedge clk) disable iff (apb_rst_n !== 1'b1)

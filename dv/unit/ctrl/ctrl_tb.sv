@@ -11,6 +11,7 @@ module tb
   localparam int unsigned QCH_DECISION_MAX = 6;
   localparam int unsigned QCH_EXIT_MAX = 6;
   localparam int unsigned RANDOM_CYCLES = 30_000;
+  localparam int DENY_OFFSETS[2] = '{8, 40};
   localparam bit FRONT = ID_VALUE == MSA_ID_FRONT;
 
   // clock and resets
@@ -447,10 +448,10 @@ module tb
 
     // checking starts one edge after both resets have been seen asserted
     if (model_armed) begin
-      // a denial raises Q_DENY in the edge that raised qdeny
+      // a denial raises Q_DENY in the edge that raised qdeny, also in a core reset
       if (qdeny && !qdeny_prev && capture_prev) m_event[MSA_EV_Q_DENY] = 1'b1;
       qdeny_prev   = qdeny;
-      capture_prev = core_rst_early_n;
+      capture_prev = apb_rst_n;
 
       if (!apb_rst_n) begin
         model_apb_reset();
@@ -464,8 +465,8 @@ module tb
         m_clamps_pending = 0;
         m_key_same = 1'b0;
         m_commit_disabled = 1'b0;
-        m_active = 1'b0;
       end
+      if (!qch_rst_n) m_active = 1'b0;
 
       core_entering = core_rst_n && !core_rst_early_n;
 
@@ -638,12 +639,13 @@ module tb
       if (!core_rst_n) begin
         m_key_same = 1'b0;
         m_commit_disabled = 1'b0;
-        m_active = 1'b0;
       end else begin
         if (pipe_load) m_key_same = ref_key_equal(m_frame, m_pipe);
         m_commit_disabled = frame_load && !m_pending.enable;
-        m_active = !quiescent;
       end
+
+      // the in-flight term of qactive is held in the Q-channel's own reset domain
+      m_active = qch_rst_n && !quiescent;
 
       // configuration sets
       frame_next = m_frame;
@@ -2435,6 +2437,127 @@ module tb
     hit("capture_blocked");
   endtask
 
+  // Q_DENY across resets
+  task automatic deny_expect_event(input bit expected, input string what);
+    logic [31:0] data;
+    logic        error;
+    apb_read(MSA_REG_EVENT, data, error);
+    expect_equal(error, 0, {what, ": EVENT PSLVERR"});
+    expect_equal(data, expected ? 32'h1 << MSA_EV_Q_DENY : 32'h0, {what, ": EVENT"});
+  endtask
+
+  task automatic test_reset_deny();
+    bit       accepted;
+    bit [1:0] reset_state;
+    bit [1:0] decision_state;
+
+    // a request in a core reset is denied and raises Q_DENY and irq
+    apb_write(MSA_REG_EVENT, '1);
+    apb_write(MSA_REG_IRQ_ENABLE, 32'h1 << MSA_EV_Q_DENY);
+    for (int index = 0; index < COUNTERS; index++) apb_write(13'h300 + 13'(4 * index), 0);
+    foreach (DENY_OFFSETS[offset]) begin
+      @(negedge clk);
+      aresetn = 1'b0;
+      quiescent = 1'b0;
+      idle(DENY_OFFSETS[offset]);
+      expect_equal({core_rst_early_n, core_rst_n}, 2'b00, "core reset held at the request");
+      q_request(accepted);
+      expect_equal(accepted, 0, "request in a core reset accepted");
+      idle(8);
+      deny_expect_event(1'b1, "denial in a core reset");
+      read_expect(MSA_REG_IRQ_STATUS, 32'h1 << MSA_EV_Q_DENY, "IRQ_STATUS after a denial in a core reset");
+      expect_equal(irq, 1, "irq after a denial in a core reset");
+      q_release();
+      @(negedge clk);
+      aresetn = 1'b1;
+      quiescent = 1'b1;
+      wait_released();
+      idle(4);
+      deny_expect_event(1'b1, "denial in a core reset, after the release");
+      expect_equal(irq, 1, "irq after the core reset");
+      apb_write(MSA_REG_EVENT, 32'h1 << MSA_EV_Q_DENY);
+      idle(2);
+      expect_equal(irq, 0, "irq after Q_DENY was cleared");
+    end
+    hit("deny_core_reset");
+
+    // a denial decided in the clock before the core reset reaches the registers is captured,
+    // and the core's own pulses in that clock are not
+    @(negedge clk);
+    aresetn = 1'b0;
+    qreqn = 1'b0;
+    quiescent = 1'b0;
+    decision_state = '1;
+    for (int wait_cycles = 0; wait_cycles < 10 && !qdeny; wait_cycles++) begin
+      reset_state = {core_rst_early_n, core_rst_n};
+      events = reset_state == 2'b01 ? '1 : '0;
+      commit = reset_state == 2'b01;
+      @(negedge clk);
+      if (qdeny) decision_state = reset_state;
+    end
+    events = '0;
+    commit = 1'b0;
+    expect_equal(qdeny, 1, "request in the clock before the core reset denied");
+    expect_equal(decision_state, 2'b01, "decision clock in the early copy of the core reset");
+    deny_expect_event(1'b1, "denial while the core enters reset");
+    for (int index = 0; index < COUNTERS; index++) begin
+      read_expect(13'h300 + 13'(4 * index), 0, "no count while the core enters reset");
+    end
+    q_release();
+    @(negedge clk);
+    aresetn = 1'b1;
+    quiescent = 1'b1;
+    wait_released();
+    idle(4);
+    deny_expect_event(1'b1, "denial while the core entered reset, after the release");
+    apb_write(MSA_REG_EVENT, 32'h1 << MSA_EV_Q_DENY);
+    hit("deny_core_entering");
+
+    // with presetn alone asserted the denial still raises qdeny, and EVENT stays in reset
+    @(negedge clk);
+    presetn = 1'b0;
+    quiescent = 1'b0;
+    idle(6);
+    q_request(accepted);
+    expect_equal(accepted, 0, "request in a register reset with the core busy accepted");
+    idle(4);
+    q_release();
+    @(negedge clk);
+    presetn = 1'b1;
+    quiescent = 1'b1;
+    wait_released();
+    idle(2);
+    deny_expect_event(1'b0, "denial in a register reset");
+    expect_equal(irq, 0, "irq after a denial in a register reset");
+    hit("deny_apb_reset");
+
+    // both pins hold the Q-channel in reset, and presetn released first lets it deny
+    @(negedge clk);
+    presetn = 1'b0;
+    aresetn = 1'b0;
+    quiescent = 1'b0;
+    idle(4);
+    expect_equal(qch_rst_n, 0, "Q-channel reset with both pins low");
+    qreqn = 1'b0;
+    idle(10);
+    expect_equal({qacceptn, qdeny}, 2'b10, "request with both resets asserted answered");
+    @(negedge clk);
+    presetn = 1'b1;
+    while (!apb_rst_n) @(negedge clk);
+    for (int wait_cycles = 0; wait_cycles < 10 && !qdeny; wait_cycles++) @(negedge clk);
+    expect_equal({core_rst_n, qdeny}, 2'b01, "request after the register reset, core in reset");
+    idle(2);
+    deny_expect_event(1'b1, "denial after the register reset, core in reset");
+    q_release();
+    @(negedge clk);
+    aresetn = 1'b1;
+    quiescent = 1'b1;
+    wait_released();
+    apb_write(MSA_REG_EVENT, '1);
+    apb_write(MSA_REG_IRQ_ENABLE, 0);
+    hit("deny_both_resets");
+  endtask
+
   task automatic test_random();
     bit          stop_traffic;
     logic [31:0] data;
@@ -2531,6 +2654,10 @@ module tb
     declare("window_wait_core_reset");
     declare("apb_reset_first_access");
     declare("capture_blocked");
+    declare("deny_core_reset");
+    declare("deny_core_entering");
+    declare("deny_apb_reset");
+    declare("deny_both_resets");
     declare("random");
     declare("wait_state");
     declare("ref_key_same");
@@ -2600,6 +2727,7 @@ module tb
     test_inject();
     test_qchannel();
     test_resets();
+    test_reset_deny();
     test_random();
     idle(4);
 
