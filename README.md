@@ -260,10 +260,6 @@ row refers to them.
   enabled frame has entered the pipeline the same stimulus behaves as specified. The mend, an
   enable that also covers a frame start on its way from the intake, changes the control unit's
   clock enables and was left for a later change with its own sign-off.
-- Known failures `top_*_ctrl_edge_reset_deny`: a Q-channel request denied while `aresetn` alone is
-  asserted raises `qdeny` but no `Q_DENY` event or irq, because the event unit stops its captures
-  for the whole core reset, where the specification's Reset section stops them only between the
-  second and third clock edge of the assertion.
 - A start of frame committed with `ENABLE` 0 in the clock in which the line-gap limit of the frame
   before it expires raises `GAP_ERR` for that frame, while an enabled start of frame in the same
   clock does not, because only the enabled one starts a line. The specification's rule names a
