@@ -83,6 +83,7 @@ module msa_core
   logic                                   lbuf_clk;
   logic                                   stats_clk;
   logic                                   stats_busy;
+  logic                                   stats_window_busy;
   logic                                   head_active_q;
   logic                                   pipe_start_q;
 
@@ -182,7 +183,8 @@ module msa_core
     gate_en.lbuf_long = run_en.lbuf_long & (issue_valid | lbuf_busy_long);
     // the short and very-short planes, the merge and stage 2 have their own gates inside units
     gate_en.out       = run_en.out & (out_valid | out_busy);
-    gate_en.stats     = run_en.stats & (sat_valid | stats_busy | frame_done);
+    // a dropped window read retires on clocks of its own, also once the run enable has fallen
+    gate_en.stats     = (run_en.stats & (sat_valid | stats_busy | frame_done)) | stats_window_busy;
   end
 
   msa_clk_gate u_rx_gate (
@@ -356,19 +358,20 @@ module msa_core
   // statistics
   // A bad frame in the pipeline shows as its fill pixels, which mark the running bank invalid.
   msa_stats u_stats (
-      .clk       (stats_clk),
-      .rst_n     (core_rst_n),
-      .cfg_pipe  (cfg_pipe),
-      .in_valid  (sat_valid),
-      .sat       (sat),
-      .short_px  (sat.short_px),
-      .frame_done(frame_done),
-      .frame_end (head_end),
-      .frame_bad (sat_valid & sat.meta.fill),
-      .sleep     (sleep),
-      .stats_req (stats_req),
-      .stats_rsp (stats_rsp),
-      .busy      (stats_busy)
+      .clk        (stats_clk),
+      .rst_n      (core_rst_n),
+      .cfg_pipe   (cfg_pipe),
+      .in_valid   (sat_valid),
+      .sat        (sat),
+      .short_px   (sat.short_px),
+      .frame_done (frame_done),
+      .frame_end  (head_end),
+      .frame_bad  (sat_valid & sat.meta.fill),
+      .sleep      (sleep),
+      .stats_req  (stats_req),
+      .stats_rsp  (stats_rsp),
+      .busy       (stats_busy),
+      .window_busy(stats_window_busy)
   );
 
   // events and status
@@ -422,6 +425,10 @@ module msa_core
   assert property (@(posedge clk) disable iff (!core_rst_n)
       issue_valid || lbuf_busy_long |-> gate_en.lbuf_long)
   else $error("msa_core: line buffer clock stopped with columns in flight");
+
+  a_stats_runs_while_busy :
+  assert property (@(posedge clk) disable iff (!core_rst_n) stats_busy |-> gate_en.stats)
+  else $error("msa_core: statistics clock stopped with work or a window read held");
 
   msa_events_t back_other;
 

@@ -22,7 +22,8 @@ module msa_stats
     input  logic       sleep,
     input  stats_req_t stats_req,
     output stats_rsp_t stats_rsp,
-    output logic       busy
+    output logic       busy,
+    output logic       window_busy
 );
 
   // a pixel's last count is written LATENCY clocks after its in_valid
@@ -441,10 +442,11 @@ module msa_stats
   assign finished_in_flight = in_flight_q[finished];
 
   // A read takes the address into a register, reads the RAM from it and then answers, so no
-  // path runs from the request port to a RAM enable. The clock can stop just after msa_ctrl
-  // drops a request. Nothing changes while it is stopped, so a read left behind still serves a
-  // later request for its own address, and for any other address it is dropped within two
-  // clocks and the read starts again.
+  // path runs from the request port to a RAM enable. A read left behind by a dropped request
+  // (blanking or a reset) retires within two clocks. The run enable falls with the request when
+  // the pipeline set has STATS_EN 0, so window_busy asks for those clocks on its own. A request
+  // that comes in the meantime is served by the read left behind if it is for the same address,
+  // and otherwise starts again once that read has retired.
   assign window_match = stats_req.addr == window_addr_q;
   assign window_own = stats_req.valid & window_match;
   assign window_accept = stats_req.valid && source != SOURCE_NONE &&
@@ -514,6 +516,8 @@ module msa_stats
     stats_rsp.error = stats_req.valid & source == SOURCE_NONE;
     stats_rsp.data  = window_answer ? window_data_q : '0;
   end
+
+  assign window_busy = window_accepted_q | window_waiting_q | window_done_q;
 
   // A frame in progress keeps the clock running so that its frame_done is seen.
   assign busy = frame_open_q | a_valid | b_valid | (|array_pending) | (|vshort_pending) |

@@ -12,6 +12,9 @@ module tb_stats;
   localparam int unsigned RAMS = 8;
   localparam int unsigned READ_TIMEOUT = 200;
   localparam int unsigned UPDATE_DRAIN = 6;
+  localparam int unsigned DROP_RETIRE = 4;
+  localparam int unsigned DROP_IDLE = 8;
+  localparam int unsigned DROP_HOLD_MAX = 3;
   localparam logic [MSA_APB_ADDR_W-1:0] LONG_HIST_BASE = 13'h1000;
   localparam logic [MSA_APB_ADDR_W-1:0] SHORT_HIST_BASE = 13'h1400;
   localparam logic [MSA_APB_ADDR_W-1:0] LONG_ZONE_BASE = 13'h1800;
@@ -19,6 +22,13 @@ module tb_stats;
   localparam logic [MSA_APB_ADDR_W-1:0] VALID_ADDR = 13'h1A00;
   localparam logic [MSA_APB_ADDR_W-1:0] VSHORT_HIST_BASE = 13'h1C00;
   localparam int unsigned WINDOW_WORDS = 3 * BINS + 2 * ZONES + 1;
+
+  typedef enum int unsigned {
+    DROP_ASLEEP,
+    DROP_AWAKE,
+    DROP_RETRY,
+    DROP_KINDS
+  } drop_kind_e;
 
   logic           clk;
   logic           gated_clk;
@@ -35,11 +45,12 @@ module tb_stats;
   msa_stats_req_t stats_req;
   msa_stats_rsp_t stats_rsp;
   logic           busy;
+  logic           window_busy;
   logic           run_en;
 
   // the unit runs on its own gated clock, enabled as in the core
   assign run_en  = (cfg.enable & cfg.stats_en) | stats_req.valid;
-  assign gate_en = run_en & (in_valid | busy);
+  assign gate_en = (run_en & (in_valid | busy)) | window_busy;
 
   msa_clk_gate u_gate (
       .clk    (clk),
@@ -60,8 +71,9 @@ module tb_stats;
       .frame_bad (frame_bad),
       .sleep     (sleep),
       .stats_req (stats_req),
-      .stats_rsp (stats_rsp),
-      .busy      (busy)
+      .stats_rsp  (stats_rsp),
+      .busy       (busy),
+      .window_busy(window_busy)
   );
 
   // knobs
@@ -82,6 +94,7 @@ module tb_stats;
   int unsigned bad_at_done_percent;
   int unsigned triple_percent;
   int unsigned split_percent;
+  int unsigned dropped_reads;
 
   // model state
   int unsigned running_hist        [EXPOSURES][ BINS];
@@ -108,6 +121,7 @@ module tb_stats;
   int unsigned reads_checked;
   int unsigned reads_waited;
   int unsigned reads_abandoned;
+  int unsigned reads_dropped     [DROP_KINDS][DROP_HOLD_MAX];
   int unsigned errors_seen;
   int unsigned max_count_seen;
   int unsigned saturated_reads;
@@ -578,6 +592,12 @@ module tb_stats;
     sweep_index = 0;
     sweep_complete = 1'b0;
 
+    // reads dropped with the run enable low
+    if (!enabled && dropped_reads != 0) begin
+      while (cycle < last_pixel_cycle + UPDATE_DRAIN) @(negedge clk);
+      repeat (dropped_reads) drop_read();
+    end
+
     // blanking, no earlier than the unit's last write
     if (blank) begin
       while (cycle < last_pixel_cycle + UPDATE_DRAIN) @(negedge clk);
@@ -626,6 +646,71 @@ module tb_stats;
     #0.1;
     stats_req = '0;
     probes++;
+  endtask
+
+  // A read dropped before its answer while the run enable follows the request alone, as blanking
+  // or a register reset drops it in a frame with STATS_EN 0. Sleep rises with the drop, stays
+  // low, or another read follows at once and must be answered from the model.
+  task automatic drop_read();
+    drop_kind_e                kind;
+    int unsigned               hold;
+    int unsigned               accesses_before;
+    bit                        answered;
+    logic [MSA_APB_ADDR_W-1:0] addr;
+    logic [MSA_APB_ADDR_W-1:0] retry_addr;
+    kind = drop_kind_e'($urandom_range(0, DROP_KINDS - 1));
+    hold = $urandom_range(1, DROP_HOLD_MAX);
+    addr = sweep_addr($urandom_range(0, WINDOW_WORDS - 1));
+    retry_addr = $urandom_range(0, 1) ? addr : sweep_addr($urandom_range(0, WINDOW_WORDS - 1));
+    answered = 1'b0;
+
+    @(posedge clk);
+    #0.1;
+    stats_req.valid = 1'b1;
+    stats_req.addr  = addr;
+    repeat (hold) begin
+      @(negedge clk);
+      if (stats_rsp.ready) answered = 1'b1;
+    end
+    @(posedge clk);
+    #0.1;
+    stats_req = '0;
+    if (kind == DROP_ASLEEP) sleep = 1'b1;
+    accesses_before = ram_accesses();
+    if (!answered) reads_dropped[kind][hold-1]++;
+
+    if (kind == DROP_RETRY) window_read(retry_addr, 1'b0);
+    expect_idle($sformatf("read of 0x%04h dropped after %0d clocks (%s)", addr, hold, kind.name()));
+    if (kind == DROP_ASLEEP && ram_accesses() != accesses_before) begin
+      $error("%0d RAM accesses after a read dropped as sleep rose",
+             ram_accesses() - accesses_before);
+      errors++;
+    end
+    @(negedge clk);
+    sleep = 1'b0;
+  endtask
+
+  // busy falls within DROP_RETIRE clocks and the unit then stays idle with its clock closed
+  task automatic expect_idle(input string what);
+    int unsigned waited;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while ((busy !== 1'b0 || window_busy !== 1'b0) && waited < DROP_RETIRE);
+    if (busy !== 1'b0 || window_busy !== 1'b0) begin
+      $error("%s: busy %b, window_busy %b after %0d clocks", what, busy, window_busy, waited);
+      errors++;
+      return;
+    end
+    repeat (DROP_IDLE) begin
+      @(negedge clk);
+      if (busy !== 1'b0 || gate_en !== 1'b0) begin
+        $error("%s: busy %b, clock enable %b while idle", what, busy, gate_en);
+        errors++;
+        return;
+      end
+    end
   endtask
 
   function automatic int unsigned ram_accesses();
@@ -689,12 +774,14 @@ module tb_stats;
     if (!$value$plusargs("bad_at_done_percent=%d", bad_at_done_percent)) bad_at_done_percent = 10;
     if (!$value$plusargs("triple_percent=%d", triple_percent)) triple_percent = 0;
     if (!$value$plusargs("split_percent=%d", split_percent)) split_percent = 0;
+    if (!$value$plusargs("dropped_reads=%d", dropped_reads)) dropped_reads = 0;
 
     cycle = 0;
     errors = 0;
     reads_checked = 0;
     reads_waited = 0;
     reads_abandoned = 0;
+    reads_dropped = '{default: 0};
     errors_seen = 0;
     max_count_seen = 0;
     saturated_reads = 0;
@@ -782,6 +869,18 @@ module tb_stats;
     if (ram_sleep_accesses() != 0) begin
       $error("%0d RAM accesses while sleep was high", ram_sleep_accesses());
       errors++;
+    end
+    if (dropped_reads != 0) begin
+      for (drop_kind_e kind = DROP_ASLEEP; kind < DROP_KINDS; kind = drop_kind_e'(kind + 1)) begin
+        for (int unsigned hold = 0; hold < DROP_HOLD_MAX; hold++) begin
+          if (reads_dropped[kind][hold] == 0) begin
+            $error("no %s read dropped after %0d clocks", kind.name(), hold + 1);
+            errors++;
+          end
+        end
+      end
+      $display("reads dropped with the run enable low (asleep, awake, retry by clocks held): %p",
+               reads_dropped);
     end
     if (split_percent != 0) begin
       if (split_frames[0] == 0 || triple_percent != 0 && split_frames[1] == 0) begin
