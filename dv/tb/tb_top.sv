@@ -607,6 +607,7 @@ module tb;
     else if (is_disabled_test(name)) run_disabled_test(name);
     else if (is_bad_read_test(name)) run_bad_read_test(name);
     else if (is_ctrl_edge_test(name)) run_ctrl_edge_test(name);
+    else if (is_stats_quiesce_test(name)) run_stats_quiesce_test(name);
     else run_test(name);
     test_done = 1;
     finish_test();
@@ -631,6 +632,7 @@ module tb;
   `include "tb_top_disabled.svh"
   `include "tb_top_bad_read.svh"
   `include "tb_top_ctrl_edge.svh"
+  `include "tb_top_stats_quiesce.svh"
 
   initial tb_front = FRONT;
 endmodule
