@@ -504,6 +504,14 @@ Disabled commits and frames that stop filtering
        blanking. Each test repeats the stimulus after one linear frame as a control. Known failures
      - ``top_*_ctrl_edge_trunc``, ``top_*_ctrl_edge_cut``, ``top_*_ctrl_edge_adjacent``,
        ``top_*_ctrl_edge_adjacent_cut``, ``top_*_ctrl_edge_after_frame`` (the controls alone)
+   * - the stagger unit's run enable at the control unit's ports after a core reset. It stays low
+       through a commit with ``ENABLE`` 0 and an enabled pending set that is not committed. An
+       enabled commit followed one or two clocks later by a commit with ``ENABLE`` 0 raises it. It
+       stays high for 64 clocks with both the frame and pipeline sets disabled, while the line
+       buffer, merge and output enables stay low, and for 8 clocks after each of a further disabled
+       commit, a register reset and the stopped state. It is low while stopped and after the next
+       core reset
+     - ``ctrl_*``
    * - a Q-channel request while ``aresetn`` alone is asserted: ``qdeny``, the ``Q_DENY`` event and
        irq, then a denial in mid-frame as a control. Known failure
      - ``top_*_ctrl_edge_reset_deny``

@@ -440,6 +440,15 @@ module msa_core
   assert property (@(posedge clk) disable iff (!core_rst_n) head_take |-> status.head_active)
   else $error("msa_core: pixel taken with the head idle");
 
+  a_stagger_runs_when_busy :
+  assert property (@(posedge clk) disable iff (!core_rst_n) stagger_busy |-> run_en.stagger)
+  else $error("msa_core: stagger buffer clock stopped while busy");
+
+  a_stagger_sees_enabled_start :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+      frame_start && frame_enable |-> gate_en.stagger)
+  else $error("msa_core: enabled start of frame reached a stopped stagger buffer");
+
   a_vshort_only_triple :
   assert property (@(posedge clk) disable iff (!core_rst_n)
       issue_valid && issue.triple |-> run_en.lbuf_vshort && run_en.stage2)

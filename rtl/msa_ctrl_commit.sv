@@ -58,6 +58,7 @@ module msa_ctrl_commit
   logic                   key_same;
   logic                   ref_key_same_q;
   logic                   commit_disabled_q;
+  logic                   enabled_seen_q;
   logic                   linear_pipe;
   logic                   triple_pipe;
   logic                   split_pipe;
@@ -222,10 +223,22 @@ module msa_ctrl_commit
   assign ref_key_same    = ref_key_same_q;
   assign commit_disabled = commit_disabled_q;
 
+  // stagger unit run flag
+  // The stagger unit runs from the first enabled commit after a core reset on. A commit with
+  // ENABLE 0 can replace the frame set one or two clocks after an enabled one, while that frame's
+  // start is still in the intake and the pipeline set is still the disabled reset set.
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      enabled_seen_q <= 1'b0;
+    end else if (frame_load && pending.enable) begin
+      enabled_seen_q <= 1'b1;
+    end
+  end
+
   // unit run enables
-  // The stagger unit takes lines of the frame set while its head drains the pipeline set, so it
-  // runs when either is enabled. The reference DMA prefetches for the frame set, and the
-  // statistics unit also runs for a window read.
+  // The reference DMA starts only at the pipeline start and has drained before the head takes the
+  // next frame, so it holds no work while its frame-set term alone is high. The statistics unit
+  // also runs for a window read.
   assign linear_pipe = pipe_q.linear_force | head_linear;
   assign triple_pipe = pipe_q.triple & ~linear_pipe;
   assign split_pipe = pipe_q.split & ~linear_pipe;
@@ -235,7 +248,7 @@ module msa_ctrl_commit
   always_comb begin
     run_en = '0;
     run_en.rx = core_rst_early_n & ~stopped;
-    run_en.stagger = ~stopped & (frame_q.enable | pipe_q.enable);
+    run_en.stagger = ~stopped & enabled_seen_q;
     run_en.lbuf_long = ~stopped & pipe_q.enable;
     run_en.lbuf_short = ~stopped & pipe_q.enable & ~linear_pipe;
     run_en.merge = ~stopped & pipe_q.enable;
@@ -306,6 +319,10 @@ module msa_ctrl_commit
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
       core_rst_n && frame_load && !(FRONT && pending.mc && pending.tnr_en)
       |=> frame_q.mc_dx == $past(pending.mc_dx) && frame_q.mc_dy == $past(pending.mc_dy));
+
+  a_stagger_flag_covers_sets :
+  assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
+      frame_q.enable || pipe_q.enable |-> enabled_seen_q);
 
   a_codec_with_filter :
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)

@@ -337,6 +337,7 @@ module tb
   bit              m_key_same = 1'b0;
   bit              m_commit_disabled = 1'b0;
   int              sampled_reads = 0;
+  bit              m_stagger_run = 1'b0;
 
   always @(posedge clk) begin
     if (apb_rst_n === 1'b0 && core_rst_n === 1'b0) model_armed <= 1'b1;
@@ -491,7 +492,7 @@ module tb
       linear = cfg_pipe.linear_force || status.linear;
       run_expected = '0;
       run_expected.rx = core_rst_n && !stopped;
-      run_expected.stagger = !stopped && (cfg_frame.enable || cfg_pipe.enable);
+      run_expected.stagger = !stopped && core_rst_n && m_stagger_run;
       run_expected.lbuf_long = !stopped && cfg_pipe.enable;
       run_expected.lbuf_short = !stopped && cfg_pipe.enable && !linear;
       run_expected.merge = !stopped && cfg_pipe.enable;
@@ -654,6 +655,11 @@ module tb
         m_frame = frame_next;
         m_pipe  = pipe_next;
       end
+
+      // the stagger unit runs from the first enabled commit after a core reset
+      if (!core_rst_n) m_stagger_run = 1'b0;
+      else if (frame_load && m_pending.enable) m_stagger_run = 1'b1;
+
       m_pending = config_from_images(m_image);
 
       // response registers
@@ -1123,6 +1129,72 @@ module tb
     apb_write(MSA_REG_CTRL, 32'h01);
     pulse_commit();
     hit("commit_disabled");
+  endtask
+
+  // stagger unit run enable over a start of frame with ENABLE 0 right behind an enabled one
+  task automatic stagger_run_hold(input string what, input int clocks);
+    for (int index = 0; index < clocks; index++) begin
+      @(negedge clk);
+      expect_equal(run_en.stagger, 1, $sformatf("%s: stagger run enable %0d clocks on", what, index));
+      expect_equal({run_en.lbuf_long, run_en.merge, run_en.out}, 0,
+                   $sformatf("%s: pipeline units %0d clocks on", what, index));
+    end
+  endtask
+
+  task automatic test_stagger_run();
+    bit accepted;
+    int gaps[2] = '{1, 2};
+    foreach (gaps[gap_index]) begin
+      int gap = gaps[gap_index];
+      string what = $sformatf("disabled commit %0d clocks after the first enabled one", gap);
+      reset_pulse(1'b0, 1'b1, 6);
+      wait_released();
+      legal_geometry();
+      apb_write(MSA_REG_CTRL, 32'h18);
+      pulse_commit();
+      idle(4);
+      expect_equal(run_en.stagger, 0, {what, ": after a disabled commit alone"});
+      apb_write(MSA_REG_CTRL, 32'h19);
+      idle(4);
+      expect_equal(run_en.stagger, 0, {what, ": with ENABLE pending but not committed"});
+
+      // the enabled commit in the clock in which the write of ENABLE 0 completes
+      hook_commit = 1'b1;
+      hook_clock  = 2;
+      hook_armed  = 1'b1;
+      apb_write(MSA_REG_CTRL, 32'h18);
+      hook_commit = 1'b0;
+      if (gap > 1) idle(gap - 1);
+      commit = 1'b1;
+      @(negedge clk);
+      commit = 1'b0;
+      expect_equal({cfg_frame.enable, cfg_pipe.enable}, 0, {what, ": frame and pipeline sets disabled"});
+      stagger_run_hold(what, 64);
+
+      // later disabled commits, a register reset and a stop leave it running
+      pulse_commit();
+      stagger_run_hold({what, ", then a second disabled commit"}, 8);
+      reset_pulse(1'b1, 1'b0, 5);
+      wait_released();
+      stagger_run_hold({what, ", then a register reset"}, 8);
+      q_request(accepted);
+      expect_equal(accepted, 1, {what, ": request while quiescent"});
+      @(negedge clk);
+      expect_equal(run_en.stagger, 0, {what, ": stagger run enable while stopped"});
+      q_release();
+      stagger_run_hold({what, ", after the stopped state"}, 8);
+
+      // only a core reset ends it
+      reset_pulse(1'b0, 1'b1, 6);
+      wait_released();
+      expect_equal(run_en.stagger, 0, {what, ": after a core reset"});
+      pulse_commit();
+      idle(4);
+      expect_equal(run_en.stagger, 0, {what, ": disabled commit after the core reset"});
+    end
+    apb_write(MSA_REG_CTRL, 32'h01);
+    pulse_commit();
+    hit("stagger_run_after_reset");
   endtask
 
   task automatic commit_expect(input logic [12:0] addr, input logic [31:0] value,
@@ -2535,6 +2607,7 @@ module tb
     declare("wait_state");
     declare("ref_key_same");
     declare("commit_disabled");
+    declare("stagger_run_after_reset");
     declare("ref_comp_read_back");
     declare("ref_comp_run_enables");
     declare("ref_comp_key");
@@ -2585,6 +2658,7 @@ module tb
     test_commit();
     test_ref_key();
     test_commit_disabled();
+    test_stagger_run();
     test_clamps();
     test_triple_clamps();
     test_triple_status();
