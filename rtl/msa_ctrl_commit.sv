@@ -63,7 +63,6 @@ module msa_ctrl_commit
   logic                   triple_pipe;
   logic                   split_pipe;
   logic                   tnr_pipe;
-  logic                   tnr_frame;
 
   // commit clamps
   always_comb begin
@@ -236,14 +235,12 @@ module msa_ctrl_commit
   end
 
   // unit run enables
-  // The reference DMA starts only at the pipeline start and has drained before the head takes the
-  // next frame, so it holds no work while its frame-set term alone is high. The statistics unit
-  // also runs for a window read.
+  // The reference DMA starts at the pipeline start and has drained before the head takes the next
+  // frame, so it follows the pipeline set alone. The statistics unit also runs for a window read.
   assign linear_pipe = pipe_q.linear_force | head_linear;
   assign triple_pipe = pipe_q.triple & ~linear_pipe;
   assign split_pipe = pipe_q.split & ~linear_pipe;
   assign tnr_pipe = pipe_q.enable & pipe_q.tnr_en;
-  assign tnr_frame = frame_q.enable & frame_q.tnr_en;
 
   always_comb begin
     run_en = '0;
@@ -255,7 +252,7 @@ module msa_ctrl_commit
     run_en.motion = ~stopped & pipe_q.enable & ~linear_pipe & ~split_pipe;
     run_en.motion2 = ~stopped & pipe_q.enable & triple_pipe & ~split_pipe;
     run_en.tnr = ~stopped & tnr_pipe;
-    run_en.refdma = ~stopped & (tnr_pipe | tnr_frame);
+    run_en.refdma = ~stopped & tnr_pipe;
     run_en.stats = ~stopped & ((pipe_q.enable & pipe_q.stats_en) | stats_request);
     run_en.out = ~stopped & pipe_q.enable;
     run_en.lbuf_vshort = ~stopped & pipe_q.enable & triple_pipe;

@@ -501,8 +501,7 @@ module tb
       run_expected.motion = !stopped && cfg_pipe.enable && !linear && !split;
       run_expected.motion2 = !stopped && cfg_pipe.enable && cfg_pipe.triple && !linear && !split;
       run_expected.tnr = !stopped && cfg_pipe.enable && cfg_pipe.tnr_en;
-      run_expected.refdma      = !stopped && ((cfg_pipe.enable && cfg_pipe.tnr_en) ||
-                                              (cfg_frame.enable && cfg_frame.tnr_en));
+      run_expected.refdma = !stopped && cfg_pipe.enable && cfg_pipe.tnr_en;
       run_expected.stats = !stopped && ((cfg_pipe.enable && cfg_pipe.stats_en) || stats_req.valid);
       run_expected.out = !stopped && cfg_pipe.enable;
       run_expected.lbuf_vshort = !stopped && cfg_pipe.enable && cfg_pipe.triple && !linear;
