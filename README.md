@@ -249,17 +249,6 @@ row refers to them.
 
 ## Known issues
 
-- Known failures `top_*_ctrl_edge_trunc`, `_cut`, `_adjacent` and `_adjacent_cut` (dv/known_failures.txt):
-  the first frame after a core reset, cut before the head takes it by a start of frame committed
-  with `ENABLE` 0 one or two clocks later, loses events that the specification gives it: `SOF_ERR`
-  and `OVERFLOW` in every case and `FRAME_BAD` in some (dv/known_failures.txt gives each). The stagger unit's clock enable follows the frame set, which the
-  disabled commit has already overwritten, while the pipeline set is still disabled, so the unit
-  stops with the earlier frame's start unseen. In the worst case counter 1 then rises in every
-  clock, `STATUS` reads 0, a Q-channel request in blanking is denied and an assertion of the
-  reference DMA's validity unit fires in every clock, until the next enabled commit. After any
-  enabled frame has entered the pipeline the same stimulus behaves as specified. The mend, an
-  enable that also covers a frame start on its way from the intake, changes the control unit's
-  clock enables and was left for a later change with its own sign-off.
 - A start of frame committed with `ENABLE` 0 in the clock in which the line-gap limit of the frame
   before it expires raises `GAP_ERR` for that frame, while an enabled start of frame in the same
   clock does not, because only the enabled one starts a line. The specification's rule names a
