@@ -499,11 +499,22 @@ Disabled commits and frames that stop filtering
      - ``refdma_rd_error_ar_held``, ``refdma_bad_ar_held``
    * - the first frame after a core reset (16 x 4, STAGGER 1), cut before the head takes it by a
        start of frame committed with ``ENABLE`` 0 one or two clocks later, its first line truncated
-       or cut: the first frame's ``FRAME_BAD``, ``SOF_ERR`` and ``OVERFLOW``, counters 1, 4 and 7
-       at 1 and still over 1,000 idle clocks, ``STATUS`` 0x004 and a Q-channel request accepted in
-       blanking. Each test repeats the stimulus after one linear frame as a control. Known failures
+       or cut, with the design's assertions on: the first frame's ``FRAME_BAD``, ``SOF_ERR`` and
+       ``OVERFLOW``, counters 1, 4 and 7 at 1 and still over 1,000 idle clocks, no output and no
+       AXI request, ``STATUS`` 0x004 and a Q-channel request accepted in blanking. Each test
+       repeats the stimulus after one linear frame as a control
      - ``top_*_ctrl_edge_trunc``, ``top_*_ctrl_edge_cut``, ``top_*_ctrl_edge_adjacent``,
        ``top_*_ctrl_edge_adjacent_cut``, ``top_*_ctrl_edge_after_frame`` (the controls alone)
+   * - the same after a pulse of ``aresetn`` alone, with the pending set at ``CTRL`` 0x19 and the
+       write of 0x18 completing in the clock of the first start of frame, then one more whole frame
+       committed with ``ENABLE`` 0 and a second request in blanking. In the front also with
+       ``TNR_EN``, with ``REF_COMP`` and with ``REF_COMP`` and ``MC`` in the first frame
+     - ``top_*_ctrl_edge_disabled_frame_trunc``, ``top_*_ctrl_edge_disabled_frame_cut``,
+       ``top_front_ctrl_edge_disabled_frame_tnr*``
+   * - the second start of frame 1 to 6 clocks after the first, truncated and cut, each after a
+       pulse of ``aresetn`` alone: dropped whole with ``OVERFLOW`` up to 2 clocks, an early start of
+       frame alone from 3 clocks on
+     - ``top_*_ctrl_edge_sweep``
    * - the stagger unit's run enable at the control unit's ports after a core reset. It stays low
        through a commit with ``ENABLE`` 0 and an enabled pending set that is not committed. An
        enabled commit followed one or two clocks later by a commit with ``ENABLE`` 0 raises it. It
@@ -513,8 +524,24 @@ Disabled commits and frames that stop filtering
        core reset
      - ``ctrl_*``
    * - a Q-channel request while ``aresetn`` alone is asserted: ``qdeny``, the ``Q_DENY`` event and
-       irq, then a denial in mid-frame as a control. Known failure
+       irq, then a denial in mid-frame as a control
      - ``top_*_ctrl_edge_reset_deny``
+   * - the decision clock of a request swept from the early copy of an ``aresetn`` assertion to 42
+       clocks after the pin fell: the denial, ``EVENT`` and ``IRQ_STATUS`` reading ``Q_DENY``
+       alone, irq, and ``EVENT`` after the release. Requests decided one or two clocks before the
+       reset reaches the registers, idle and with a frame in flight
+     - ``top_*_reset_events_sweep``, ``top_*_reset_events_edge``, ``ctrl_*``
+   * - a request denied while ``presetn`` alone is asserted, decided 0 to 16 clocks after the pin
+       fell: ``EVENT``, ``IRQ_ENABLE`` and ``IRQ_STATUS`` at their reset values after the release.
+       ``aresetn`` alone pulsed at six points of a frame: ``EVENT`` and every counter exactly as the
+       specification allows for the cut frame, then a good frame
+     - ``top_*_reset_events_apb``, ``top_*_reset_events_mid_frame``
+   * - statistics window reads back to back across the frame end of a frame with ``STATS_EN`` 0,
+       at every phase of a read's access: the cut read's ``PSLVERR`` and zero data, ``qactive`` low
+       and a request accepted in blanking, also after one more frame with ``STATS_EN`` 0. The same
+       with ``STATS_EN`` 1 as a control. In the unit, reads dropped one to three clocks after their
+       start with the run enable low leave the unit idle with its clock closed
+     - ``top_*_stats_quiesce_off``, ``top_*_stats_quiesce_on``, ``stats_dropped``
 
 Corner cases
 ============
