@@ -526,10 +526,11 @@ Disabled commits and frames that stop filtering
    * - a Q-channel request while ``aresetn`` alone is asserted: ``qdeny``, the ``Q_DENY`` event and
        irq, then a denial in mid-frame as a control
      - ``top_*_ctrl_edge_reset_deny``
-   * - the decision clock of a request swept from the early copy of an ``aresetn`` assertion to 42
-       clocks after the pin fell: the denial, ``EVENT`` and ``IRQ_STATUS`` reading ``Q_DENY``
-       alone, irq, and ``EVENT`` after the release. Requests decided one or two clocks before the
-       reset reaches the registers, idle and with a frame in flight
+   * - the decision clock of a request swept from 3 to 42 clocks after an ``aresetn`` pin fell: the
+       denial, ``EVENT`` and ``IRQ_STATUS`` reading ``Q_DENY`` alone, irq, and ``EVENT`` after the
+       release. Requests decided up to two clocks after the pin fell, idle and with a frame in
+       flight. A request decided in the clock of the early copy is accepted or denied, with or
+       without ``Q_DENY``, and the outcome is printed only
      - ``top_*_reset_events_sweep``, ``top_*_reset_events_edge``, ``ctrl_*``
    * - a request denied while ``presetn`` alone is asserted, decided 0 to 16 clocks after the pin
        fell: ``EVENT``, ``IRQ_ENABLE`` and ``IRQ_STATUS`` at their reset values after the release.

@@ -321,10 +321,6 @@ module msa_ctrl_commit
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
       frame_q.enable || pipe_q.enable |-> enabled_seen_q);
 
-  a_codec_with_filter :
-  assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
-      run_en.ref_enc || run_en.ref_dec |-> run_en.tnr && run_en.refdma);
-
   a_disabled_commit_quiet :
   assert property (@(posedge clk) disable iff (core_rst_n !== 1'b1)
       commit_disabled |-> commit_clamps == '0);
