@@ -260,6 +260,21 @@ row refers to them.
   the return of the frame's last read, but they do not see whether that return meets the head's
   pass of its slot. The unit tests `refdma_bad_at_return*`, `refdma_stop_at_return` and
   `refdma_mc_stop_at_return` fail unless it does.
+- A Q-channel request decided in the clock between the second and third edge of an `aresetn`
+  assertion, while a frame is in flight, is denied and its `Q_DENY` event is captured, as for any
+  denial through the rest of the core reset. The specification's Reset section stops event
+  captures in that clock and its Q-channel section raises `Q_DENY` for every denial, so it does not
+  settle this clock. The unit test of the control unit requires the capture there, and
+  `top_*_reset_events_sweep` and `_edge` print the outcome of that clock without checking it.
+- Counter 4 also counts the `SOF_ERR` of the first beat lost or discarded after a core reset in
+  mid-frame, while the specification's Counters table names only early starts of frame and extra
+  rows for it. `top_*_reset_events_mid_frame` accepts 0 or 1 there.
+- A statistics window read cut short by blanking keeps the statistics clock running for up to two
+  clocks of blanking while the read retires, also in frames with `STATS_EN` 0, and makes no SRAM
+  access. The specification's Power section names only the APB path, the Q-channel and the input
+  watch as clocked in blanking. No planted fault lies on that gate term in `msa_core`, because the
+  planted faults run against unit tests. Without the term `top_*_stats_quiesce_off` fails, in both
+  variants.
 - `make synth` was sensitive to changes of the RTL that change no logic, because synthesis left the
   buffer trees of wide nets to layout and timed some of them unbuffered. After the split-frame
   predicate moved into the package, the front missed by 14.0 ps on an address register of the
