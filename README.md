@@ -97,23 +97,34 @@ and the review of the architecture with the test of each finding is
 
 This tree is release 1.4: release 1.3 with the fixes that follow it, and motion compensation of the
 temporal filter from one global vector per frame (specification section "Motion compensation
-(front)"), with the two fixes that its first sign-off (RTL of commit `09c84b9`) left to make. It was
-signed off again on the RTL of commit `a3d8d46` with the layout settings of commit `5940dbb`,
-unchanged since release 1.3: `make synth`, `make pnr`, `make lec` and `make gates` on the
+(front)"), with the fixes that its first two sign-offs (RTL of commits `09c84b9` and `a3d8d46`) left
+to make. It was signed off again on the RTL of commit `8e19631` with the layout settings of commit
+`5940dbb`, unchanged since release 1.3: `make synth`, `make pnr`, `make lec` and `make gates` on the
 synthesized and the routed netlists of both tops, and `make fullframe`, each passing on its first
 run, with the figures below that name that commit. The layouts are new runs of the whole flow, so
-no change-order script or patch belongs to them. The later commits change `rtl/` only in
-assertions, which synthesis does not read: `make synth` on commit `bcb4f37`, whose RTL and
-constraints are those of this tree, gave netlists byte-identical to those of `a3d8d46`. The full-frame runs ran with the earlier, stricter forms of
-those assertions.
+no change-order script or patch belongs to them. The later commits change `rtl/` only in an
+assertion, which synthesis does not read: `make synth` on commit `694190a` gave netlists
+byte-identical to those of `8e19631`.
 
-The two fixes since the first sign-off: a frame committed with `ENABLE` 0 no longer raises
-`CFG_ERR` or adds its clamped values to counter 14, in both variants, as the specification's
-"Events and interrupt" gives, and two assertions of the reference DMA that fired on legal input
-once a frame had stopped filtering (the read side's `a_ready_set_clear` and the bound checker's
-`a_read_before_write`) now check filtering frames only. The specification corrects one sentence
-on reads after an error response and states ten rules that a reader had to guess before, each of
-which the design already met.
+The fixes since the first sign-off: a frame committed with `ENABLE` 0 raises no `CFG_ERR` and adds
+no clamped value to counter 14, and two assertions of the reference DMA that fired on legal input
+once a frame had stopped filtering check filtering frames only. Since the second sign-off, in both
+variants:
+
+- The stagger unit runs from the first enabled commit after a core reset. The first frame after a
+  core reset, cut by a start of frame committed with `ENABLE` 0 one or two clocks later, now raises
+  `FRAME_BAD`, `SOF_ERR` and `OVERFLOW`, and leaves `STATUS` at `BLANKING` and the block able to
+  quiesce. The reference DMA runs from the pipeline set alone, because it starts only at the
+  pipeline start.
+- A Q-channel request denied while `aresetn` alone is asserted raises `Q_DENY` and the interrupt.
+- A statistics window read cut short by blanking in a frame with `STATS_EN` 0 keeps the statistics
+  clock until the read has retired, so a Q-channel request in the blanking after it is accepted.
+
+The specification states what the design already did in three places: the statistics `VALID` bit
+marks a bank whose frame was sent whole without fill pixels, a split triple frame falls back to
+split dual on a long line in the place of very-short row 0, and a bad frame sends no row after the
+one in which it stops. Earlier it corrected one sentence on reads after an error response and stated
+ten rules that a reader had to guess.
 
 Since release 1.3, a bad frame of every cause ends its input activity when `FRAME_BAD` is raised,
 so the block can be quiesced in the blanking after it. A length-table entry is checked at its
@@ -188,8 +199,8 @@ Python 3 with NumPy generates the scenes. The tools used are listed in tools/REA
 ## Measured results
 
 Unless a row names another revision, the rows of `make fullframe`, `make synth`, `make pnr`,
-`make lec` and `make gates` were measured on the RTL of release 1.4 after its two fixes (commit
-`a3d8d46`), and every other row on the RTL of release 1.3 (commit `b0526f7`). The rows of earlier RTL are kept where a later
+`make lec` and `make gates` were measured on the RTL of release 1.4 after its fixes (commit
+`8e19631`), and every other row on the RTL of release 1.3 (commit `b0526f7`). The rows of earlier RTL are kept where a later
 row refers to them.
 
 | figure | target | result | measured by |
@@ -231,6 +242,7 @@ row refers to them.
 | RTL line and branch coverage in Verilator, both variants, 95 top-level tests (`make ci` on commit a84e520) | 90% each | line 97.5% (941 of 965 points), branch 97.2% (1,767 of 1,817), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
 | cover points of the test plan (`make ci` on commit a84e520) | every point hit | 222 of 222 hit | `make coverage` |
 | proofs (`make ci` on commit a84e520) | every task passes | 25 of 25, among them the five tasks of frames with MC: no frame writes the buffer it reads, and the reserved entry serves the demand read on the MC read sequence, bounded at small sizes | `make formal` |
+| synthesis at 575 MHz, ASAP7 slow corner, ideal clock, with buffer trees of signals that reach 16 or more data pins, one run (commit 8e19631) | no negative slack | front +276.1 ps (196,151 cells, 79 SRAM macros), worst path from WREADY (bit 144 of the AXI response port) into the write-data skid buffer; companion +330.4 ps (147,567 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit; the netlists byte-identical to those of `make gate-synth`, of the layouts, and of a second run on commit `694190a` | `make synth` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, with buffer trees of signals that reach 16 or more data pins, one run (commit a3d8d46) | no negative slack | front +335.1 ps (198,258 cells, 79 SRAM macros), worst path from WREADY (bit 144 of the AXI response port) into the write-data skid buffer; companion +334.6 ps (148,641 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit; the netlists byte-identical to those of `make gate-synth`, of the layouts, and of a second run on commit `bcb4f37` | `make synth` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, with buffer trees of signals that reach 16 or more data pins, three runs (release 1.4 before its fixes, commit 09c84b9) | no negative slack | front +308.4 ps in each run (194,975 cells, 79 SRAM macros), worst path from RRESP bit 1 of the AXI response port into the statistics unit; companion +312.1 ps in each run (146,938 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit; the three netlists of each top byte-identical | `make synth` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, one run of each top (RTL of commit 125b0f7, with motion compensation) | no negative slack | front +331.4 ps (195,105 cells), worst path from the reference decoder's state into the DMA's clock gate; companion +312.1 ps (146,938 cells), worst path from the Q-channel state to `s_axis_tready` | `make synth` |
@@ -238,6 +250,7 @@ row refers to them.
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, with buffer trees of signals that reach 16 or more data pins, three runs (release 1.3, commit b0526f7) | no negative slack | front +332.8 ps in each run (194,716 cells, 77 SRAM macros), worst path from WREADY (bit 144 of the AXI response port) into the write-data skid buffer; companion +361.5 ps in each run (148,286 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit; the three netlists of each top byte-identical | `make synth` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, release 1.2 RTL, three runs | no negative slack | front +350.0 ps in each run (174,444 cells, 75 SRAM macros), worst path the stagger RAM's write enable; companion +305.8 ps in each run (145,853 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit | `make synth` |
 | synthesis after the shared arithmetic package, release 1.1 RTL with only that change, three runs | slack unchanged by a change that changes no logic | front +313.9 ps and companion +155.1 ps in each run, netlists identical to those before the change | `make synth` |
+| layout at 575 MHz, WC and BC corners, layout settings of commit `5940dbb` (commit 8e19631) | every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | front: 215,817 cells without macros (3,332 hold buffers) and 79 macros, 200,513 um² in a 358,763 um² core, setup +204.5 ps WC and +481.5 ps BC, hold +44.5 ps WC and +5.6 ps BC, 0 DRC, 0 of 224,157 nets unrouted, 604 port bits with both delays. Companion: 163,764 cells (3,015 hold buffers) and 69 macros, 173,197 um² in a 310,020 um² core, setup +338.4 ps and +521.0 ps, hold +22.2 ps and +8.5 ps, 0 DRC, 0 of 170,502 nets unrouted, 170 port bits with both delays. Both on their first run | `make pnr` |
 | layout at 575 MHz, WC and BC corners, layout settings of commit `5940dbb` (commit a3d8d46) | every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | front: 216,063 cells without macros (3,564 hold buffers) and 79 macros, 200,164 um² in a 359,054 um² core, setup +223.0 ps WC and +458.0 ps BC, hold +36.5 ps WC and +12.0 ps BC, 0 DRC, 0 of 224,389 nets unrouted, 604 port bits with both delays. Companion: 165,422 cells (2,208 hold buffers) and 69 macros, 173,069 um² in a 310,320 um² core, setup +285.3 ps and +504.4 ps, hold +48.8 ps and +12.9 ps, 0 DRC, 0 of 171,736 nets unrouted, 170 port bits with both delays. Both on their first run | `make pnr` |
 | layout at 575 MHz, WC and BC corners, layout settings of commit `5940dbb` (release 1.4 before its fixes, commit 09c84b9) | every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | front: 221,726 cells without macros (3,085 hold buffers) and 79 macros, 201,283 um² in a 358,439 um² core, setup +192.6 ps WC and +523.0 ps BC, hold +33.2 ps WC and +3.7 ps BC, 0 DRC, 0 of 230,339 nets unrouted, 604 port bits with both delays. Companion: 162,435 cells (1,769 hold buffers) and 69 macros, 172,498 um² in a 310,020 um² core, setup +123.5 ps and +548.7 ps, hold +28.3 ps and +13.0 ps, 0 DRC, 0 of 169,248 nets unrouted, 170 port bits with both delays. Both on their first run | `make pnr` |
 | layout at 575 MHz, WC and BC corners, layout settings of commit `5940dbb` (release 1.3, commit b0526f7) | as above | front: 214,413 cells without macros (2,985 hold buffers) and 77 macros, 193,383 um² in a 345,910 um² core, setup +312.9 ps WC and +504.8 ps BC, hold +29.5 ps WC and +10.3 ps BC, 0 DRC, 0 of 222,284 nets unrouted, 604 port bits with both delays (second run; the first left 2 DRC violations). Companion: 162,991 cells (2,168 hold buffers) and 69 macros, 172,739 um² in a 310,110 um² core, setup +263.8 ps and +484.1 ps, hold +48.5 ps and +12.9 ps, 0 DRC, 0 of 169,447 nets unrouted, 170 port bits with both delays | `make pnr` |
@@ -283,8 +296,8 @@ row refers to them.
   (tools/README.rst). With it the front passed with +157.5 ps on the compression RTL before the
   predicate change (worst path from `s_axis_tvalid` into the commit of the frame set) and with
   +332.8 ps in three runs on the RTL of release 1.3 (worst path from WREADY into the write-data
-  skid buffer), +308.4 ps at the first sign-off of release 1.4 and +335.1 ps on commit `a3d8d46`, so
-  the figure still moves by some 175 ps between builds of RTL that differ little. It does not
+  skid buffer), +308.4 ps at the first sign-off of release 1.4, +335.1 ps on commit `a3d8d46` and
+  +276.1 ps on commit `8e19631`, on the same path in the last two, so the figure still moves by some 175 ps between builds of RTL that differ little. It does not
   compare with the figures of earlier releases.
 - On eight cores, `.ci/run` misses its aim of 30 minutes on this machine as it runs now: 72.0
   minutes on commit `a84e520` (see "Running"), against 23.7 minutes on commit `0a22224` on the same
@@ -382,12 +395,12 @@ row refers to them.
   front's first layout still left 2 violations on the M5 track just outside the pins of one
   statistics register file, where two tie nets reached neighbouring write-data pins through vias
   0.144 um apart. The strip now takes in that track, and both tops routed clean with it; other
-  netlists may still find such spots. The BC hold slack of the layouts of commit `a3d8d46` is
-  +12.0 ps in the front and +12.9 ps in the companion (+3.7 ps and +13.0 ps at the first sign-off
-  of release 1.4, +10.3 ps and +12.9 ps in release 1.3), below the 15 ps that the hold repair aims
-  for. The companion's WC setup slack moved from +263.8 ps (release 1.3) to +123.5 ps (first
-  sign-off of release 1.4) and +285.3 ps (commit `a3d8d46`) on RTL that changed little between the
-  three; the cause was not looked into, and the figure is taken to move from build to build like
+  netlists may still find such spots. The BC hold slack of the layouts of commit `8e19631` is
+  +5.6 ps in the front and +8.5 ps in the companion (+12.0 ps and +12.9 ps on commit `a3d8d46`,
+  +3.7 ps and +13.0 ps at the first sign-off of release 1.4, +10.3 ps and +12.9 ps in release 1.3),
+  below the 15 ps that the hold repair aims for. The companion's WC setup slack moved from
+  +263.8 ps (release 1.3) to +123.5 ps (first sign-off of release 1.4), +285.3 ps (commit
+  `a3d8d46`) and +338.4 ps (commit `8e19631`) on RTL that changed little between them; the cause was not looked into, and the figure is taken to move from build to build like
   the synthesis slack.
 - Planted faults M03 and M22 survive and are waived with reasons (dv/mutants/waived.tsv); no proof
   of their equivalence was run.
