@@ -170,11 +170,11 @@ the longest tests of the last run first.
 
 The proofs run at a lower priority than the other stages, because they have no time-out and the
 coverage runs have a wall-clock one. On this 8-core machine with nothing else running, `.ci/run`
-took 72.0 minutes and 489.3 processor minutes in a clean clone of commit `a84e520` with an empty
-HOME, 1,025 checks passed and 0 failed, and the ten known failures ran. The stages took, in
-wall-clock and processor minutes: proofs 71.9 and 71.6, coverage 64.1 and 209.8, planted faults
-31.2 and 39.4, simulation tests 27.3 and 168.3, lint 3.9 and 0.2, elaboration 0.3 and under 0.1.
-This misses the aim of 30 minutes (see the known issues). Pinned to
+took 42 minutes and 272.2 processor minutes in a clean clone of commit `694190a` with an empty
+HOME, 1,064 checks passed and 0 failed, and no test is listed as a known failure. The stages
+took, in wall-clock and processor minutes: coverage 41.9 and 141.3, proofs 29.1 and 33.8, planted
+faults 15.4 and 21.4, simulation tests 12.4 and 75.6, lint 2.2 and 0.1, elaboration 0.1 and under
+0.1. This misses the aim of 30 minutes (see the known issues). Pinned to
 two cores (`taskset -c 0,1`, clean clone, empty HOME), `.ci/run` took 77.1 minutes and 151.5
 processor minutes on commit `3b5e550`, the same scripts before the 20 tests that the later commits
 add: coverage 77.0 and 69.5, proofs 50.7 and 20.6, planted faults 33.3 and 14.7, simulation tests
@@ -238,10 +238,10 @@ row refers to them.
 | motion compensation, output, both buffers and traffic against the model, and frames with MC set at a zero vector against the same frames with MC clear (RTL of release 1.4) | equal, bit for bit | equal in every checked frame of the 64 top-level MC tests, including vectors of each sign, zero, the limits and no overlap at widths 256, 384, 1,000 and 3,840, compressed and uncompressed; zero-vector frames give the output, bytes and bursts of the same frames without MC | `make test TESTS='top_front_mc_*'` |
 | power, decoder of the compressed reference waiting for read beats at a constant 1,000-clock latency (RTL of commit 8b64e0a) | zero enables in a clock with nothing to move | 0 of 1,014 waiting clocks with the decoder's clock gate enabled (1,014 of 1,014 on the RTL of release 1.3) | `make test TESTS=top_front_comp_power` |
 | power, stopped units in linear, dual and split frames, and the filter and DMA in frames without TNR_EN and in the companion | zero enables and SRAM accesses | zero, including the very-short plane, stage 2 and the very-short histogram in dual, split dual and linear frames fed three exposures, and both motion detectors in split frames | `make test TESTS='top_*_power top_*_tnr_power top_*_triple_scene_power top_*_triple_vs_in_dual top_*_split_power top_*_split_targets'` |
-| planted faults (`make ci` on commit a84e520) | every fault killed or proved equivalent, at most two waived | 63 rows (51 before motion compensation, M65 to M72 over its lines, M73 to M76 over the later changes of the row counts): 57 killed, 4 proved equivalent (M01, M02, M24, M74), 2 waived (M03, M22) | `make mutants` |
-| RTL line and branch coverage in Verilator, both variants, 95 top-level tests (`make ci` on commit a84e520) | 90% each | line 97.5% (941 of 965 points), branch 97.2% (1,767 of 1,817), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
-| cover points of the test plan (`make ci` on commit a84e520) | every point hit | 222 of 222 hit | `make coverage` |
-| proofs (`make ci` on commit a84e520) | every task passes | 25 of 25, among them the five tasks of frames with MC: no frame writes the buffer it reads, and the reserved entry serves the demand read on the MC read sequence, bounded at small sizes | `make formal` |
+| planted faults (`make ci` on commit 694190a) | every fault killed or proved equivalent, at most two waived | 67 rows (51 before motion compensation, M65 to M72 over its lines, M73 to M76 over the later changes of the row counts, M77 to M80 over the stagger unit's run flag, the capture of the Q-channel's denial and the statistics clock of a dropped window read): 61 killed, 4 proved equivalent (M01, M02, M24, M74), 2 waived (M03, M22) | `make mutants` |
+| RTL line and branch coverage in Verilator, both variants, 95 top-level tests (`make ci` on commit 694190a) | 90% each | line 97.5% (944 of 968 points), branch 97.3% (1,770 of 1,820), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
+| cover points of the test plan (`make ci` on commit 694190a) | every point hit | 222 of 222 hit | `make coverage` |
+| proofs (`make ci` on commit 694190a) | every task passes | 25 of 25, among them the five tasks of frames with MC: no frame writes the buffer it reads, and the reserved entry serves the demand read on the MC read sequence, bounded at small sizes | `make formal` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, with buffer trees of signals that reach 16 or more data pins, one run (commit 8e19631) | no negative slack | front +276.1 ps (196,151 cells, 79 SRAM macros), worst path from WREADY (bit 144 of the AXI response port) into the write-data skid buffer; companion +330.4 ps (147,567 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit; the netlists byte-identical to those of `make gate-synth`, of the layouts, and of a second run on commit `694190a` | `make synth` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, with buffer trees of signals that reach 16 or more data pins, one run (commit a3d8d46) | no negative slack | front +335.1 ps (198,258 cells, 79 SRAM macros), worst path from WREADY (bit 144 of the AXI response port) into the write-data skid buffer; companion +334.6 ps (148,641 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit; the netlists byte-identical to those of `make gate-synth`, of the layouts, and of a second run on commit `bcb4f37` | `make synth` |
 | synthesis at 575 MHz, ASAP7 slow corner, ideal clock, with buffer trees of signals that reach 16 or more data pins, three runs (release 1.4 before its fixes, commit 09c84b9) | no negative slack | front +308.4 ps in each run (194,975 cells, 79 SRAM macros), worst path from RRESP bit 1 of the AXI response port into the statistics unit; companion +312.1 ps in each run (146,938 cells, 69 macros), worst path from `m_axis_tready` into the statistics unit; the three netlists of each top byte-identical | `make synth` |
@@ -299,16 +299,13 @@ row refers to them.
   skid buffer), +308.4 ps at the first sign-off of release 1.4, +335.1 ps on commit `a3d8d46` and
   +276.1 ps on commit `8e19631`, on the same path in the last two, so the figure still moves by some 175 ps between builds of RTL that differ little. It does not
   compare with the figures of earlier releases.
-- On eight cores, `.ci/run` misses its aim of 30 minutes on this machine as it runs now: 72.0
-  minutes on commit `a84e520` (see "Running"), against 23.7 minutes on commit `0a22224` on the same
-  kind of machine earlier. The processor time of coverage, proofs, planted faults and simulation
-  tests grew by a factor of 2.3 to 2.9 while the checks grew from 1,011 to 1,025, and the tests
-  added since take some 4 of the 168.3 processor minutes of the simulation tests, so the cause lies
-  in the machine's speed, which was not measured apart. In one run of this tree at that speed the
-  two longest coverage runs reached their 1,800-s wall-clock limit while the proofs shared their
-  cores, which is why the proofs now run at a lower priority.
-  No two-core run was made at this speed. Scaled by the processor time, one would take well over
-  two hours, beyond CI's limit.
+- On eight cores, `.ci/run` misses its aim of 30 minutes: 42 minutes on commit `694190a` (see
+  "Running"), against 23.7 minutes on commit `0a22224` and 72.0 minutes on commit `a84e520` on the
+  same kind of machine, which ran several times slower at the time of the second. The coverage
+  stage is the critical path. Verilator took 12 to 13 minutes to build its two models while the
+  other stages held the cores (3.5 processor minutes between them), and their compilation 16 more,
+  before its 95 runs. The processor time of the whole run, 272.2 minutes, is itself above what eight cores
+  give in 30 minutes.
 - Pinned to two cores, `.ci/run` misses its aim of 75 minutes. On commit `0a22224` (release 1.4,
   clean clone, empty HOME, nothing else running) lint took 1.4 minutes, planted faults 29.4,
   simulation tests 49.4 and proofs 63.5, all passing, and the coverage stage had built its two
