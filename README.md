@@ -174,12 +174,11 @@ took 42 minutes and 272.2 processor minutes in a clean clone of commit `694190a`
 HOME, 1,064 checks passed and 0 failed, and no test is listed as a known failure. The stages
 took, in wall-clock and processor minutes: coverage 41.9 and 141.3, proofs 29.1 and 33.8, planted
 faults 15.4 and 21.4, simulation tests 12.4 and 75.6, lint 2.2 and 0.1, elaboration 0.1 and under
-0.1. This misses the aim of 30 minutes (see the known issues). Pinned to
-two cores (`taskset -c 0,1`, clean clone, empty HOME), `.ci/run` took 77.1 minutes and 151.5
-processor minutes on commit `3b5e550`, the same scripts before the 20 tests that the later commits
-add: coverage 77.0 and 69.5, proofs 50.7 and 20.6, planted faults 33.3 and 14.7, simulation tests
-38.9 and 46.4, lint 3.5 and 0.2. The processor minutes of one run on eight cores come out higher
-than on two, because eight runs at once share the machine's memory.
+0.1. This misses the aim of 30 minutes (see the known issues). Pinned to two cores
+(`taskset -c 0,1`, clean clone, empty HOME, nothing else running), `.ci/run` took 145.7 minutes
+and 284.1 processor minutes on commit `bb52898`, with the same 1,064 checks passing: proofs 145.6
+and 39.5, coverage 133.2 and 147.9, simulation tests 65.3 and 77.9, planted faults 32.6 and 18.6,
+lint 1.3 and 0.1. This is beyond the two hours of CI on such a machine (see the known issues).
 
 | target | what it does |
 | --- | --- |
@@ -304,20 +303,21 @@ row refers to them.
   same kind of machine, which ran several times slower at the time of the second. The coverage
   stage is the critical path. Verilator took 12 to 13 minutes to build its two models while the
   other stages held the cores (3.5 processor minutes between them), and their compilation 16 more,
-  before its 95 runs. The processor time of the whole run, 272.2 minutes, is itself above what eight cores
-  give in 30 minutes.
-- Pinned to two cores, `.ci/run` misses its aim of 75 minutes. On commit `0a22224` (release 1.4,
-  clean clone, empty HOME, nothing else running) lint took 1.4 minutes, planted faults 29.4,
-  simulation tests 49.4 and proofs 63.5, all passing, and the coverage stage had built its two
-  models in 61.0 minutes and was still running its 95 tests 81 minutes after the start, when this
-  was written, so the whole run takes more than 81 minutes. Its end was not waited for. The last
-  complete two-core run took 77.1 minutes on commit `3b5e550` (see "Running"). A run of this length
-  is still inside the two hours of CI. The coverage stage is the critical path: Verilator compiles
-  the two testbenches at -O0 and runs the coverage tests several times slower than the
-  simulator. Compiling at -O1 cost 4.3 times the compile
-  time, and the coverage runs do not repeat all the checks of the simulator's runs (two-state
-  values, fewer assertion operators), so both sets are kept. No test, check, planted fault, proof or
-  cover point was removed, and no test that measures a target was shortened.
+  before its 95 runs. The processor time of the whole run, 272.2 minutes, is itself above what
+  eight cores give in 30 minutes.
+- Pinned to two cores, `.ci/run` took 145.7 minutes on commit `bb52898` (see "Running"), beyond
+  both its aim of 75 minutes and the two hours that CI allows a two-core machine. Its processor
+  time alone, 284.1 minutes, needs 142 minutes of two cores. The last two-core run inside the
+  limit took 77.1 minutes and 151.5 processor minutes on commit `3b5e550`, with fewer tests, of
+  which coverage took 69.5 and simulation tests 46.4 processor minutes against 147.9 and 77.9 now.
+  The cause of that growth was not looked into.
+  The coverage stage is the largest: Verilator compiles the two testbenches at -O0 (41 processor
+  minutes) and runs the coverage tests several times slower than the simulator. Compiling at -O1
+  cost 4.3 times the compile time, and the coverage runs do not repeat all the checks of the
+  simulator's runs (two-state values, fewer assertion operators), so both sets are kept. No test,
+  check, planted fault, proof or cover point was removed, and no test that measures a target was
+  shortened. The proofs, which run at a lower priority, finished last, after 145.6 minutes for
+  39.5 processor minutes.
 - The full-frame runs of motion compensation cover two vectors, DX +128 and DY -32 uncompressed
   and DX -128 and DY +32 compressed, on three frames each. The compressed scene keeps every row
   coded to its end, so rows stored at W/8 beats meet MC only in the cut-height tests. The
