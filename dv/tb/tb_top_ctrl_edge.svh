@@ -162,7 +162,7 @@ task automatic ctrl_edge_check(string what, bit truncated, bit dropped, int unsi
                             event_bit(MSA_EV_ECC_DED) | event_bit(MSA_EV_AXI_ERR) | event_bit(MSA_EV_CFG_ERR) |
                             event_bit(MSA_EV_Q_DENY) | event_bit(MSA_EV_LINEAR) | event_bit(MSA_EV_DUAL) |
                             event_bit(MSA_EV_REF_FMT);
-  logic [31:0] fill = FRONT ? 32'hC000_0000 : 32'h0000_8000;
+  logic [31:0] fill = fill_word(FRONT);
   logic [31:0] value;
   int unsigned bad_first;
   int unsigned bad_later;
