@@ -249,9 +249,11 @@ A split frame has no stagger, so its fallbacks are decided at long row 1. A spli
 triple frame enters linear mode when L1 arrives before any short line of the frame, and raises
 ``LINEAR``. A split triple frame runs as a split dual frame when a long line arrives in the place of
 very-short row 0 before any very-short line of the frame (in a legal prefix, L1 after S0), and
-raises ``DUAL``. As in staggered frames, a line of an exposure that
-a fallback gave up marks the frame bad (order error), because a sensor that really sends fewer
-captures never sends one.
+raises ``DUAL``. Once a line has broken the order, a line is in the place of very-short row 0 when
+no very-short line has been counted, the short lines counted number V (one in a split frame) or at
+least H, and, in a staggered frame, the long lines counted number S more than the short lines or at
+least H. As in staggered frames, a line of an exposure that a fallback gave up marks the frame bad
+(order error), because a sensor that really sends fewer captures never sends one.
 
 A line of an exposure that a fallback gave up is an extra row, not an order error, when it arrives
 after the frame is complete.
