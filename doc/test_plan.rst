@@ -587,6 +587,18 @@ Corner cases
    * - a core reset while stopped, a request between the lines of a disabled frame, and the
        Q-channel's decision clock
      - ``top_*_stress_q_reset``, ``top_*_stress_q_disabled_*``, ``top_*_stress_q_edges``
+   * - the place of very-short row 0 once a line has broken the order (interface "Automatic
+       fallback"), by the line counts: DUAL at S6 after a long line in the place of VS0 (H 13,
+       S 6, V 6), and at a line that arrives with H long and H short lines counted; no DUAL when
+       the short count is V with the long count not S above it, or the short count is never V;
+       in split triple frames DUAL at L1 after an id-3 line in the place of VS0 and at L(H-1)
+       with H short lines counted, none at L1 with two short lines counted. Each case's DUAL
+       count is worked out by hand from the rule
+     - ``order_after_bad``
+   * - the same rule after 4,089 short lines with one long line counted (H 40, S 8, V 1), where
+       a 12-bit sum of the short count and S wraps: no DUAL may be raised. Fails on the design
+       (known failures)
+     - ``order_count_wrap``
 
 Targets
 =======

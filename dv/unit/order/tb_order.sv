@@ -1022,6 +1022,102 @@ module tb_order;
     test_split_watchdog();
   endtask
 
+  // Fallbacks once a line has broken the order ("Automatic fallback"): a line is in the place of
+  // very-short row 0 when no very-short line has been counted, the short lines counted number V
+  // (one in a split frame) or at least H, and, in a staggered frame, the long lines counted number
+  // S more than the short lines or at least H. The reference above stops at the first fault, so
+  // each case's DUAL count is worked out below from that rule by hand.
+  task automatic test_after_bad();
+    line_t    lines[$];
+    line_t    cut[$];
+    summary_t got;
+    int       index;
+
+    // H 13, S 6, V 6: the line in the place of VS0 (line time 12) arrives with the long id, so 13
+    // long and 6 short lines are counted when S6 arrives: DUAL at S6
+    legal_lines(lines, 13, 6, 6, MODE_TRIPLE, 3);
+    cut = lines;
+    index = find_line(lines, EXP_VSHORT, 0);
+    cut[index].exposure = EXP_LONG;
+    run_case("long in place of vshort 0, then S6", make_cfg(MODE_TRIPLE, 13, 6, 6, 0), cut,
+             FAULT_ORDER, 0, 1, 1'b0, got);
+    expect_fault_line("long in place of vshort 0, then S6", got, index);
+    settle();
+
+    // an extra short line after S0: 6 short lines are counted from S4 on, with 10 or 11 long
+    // lines, never 12, and VS0 arrives before the short count reaches H: no DUAL
+    cut = lines;
+    index = find_line(lines, EXP_SHORT, 0) + 1;
+    cut.insert(index, '{EXP_SHORT, 3, 1});
+    run_case("extra short, triple", make_cfg(MODE_TRIPLE, 13, 6, 6, 0), cut, FAULT_ORDER, 0, 0,
+             1'b0, got);
+    expect_fault_line("extra short, triple", got, index);
+    settle();
+
+    // L3 and VS0 lost: S6 arrives with 6 short lines counted but 11 long ones, not 12: no DUAL
+    cut = lines;
+    lose(cut, find_line(lines, EXP_VSHORT, 0));
+    lose(cut, find_line(lines, EXP_LONG, 3));
+    run_case("L3 and VS0 lost", make_cfg(MODE_TRIPLE, 13, 6, 6, 0), cut, FAULT_ORDER, 0, 0, 1'b0,
+             got);
+    expect_fault_line("L3 and VS0 lost", got, find_line(lines, EXP_SHORT, 0) - 1);
+    settle();
+
+    // the dual order with an extra short line after S0: S12 arrives with 13 long and 13 short
+    // lines counted, at least H each: DUAL at S12
+    legal_lines(lines, 13, 6, 6, MODE_DUAL, 3);
+    cut = lines;
+    index = find_line(lines, EXP_SHORT, 0) + 1;
+    cut.insert(index, '{EXP_SHORT, 3, 1});
+    run_case("extra short, dual order", make_cfg(MODE_TRIPLE, 13, 6, 6, 0), cut, FAULT_ORDER, 0,
+             1, 1'b0, got);
+    expect_fault_line("extra short, dual order", got, index);
+    settle();
+
+    // split triple: an id-3 line in the place of VS0, then L1 with one short line counted: DUAL
+    legal_lines(lines, 8, 0, 0, MODE_SPLIT_TRIPLE, 3);
+    cut = lines;
+    cut[2].exposure = EXP_ILLEGAL;
+    run_case("split id 3 in place of vshort 0", make_split_cfg(1'b1, 8, 0, 0, 0), cut,
+             FAULT_ORDER, 0, 1, 1'b0, got);
+    expect_fault_line("split id 3 in place of vshort 0", got, 2);
+    settle();
+
+    // split triple: an extra short line after S0 and VS0 lost: L1 arrives with 2 short lines
+    // counted, and VS1 is counted before the short count reaches H: no DUAL
+    cut = lines;
+    lose(cut, 2);
+    cut.insert(2, '{EXP_SHORT, 3, 1});
+    run_case("split extra short, VS0 lost", make_split_cfg(1'b1, 8, 0, 0, 0), cut, FAULT_ORDER, 0,
+             0, 1'b0, got);
+    expect_fault_line("split extra short, VS0 lost", got, 2);
+    settle();
+
+    // split triple fed split dual with an extra short line after S0: L7 arrives with 8 short
+    // lines counted, at least H: DUAL at L7
+    legal_lines(lines, 8, 0, 0, MODE_SPLIT_DUAL, 3);
+    cut = lines;
+    cut.insert(2, '{EXP_SHORT, 3, 1});
+    run_case("split extra short, split dual order", make_split_cfg(1'b1, 8, 0, 0, 0), cut,
+             FAULT_ORDER, 0, 1, 1'b0, got);
+    expect_fault_line("split extra short, split dual order", got, 2);
+    settle();
+  endtask
+
+  // H 40, S 8, V 1: long row 0, then 4,090 short lines. One long line is counted throughout,
+  // never 8 more than the short lines nor at least H, so no line is in the place of very-short
+  // row 0 and no DUAL may be raised.
+  task automatic test_count_wrap();
+    line_t    lines[$];
+    summary_t got;
+    lines.push_back('{EXP_LONG, 2, 1});
+    repeat (4090) lines.push_back('{EXP_SHORT, 2, 1});
+    run_case("4,090 short lines after long row 0", make_cfg(MODE_TRIPLE, 40, 8, 1, 0), lines,
+             FAULT_ORDER, 0, 0, 1'b0, got);
+    expect_fault_line("4,090 short lines after long row 0", got, 1);
+    settle();
+  endtask
+
   // random frames with random faults, against the reference
   task automatic test_random(int frames, bit with_split = 1'b0);
     line_t    lines[$];
@@ -1278,6 +1374,8 @@ module tb_order;
       "split": test_split();
       "split_random": test_random(20000, 1'b1);
       "rx": test_rx();
+      "after_bad": test_after_bad();
+      "count_wrap": test_count_wrap();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     settle();

@@ -120,10 +120,10 @@ variants:
 - A statistics window read cut short by blanking in a frame with `STATS_EN` 0 keeps the statistics
   clock until the read has retired, so a Q-channel request in the blanking after it is accepted.
 
-The specification states what the design already did in three places: the statistics `VALID` bit
+The specification states what the design already did in four places: the statistics `VALID` bit
 marks a bank whose frame was sent whole without fill pixels, a split triple frame falls back to
-split dual on a long line in the place of very-short row 0, and a bad frame sends no row after the
-one in which it stops. Earlier it corrected one sentence on reads after an error response and stated
+split dual on a long line in the place of very-short row 0, that place is given by the line counts
+once a line has broken the order, and a bad frame sends no row after the one in which it stops. Earlier it corrected one sentence on reads after an error response and stated
 ten rules that a reader had to guess.
 
 Since release 1.3, a bad frame of every cause ends its input activity when `FRAME_BAD` is raised,
@@ -278,6 +278,13 @@ row refers to them.
   captures in that clock and its Q-channel section raises `Q_DENY` for every denial, so it does not
   settle this clock. The unit test of the control unit requires the capture there, and
   `top_*_reset_events_sweep` and `_edge` print the outcome of that clock without checking it.
+- The order check adds `STAGGER` to its short-line count in 12 bits, so once at least 4,096 minus
+  `STAGGER` short lines of one frame have been counted (only in a bad frame), the sum wraps. A short
+  line can then be taken as in the place of very-short row 0 and raise `DUAL` where the
+  specification's "Automatic fallback" places none. `order_count_wrap` (HEIGHT 40, STAGGER 8,
+  STAGGER_VS 1: long row 0, then 4,090 short lines) fails on it: `DUAL` at the 4,090th short line.
+  It is listed in `dv/known_failures.txt`. The frame is bad either way; the design was not changed
+  because a change would need a new sign-off.
 - Counter 4 also counts the `SOF_ERR` of the first beat lost or discarded after a core reset in
   mid-frame, while the specification's Counters table names only early starts of frame and extra
   rows for it. `top_*_reset_events_mid_frame` accepts 0 or 1 there.
