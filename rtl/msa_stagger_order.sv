@@ -188,7 +188,7 @@ module msa_stagger_order
   assign is_vshort = line_exposure == MSA_EXP_VSHORT;
   assign is_illegal = line_exposure == MSA_EXP_ILLEGAL;
   assign enter_linear = is_long & linear_ok_q;
-  // a split triple frame falls back to dual when long row 1 takes the place of very-short row 0
+  // a split triple frame falls back to dual on a long line in the place of very-short row 0
   assign enter_dual = (split_q ? is_long : is_short) & dual_ok_q;
   assign legal = line_exposure == expect_q | enter_linear | enter_dual;
 
