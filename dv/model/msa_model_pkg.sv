@@ -410,6 +410,13 @@ package msa_model_pkg;
     end
   endfunction
 
+  // the place of very-short row 0 by the counts of kept lines ("Automatic fallback")
+  function automatic bit msa_model_vshort0_place(input int kept[3], input int height, input int stagger,
+                                                 input int stagger_vs, input bit split);
+    return kept[2] == 0 && (kept[1] == stagger_vs || kept[1] >= height) &&
+           (split || kept[0] == kept[1] + stagger || kept[0] >= height);
+  endfunction
+
   // Line checks of one frame from the exposure ids of its line starts, the start-of-frame line
   // first. Length faults, gaps and timing are left to the caller.
   function automatic msa_model_order_t msa_model_order(input msa_cfg_t cfg, input int exposures[$]);
@@ -469,21 +476,14 @@ package msa_model_pkg;
         msa_model_line_order(cfg, result.mode, order, rows);
         accepted = result.kept[0] + 1;
         result.kept[0]++;
-      end else if (split && result.mode == MSA_MODEL_TRIPLE && exposure == 0 && result.kept[2] == 0 &&
-                   result.kept[0] == 1 && result.kept[1] == 1) begin
-        // split triple: L1 after S0 and before any very-short line
+      end else if (result.mode == MSA_MODEL_TRIPLE && exposure == (split ? 0 : 1) &&
+                   msa_model_vshort0_place(result.kept, int'(cfg.height), stagger, split ? 1 : stagger_vs, split)) begin
+        // a long line of a split frame, or a short line, in the place of very-short row 0
         result.mode = MSA_MODEL_DUAL;
         result.dual_event = 1;
         msa_model_line_order(cfg, result.mode, order, rows);
         accepted = result.kept[0] + result.kept[1] + 1;
-        result.kept[0]++;
-      end else if (!split && result.mode == MSA_MODEL_TRIPLE && exposure == 1 && result.kept[2] == 0 &&
-                   result.kept[1] == stagger_vs) begin
-        result.mode = MSA_MODEL_DUAL;
-        result.dual_event = 1;
-        msa_model_line_order(cfg, result.mode, order, rows);
-        accepted = result.kept[0] + result.kept[1] + 1;
-        result.kept[1]++;
+        result.kept[exposure]++;
       end else begin
         result.order_error = 1;
         result.fault_line = i;

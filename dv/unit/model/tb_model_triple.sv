@@ -333,6 +333,11 @@ module tb_model_triple;
     result = msa_model_order(cfg, '{0, 0, 1, 0, 1, 0, 2, 1, 0});
     check_order("very short after dual", result, MSA_MODEL_DUAL, 0, 1, 6, 0, 0);
 
+    // S1 in the place of L2 is an order error: one short line is counted, but two long lines, not
+    // three, so the line is not in the place of very-short row 0
+    result = msa_model_order(cfg, '{0, 0, 1, 1, 0, 2, 1});
+    check_order("short in place of long", result, MSA_MODEL_TRIPLE, 0, 0, 3, 0, 0);
+
     // id 3 anywhere, and the first line counts as long whatever its id
     result = msa_model_order(cfg, '{3, 0, 1, 0, 3});
     check_order("id 3", result, MSA_MODEL_TRIPLE, 0, 0, 4, 0, 0);
