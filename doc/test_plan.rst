@@ -590,10 +590,10 @@ Corner cases
    * - the place of very-short row 0 once a line has broken the order (interface "Automatic
        fallback"), by the line counts: DUAL at S6 after a long line in the place of VS0 (H 13,
        S 6, V 6), and at a line that arrives with H long and H short lines counted; no DUAL when
-       the short count is V with the long count not S above it, or the short count is never V;
-       in split triple frames DUAL at L1 after an id-3 line in the place of VS0 and at L(H-1)
-       with H short lines counted, none at L1 with two short lines counted. Each case's DUAL
-       count is worked out by hand from the rule
+       the short count is V but the long count is not S above it; in split triple frames DUAL at
+       L1 after an id-3 line in the place of VS0 and at L(H-1) with H short lines counted, none at
+       L1 with two short lines counted. Each case checks the line that raised DUAL and the extra
+       rows after the frame completes, worked out by hand from the rule
      - ``order_after_bad``
    * - the same rule after 4,089 short lines with one long line counted (H 40, S 8, V 1), where
        a 12-bit sum of the short count and S wraps: no DUAL may be raised. Fails on the design

@@ -46,6 +46,8 @@ module tb_order;
     int     dual_enters;
     int     extra_rows;
     bit     complete_seen;
+    int     dual_line;
+    int     lines_sent;
   } summary_t;
 
   logic                 clk;
@@ -303,6 +305,10 @@ module tb_order;
       if (dual_enter) sum.dual_enters++;
       if (extra_row) sum.extra_rows++;
       if (complete && sum.fault == FAULT_NONE) sum.complete_seen = 1'b1;
+      if (line_start) begin
+        if (dual_enter && sum.dual_line < 0) sum.dual_line = sum.lines_sent;
+        sum.lines_sent++;
+      end
     end
 
     // edge
@@ -364,7 +370,7 @@ module tb_order;
     int total;
     int at;
 
-    sum = '{FAULT_NONE, -1, 0, 0, 0, 0, 1'b0};
+    sum = '{FAULT_NONE, -1, 0, 0, 0, 0, 1'b0, -1, 1};
     frame_enable     = config_set.enable;
     frame_linear     = config_set.mode == MODE_LINEAR;
     frame_triple     = config_set.mode == MODE_TRIPLE || config_set.mode == MODE_SPLIT_TRIPLE;
@@ -458,6 +464,15 @@ module tb_order;
       fail($sformatf("%s: fault %s, linear %0d, dual %0d, complete %b; expected %s, %0d, %0d, %b",
                      name, got.fault.name(), got.linear_enters, got.dual_enters, got.complete_seen,
                      fault.name(), linear_enters, dual_enters, complete_seen));
+  endfunction
+
+  // the line that raised the first DUAL (-1 for none), and the extra rows
+  function automatic void expect_after_bad(string name, summary_t got, int dual_line,
+                                           int extra_rows);
+    checks++;
+    if (got.dual_line != dual_line || got.extra_rows != extra_rows)
+      fail($sformatf("%s: DUAL at line %0d, %0d extra rows; expected %0d, %0d", name, got.dual_line,
+                     got.extra_rows, dual_line, extra_rows));
   endfunction
 
   function automatic void expect_fault_line(string name, summary_t got, int line);
@@ -1034,7 +1049,8 @@ module tb_order;
     int       index;
 
     // H 13, S 6, V 6: the line in the place of VS0 (line time 12) arrives with the long id, so 13
-    // long and 6 short lines are counted when S6 arrives: DUAL at S6
+    // long and 6 short lines are counted when S6 arrives: DUAL at S6. S12 completes the frame as
+    // dual, and VS7 to VS12 are extra rows
     legal_lines(lines, 13, 6, 6, MODE_TRIPLE, 3);
     cut = lines;
     index = find_line(lines, EXP_VSHORT, 0);
@@ -1042,6 +1058,7 @@ module tb_order;
     run_case("long in place of vshort 0, then S6", make_cfg(MODE_TRIPLE, 13, 6, 6, 0), cut,
              FAULT_ORDER, 0, 1, 1'b0, got);
     expect_fault_line("long in place of vshort 0, then S6", got, index);
+    expect_after_bad("long in place of vshort 0, then S6", got, find_line(lines, EXP_SHORT, 6), 6);
     settle();
 
     // an extra short line after S0: 6 short lines are counted from S4 on, with 10 or 11 long
@@ -1052,6 +1069,7 @@ module tb_order;
     run_case("extra short, triple", make_cfg(MODE_TRIPLE, 13, 6, 6, 0), cut, FAULT_ORDER, 0, 0,
              1'b0, got);
     expect_fault_line("extra short, triple", got, index);
+    expect_after_bad("extra short, triple", got, -1, 0);
     settle();
 
     // L3 and VS0 lost: S6 arrives with 6 short lines counted but 11 long ones, not 12: no DUAL
@@ -1061,10 +1079,11 @@ module tb_order;
     run_case("L3 and VS0 lost", make_cfg(MODE_TRIPLE, 13, 6, 6, 0), cut, FAULT_ORDER, 0, 0, 1'b0,
              got);
     expect_fault_line("L3 and VS0 lost", got, find_line(lines, EXP_SHORT, 0) - 1);
+    expect_after_bad("L3 and VS0 lost", got, -1, 0);
     settle();
 
     // the dual order with an extra short line after S0: S12 arrives with 13 long and 13 short
-    // lines counted, at least H each: DUAL at S12
+    // lines counted, at least H each: DUAL at S12, which completes the frame
     legal_lines(lines, 13, 6, 6, MODE_DUAL, 3);
     cut = lines;
     index = find_line(lines, EXP_SHORT, 0) + 1;
@@ -1072,15 +1091,18 @@ module tb_order;
     run_case("extra short, dual order", make_cfg(MODE_TRIPLE, 13, 6, 6, 0), cut, FAULT_ORDER, 0,
              1, 1'b0, got);
     expect_fault_line("extra short, dual order", got, index);
+    expect_after_bad("extra short, dual order", got, cut.size() - 1, 0);
     settle();
 
     // split triple: an id-3 line in the place of VS0, then L1 with one short line counted: DUAL
+    // at L1. S7 completes the frame as split dual, and VS7 is an extra row
     legal_lines(lines, 8, 0, 0, MODE_SPLIT_TRIPLE, 3);
     cut = lines;
     cut[2].exposure = EXP_ILLEGAL;
     run_case("split id 3 in place of vshort 0", make_split_cfg(1'b1, 8, 0, 0, 0), cut,
              FAULT_ORDER, 0, 1, 1'b0, got);
     expect_fault_line("split id 3 in place of vshort 0", got, 2);
+    expect_after_bad("split id 3 in place of vshort 0", got, 3, 1);
     settle();
 
     // split triple: an extra short line after S0 and VS0 lost: L1 arrives with 2 short lines
@@ -1091,16 +1113,18 @@ module tb_order;
     run_case("split extra short, VS0 lost", make_split_cfg(1'b1, 8, 0, 0, 0), cut, FAULT_ORDER, 0,
              0, 1'b0, got);
     expect_fault_line("split extra short, VS0 lost", got, 2);
+    expect_after_bad("split extra short, VS0 lost", got, -1, 0);
     settle();
 
     // split triple fed split dual with an extra short line after S0: L7 arrives with 8 short
-    // lines counted, at least H: DUAL at L7
+    // lines counted, at least H: DUAL at L7, which completes the frame, and S7 is an extra row
     legal_lines(lines, 8, 0, 0, MODE_SPLIT_DUAL, 3);
     cut = lines;
     cut.insert(2, '{EXP_SHORT, 3, 1});
     run_case("split extra short, split dual order", make_split_cfg(1'b1, 8, 0, 0, 0), cut,
              FAULT_ORDER, 0, 1, 1'b0, got);
     expect_fault_line("split extra short, split dual order", got, 2);
+    expect_after_bad("split extra short, split dual order", got, cut.size() - 2, 1);
     settle();
   endtask
 
@@ -1115,6 +1139,7 @@ module tb_order;
     run_case("4,090 short lines after long row 0", make_cfg(MODE_TRIPLE, 40, 8, 1, 0), lines,
              FAULT_ORDER, 0, 0, 1'b0, got);
     expect_fault_line("4,090 short lines after long row 0", got, 1);
+    expect_after_bad("4,090 short lines after long row 0", got, -1, 0);
     settle();
   endtask
 

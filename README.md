@@ -278,12 +278,19 @@ row refers to them.
   captures in that clock and its Q-channel section raises `Q_DENY` for every denial, so it does not
   settle this clock. The unit test of the control unit requires the capture there, and
   `top_*_reset_events_sweep` and `_edge` print the outcome of that clock without checking it.
-- The order check adds `STAGGER` to its short-line count in 12 bits, so once at least 4,096 minus
-  `STAGGER` short lines of one frame have been counted (only in a bad frame), the sum wraps. A short
-  line can then be taken as in the place of very-short row 0 and raise `DUAL` where the
-  specification's "Automatic fallback" places none. `order_count_wrap` (HEIGHT 40, STAGGER 8,
-  STAGGER_VS 1: long row 0, then 4,090 short lines) fails on it: `DUAL` at the 4,090th short line.
-  It is listed in `dv/known_failures.txt`. The frame is bad either way; the design was not changed
+- The order check adds `STAGGER` to its 12-bit short-line count, and the sum wraps once at least
+  4,096 minus `STAGGER` short lines of a frame have been counted. While fewer than `HEIGHT` long
+  lines are counted, which happens then only in a bad frame, a short line can be taken as in the
+  place of very-short row 0 and raise `DUAL` where the specification's "Automatic fallback" places
+  none. The frame can then complete without its very-short lines, so later lines raise `SOF_ERR` as
+  extra rows and the next start of frame raises none (seen in a probe of the order check, which
+  `order_count_wrap` does not check). `order_count_wrap` (HEIGHT 40, STAGGER 8,
+  STAGGER_VS 1: long row 0, then 4,090 short lines) fails on it with `DUAL` at the 4,090th short
+  line, and is listed in `dv/known_failures.txt`. The sum of the very-short count and `STAGGER_VS`
+  wraps the same way at a `HEIGHT` of 4,089 or more. It changes the exposure that the order check
+  expects only after an earlier order error, when the stagger unit already masks the order check's
+  order errors and stores, so it has no effect outside the order check. This was found by reading
+  the stagger unit, not by a test. The frame is bad in every such case. The design was not changed,
   because a change would need a new sign-off.
 - Counter 4 also counts the `SOF_ERR` of the first beat lost or discarded after a core reset in
   mid-frame, while the specification's Counters table names only early starts of frame and extra
