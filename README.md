@@ -103,8 +103,8 @@ to make. It was signed off again on the RTL of commit `8e19631` with the layout 
 synthesized and the routed netlists of both tops, and `make fullframe`, each passing on its first
 run, with the figures below that name that commit. The layouts are new runs of the whole flow, so
 no change-order script or patch belongs to them. The later commits change `rtl/` only in an
-assertion, which synthesis does not read: `make synth` on commit `694190a` gave netlists
-byte-identical to those of `8e19631`.
+assertion, which synthesis does not read, and in one comment: `make synth` on commit `694190a`
+gave netlists byte-identical to those of `8e19631`, and was not run after the comment changed.
 
 The fixes since the first sign-off: a frame committed with `ENABLE` 0 raises no `CFG_ERR` and adds
 no clamped value to counter 14, and two assertions of the reference DMA that fired on legal input
