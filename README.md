@@ -123,8 +123,9 @@ variants:
 The specification states what the design already did in four places: the statistics `VALID` bit
 marks a bank whose frame was sent whole without fill pixels, a split triple frame falls back to
 split dual on a long line in the place of very-short row 0, that place is given by the line counts
-once a line has broken the order, and a bad frame sends no row after the one in which it stops. Earlier it corrected one sentence on reads after an error response and stated
-ten rules that a reader had to guess.
+once a line has broken the order, and a bad frame sends no row after the one in which it stops.
+Earlier it corrected one sentence on reads after an error response and stated ten rules that a
+reader had to guess.
 
 Since release 1.3, a bad frame of every cause ends its input activity when `FRAME_BAD` is raised,
 so the block can be quiesced in the blanking after it. A length-table entry is checked at its
@@ -282,16 +283,16 @@ row refers to them.
   4,096 minus `STAGGER` short lines of a frame have been counted. While fewer than `HEIGHT` long
   lines are counted, which happens then only in a bad frame, a short line can be taken as in the
   place of very-short row 0 and raise `DUAL` where the specification's "Automatic fallback" places
-  none. The frame can then complete without its very-short lines, so later lines raise `SOF_ERR` as
-  extra rows and the next start of frame raises none (seen in a probe of the order check, which
-  `order_count_wrap` does not check). `order_count_wrap` (HEIGHT 40, STAGGER 8,
-  STAGGER_VS 1: long row 0, then 4,090 short lines) fails on it with `DUAL` at the 4,090th short
-  line, and is listed in `dv/known_failures.txt`. The sum of the very-short count and `STAGGER_VS`
-  wraps the same way at a `HEIGHT` of 4,089 or more. It changes the exposure that the order check
-  expects only after an earlier order error, when the stagger unit already masks the order check's
-  order errors and stores, so it has no effect outside the order check. This was found by reading
-  the stagger unit, not by a test. The frame is bad in every such case. The design was not changed,
-  because a change would need a new sign-off.
+  none. `order_count_wrap` (HEIGHT 40, STAGGER 8, STAGGER_VS 1: long row 0, then 4,090 short lines)
+  fails on it with `DUAL` at the 4,090th short line, and is listed in `dv/known_failures.txt`. After
+  such a `DUAL` the frame can complete without its very-short lines, so later lines raise `SOF_ERR`
+  as extra rows and the next start of frame raises none. That was seen in a probe of the order
+  check, not in a test. The sum of the very-short count and `STAGGER_VS` wraps the same way at a
+  `HEIGHT` of 4,089 or more. It changes the exposure that the order check expects only after an
+  earlier order error, when the stagger unit already masks the order check's order errors and
+  stores, so it has no effect outside the order check. This was found by reading the stagger unit,
+  not by a test. The frame is bad in every such case. The design was not changed, because a change
+  would need a new sign-off.
 - Counter 4 also counts the `SOF_ERR` of the first beat lost or discarded after a core reset in
   mid-frame, while the specification's Counters table names only early starts of frame and extra
   rows for it. `top_*_reset_events_mid_frame` accepts 0 or 1 there.
