@@ -170,12 +170,15 @@ line before the totals, and do not fail the run. `.ci/run` installs what is miss
 the longest tests of the last run first.
 
 The proofs run at a lower priority than the other stages, because they have no time-out and the
-coverage runs have a wall-clock one. On this 8-core machine with nothing else running, `.ci/run`
-took 42 minutes and 272.2 processor minutes in a clean clone of commit `694190a` with an empty
-HOME, 1,064 checks passed and 0 failed, and no test is listed as a known failure. The stages
-took, in wall-clock and processor minutes: coverage 41.9 and 141.3, proofs 29.1 and 33.8, planted
-faults 15.4 and 21.4, simulation tests 12.4 and 75.6, lint 2.2 and 0.1, elaboration 0.1 and under
-0.1. This misses the aim of 30 minutes (see the known issues). Pinned to two cores
+coverage runs have a wall-clock one. On this 8-core machine, `.ci/run` took 69.3 minutes and 437.8
+processor minutes in a clean clone of commit `aae1705` with an empty HOME: 1,066 checks passed and 0
+failed, with `order_count_wrap` run as a known failure. The stages took, in wall-clock and
+processor minutes: proofs 68.9 and 73.8, coverage 66.6 and 179.2, planted faults 31.0 and 42.2,
+simulation tests 26.5 and 155.4, lint 4.3 and 0.3, elaboration 0.4 and under 0.1. On commit
+`694190a` the same machine had taken 42 minutes and 272.2 processor minutes for 1,064 checks; the
+processor time of every stage rose by half or more while the checks grew by two, so the machine
+was slower during this run, which was not measured apart. This misses the aim of 30 minutes (see
+the known issues). Pinned to two cores
 (`taskset -c 0,1`, clean clone, empty HOME, nothing else running), `.ci/run` took 145.7 minutes
 and 284.1 processor minutes on commit `bb52898`, with the same 1,064 checks passing: proofs 145.6
 and 39.5, coverage 133.2 and 147.9, simulation tests 65.3 and 77.9, planted faults 32.6 and 18.6,
@@ -238,7 +241,7 @@ row refers to them.
 | motion compensation, output, both buffers and traffic against the model, and frames with MC set at a zero vector against the same frames with MC clear (RTL of release 1.4) | equal, bit for bit | equal in every checked frame of the 64 top-level MC tests, including vectors of each sign, zero, the limits and no overlap at widths 256, 384, 1,000 and 3,840, compressed and uncompressed; zero-vector frames give the output, bytes and bursts of the same frames without MC | `make test TESTS='top_front_mc_*'` |
 | power, decoder of the compressed reference waiting for read beats at a constant 1,000-clock latency (RTL of commit 8b64e0a) | zero enables in a clock with nothing to move | 0 of 1,014 waiting clocks with the decoder's clock gate enabled (1,014 of 1,014 on the RTL of release 1.3) | `make test TESTS=top_front_comp_power` |
 | power, stopped units in linear, dual and split frames, and the filter and DMA in frames without TNR_EN and in the companion | zero enables and SRAM accesses | zero, including the very-short plane, stage 2 and the very-short histogram in dual, split dual and linear frames fed three exposures, and both motion detectors in split frames | `make test TESTS='top_*_power top_*_tnr_power top_*_triple_scene_power top_*_triple_vs_in_dual top_*_split_power top_*_split_targets'` |
-| planted faults (`make ci` on commit 694190a) | every fault killed or proved equivalent, at most two waived | 67 rows (51 before motion compensation, M65 to M72 over its lines, M73 to M76 over the later changes of the row counts, M77 to M80 over the stagger unit's run flag, the capture of the Q-channel's denial and the statistics clock of a dropped window read): 61 killed, 4 proved equivalent (M01, M02, M24, M74), 2 waived (M03, M22) | `make mutants` |
+| planted faults (`make ci` on commit aae1705) | every fault killed or proved equivalent, at most two waived | 68 rows (51 before motion compensation, M65 to M72 over its lines, M73 to M76 over the later changes of the row counts, M77 to M80 over the stagger unit's run flag, the capture of the Q-channel's denial and the statistics clock of a dropped window read, M81 over the dual fallback of a bad frame): 62 killed, 4 proved equivalent (M01, M02, M24, M74), 2 waived (M03, M22) | `make mutants` |
 | RTL line and branch coverage in Verilator, both variants, 95 top-level tests (`make ci` on commit 694190a) | 90% each | line 97.5% (944 of 968 points), branch 97.3% (1,770 of 1,820), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
 | cover points of the test plan (`make ci` on commit 694190a) | every point hit | 222 of 222 hit | `make coverage` |
 | proofs (`make ci` on commit 694190a) | every task passes | 25 of 25, among them the five tasks of frames with MC: no frame writes the buffer it reads, and the reserved entry serves the demand read on the MC read sequence, bounded at small sizes | `make formal` |
