@@ -316,7 +316,7 @@ row refers to them.
   skid buffer), +308.4 ps at the first sign-off of release 1.4, +335.1 ps on commit `a3d8d46` and
   +276.1 ps on commit `8e19631`, on the same path in the last two, so the figure still moves by some 175 ps between builds of RTL that differ little. It does not
   compare with the figures of earlier releases.
-- On eight cores, `.ci/run` misses its aim of 30 minutes: 42 minutes on commit `694190a` (see
+- On eight cores, `.ci/run` misses its aim of 30 minutes: 42 minutes on commit `694190a` and 69.3 on commit `aae1705` (see
   "Running"), against 23.7 minutes on commit `0a22224` and 72.0 minutes on commit `a84e520` on the
   same kind of machine, which ran several times slower at the time of the second. The coverage
   stage is the critical path. Verilator took 12 to 13 minutes to build its two models while the
