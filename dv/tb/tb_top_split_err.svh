@@ -101,13 +101,6 @@ task automatic split_err_check_window(string what, longint seen, longint from, l
   tb_check(seen >= from && seen <= to, $sformatf("%s: irq rose in clock %0d, outside %0d to %0d", what, seen, from, to));
 endtask
 
-// "Automatic fallback": the place of very-short row 0 by the line counts, once a line has broken
-// the order
-function automatic bit split_err_vshort0_place(int count[3], int height, int stagger, int stagger_vs, bit split);
-  return count[2] == 0 && (count[1] == stagger_vs || count[1] >= height) &&
-         (split || count[0] == count[1] + stagger || count[0] >= height);
-endfunction
-
 // The order check keeps counting the lines of a bad frame until the next start of frame. Every line
 // of an exposure that the committed mode keeps is counted, the faulty ones included, a fallback is
 // decided on these counts when its line arrives, and a kept line after the last legal line is an
@@ -135,7 +128,7 @@ function automatic msa_model_order_t split_err_counted_order(msa_frame f);
       result.mode = MSA_MODEL_LINEAR;
       result.linear_event = 1;
     end else if (result.mode == MSA_MODEL_TRIPLE && exposure == (split ? 0 : 1) &&
-                 split_err_vshort0_place(count, f.height, stagger, split ? 1 : int'(f.cfg.stagger_vs), split)) begin
+                 msa_model_vshort0_place(count, f.height, stagger, split ? 1 : int'(f.cfg.stagger_vs), split)) begin
       result.mode = MSA_MODEL_DUAL;
       result.dual_event = 1;
     end
